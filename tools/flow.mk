@@ -1,0 +1,14 @@
+# Tool commands for the Makefile; every vendor tool name and option lives here
+
+SIMULATOR       ?= poppy
+SIM_RUN         ?= $(SIMULATOR) sim --timescale 1ns/1ps
+ELAB_CHECK      ?= gatesyn lint --rules chip --no-latches
+SYNTHESIS       ?= gatesyn
+EQUIVALENCE     ?= eqcheck
+ROUTER          ?= laypnr
+
+# Tools each target needs; a missing one fails the target
+TOOLS_test  := $(SIMULATOR)
+TOOLS_elab  := gatesyn
+TOOLS_synth := gatesyn
+TOOLS_pnr   := gatesyn $(ROUTER) $(EQUIVALENCE)
