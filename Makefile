@@ -1,0 +1,49 @@
+# Ikaite-RC build and test targets
+include tools/flow.mk
+
+BUILD    ?= build
+JOBS     ?= $(shell nproc)
+ONLY     ?= .
+BUILDS   := default lite
+TOP_default := ikr_top
+TOP_lite    := ikr_top_lite
+
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module
+SLANG          := slang --quiet
+
+.PHONY: all ci lint elab test model tools-check-% clean
+
+all: ci
+ci: lint elab test
+
+tools-check-%:
+	@for tool in $(TOOLS_$*); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+lint:
+	@command -v verilator > /dev/null || { echo "missing tool: verilator"; exit 1; }
+	@command -v slang > /dev/null || { echo "missing tool: slang"; exit 1; }
+	@set -e; for build in $(BUILDS); do \
+	  top=$$( [ $$build = lite ] && echo ikr_top_lite || echo ikr_top ); \
+	  echo "lint $$build"; \
+	  $(VERILATOR_LINT) $$top rtl/lint_waivers.vlt -f rtl/ikr_$$build.f; \
+	  $(SLANG) --top $$top -f rtl/ikr_$$build.f; \
+	done
+
+elab: tools-check-elab
+	@set -e; mkdir -p $(BUILD)/elab; for build in $(BUILDS); do \
+	  top=$$( [ $$build = lite ] && echo ikr_top_lite || echo ikr_top ); \
+	  echo "elab $$build"; \
+	  $(ELAB_CHECK) --top $$top -f rtl/ikr_$$build.f > $(BUILD)/elab/$$build.log 2>&1 \
+	    || { cat $(BUILD)/elab/$$build.log; exit 1; }; \
+	done
+
+test: tools-check-test
+	python3 dv/scripts/run_tests.py --sim "$(SIM_RUN)" --list dv/tests/list.txt \
+	  --logs $(BUILD)/tests --jobs $(JOBS) --only '$(ONLY)'
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

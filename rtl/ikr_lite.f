@@ -1,0 +1,2 @@
+-f rtl/ikr_default.f
+rtl/ikr_top_lite.sv
