@@ -1,0 +1,504 @@
+Registers
+=========
+
+Software sees Ikaite-RC through one APB4 register port with 32-bit registers at byte addresses.
+The map holds a global block at 0x000 and one block of 0x100 bytes per port, port 0 at 0x100 and
+port 1 at 0x200. A register in a port block is named below by its offset in the block, so the
+error status of port 1 is at 0x200 + 0x030 = 0x230. The C header ``sw/ikr_regs.h`` carries the
+same addresses, field positions and reset values.
+
+Access rules
+------------
+
+The register file answers every transfer with zero wait states. It samples the read data and the
+address decode in the setup phase and completes in the access phase. A transfer whose access phase
+is not preceded by a setup phase that the register file saw (for example one already in progress
+when ``presetn`` was released) completes after one wait state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Read of a mapped register
+     - Returns the value, ``pslverr`` low. Reserved bits read as zero.
+   * - Write of a read/write field
+     - Only the bytes whose ``pstrb`` bit is set are written. Reserved bits are ignored.
+   * - Write of a read-only register
+     - Ignored, ``pslverr`` low.
+   * - Address with no register (any hole in a block, 0x300 and above)
+     - ``pslverr`` high on read and write, read data zero, nothing written.
+   * - ``paddr[1:0]``
+     - Ignored, the register is selected by ``paddr[15:2]``.
+   * - ``pprot``
+     - Ignored, every access is allowed.
+   * - ``pstrb`` on a read
+     - Ignored.
+
+A value wider than 32 bits is split over a low and a high register. Writing one half takes effect
+at once, so software changes a 64-bit window only while the unit that uses it is idle (port not
+enabled, or no traffic to that window).
+
+Field types used below are RW (read/write), RO (read-only), W1P (write one to pulse, reads as zero)
+and W1C (reads the status, write one to clear).
+
+Resets
+------
+
+The register file and the APB interface are reset by ``presetn`` alone. ``rst_n`` does not reset
+them.
+
+While ``presetn`` is low, ``pready`` is low and every control field drives its reset value. When
+``presetn`` alone is asserted, the port datapaths keep running and the following effects are
+visible.
+
+* Each port's ENABLE drops to 0. A link that is in L0 or recovery stays trained, because ENABLE is
+  only looked at in detect, but the port is no longer available to the host (new host requests to
+  it get SLVERR) until software sets ENABLE again. A port that is in detect stops training.
+* DISABLE_LINK drops to 0 and SOFT_RESET drops to 0. A port that was disabled goes to detect and
+  waits there for ENABLE. A port held in soft reset leaves reset.
+* The MMIO, DMA and MSI windows become empty and the configuration window moves to address 0.
+  Host requests outside the configuration window then get DECERR, and inbound requests from the
+  partner fall outside the DMA window.
+* Timeouts, masks and severities return to their reset values and take effect at once.
+* Error status, counters, the header log, containment and quiesced live in the error unit, which
+  is on ``rst_n``, so they keep their values. No release or clear pulse is generated.
+
+When ``rst_n`` alone is asserted, the register file keeps every value. The ports and bridges are
+reset, error status, counters and the header log are cleared, and a port with ENABLE still set
+trains again from detect.
+
+Global block
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - 31:0
+     - ID
+     - RO
+     - 0x494B_0100
+     - Block code 0x494B, major version 1 (bits 15:8), minor version 0 (bits 7:0)
+   * - 0x004
+     - BUILD
+     - 3:0
+     - PORTS
+     - RO
+     - 2
+     - Number of ports
+   * -
+     -
+     - 8
+     - FEC
+     - RO
+     - build
+     - 1 when FEC is built in
+   * -
+     -
+     - 9
+     - SELECTIVE
+     - RO
+     - build
+     - 1 when selective replay is built in
+   * -
+     -
+     - 31:16
+     - REPLAY_DEPTH
+     - RO
+     - build
+     - Replay buffer depth in flits
+   * - 0x010, 0x014
+     - MMIO0_BASE_LO, _HI
+     - 63:0
+     - MMIO_BASE
+     - RW
+     - all ones
+     - First byte address of the port 0 MMIO window
+   * - 0x018, 0x01C
+     - MMIO0_LIMIT_LO, _HI
+     - 63:0
+     - MMIO_LIMIT
+     - RW
+     - 0
+     - Last byte address of the port 0 MMIO window
+   * - 0x020, 0x024
+     - MMIO1_BASE_LO, _HI
+     - 63:0
+     - MMIO_BASE
+     - RW
+     - all ones
+     - First byte address of the port 1 MMIO window
+   * - 0x028, 0x02C
+     - MMIO1_LIMIT_LO, _HI
+     - 63:0
+     - MMIO_LIMIT
+     - RW
+     - 0
+     - Last byte address of the port 1 MMIO window
+   * - 0x030, 0x034
+     - CONFIG_BASE_LO, _HI
+     - 63:29
+     - CONFIG_BASE
+     - RW
+     - 0
+     - Base of the 512 MB configuration window, bits 28:0 read as zero
+   * - 0x038
+     - ADMISSION
+     - 15:0
+     - ADMISSION_TIMEOUT
+     - RW
+     - 3200
+     - Cycles a host read may wait at the head of AR for a port's read slot
+
+A window decodes the addresses from its base to its limit, both included. A window whose limit is
+below its base is empty, which is the reset state. Inside the configuration window, address bit 28
+selects the port.
+
+The admission timeout of 3,200 cycles (8 us) is longer than the wait for a read slot at a healthy
+port, which is bounded by the partner's read latency (up to 4 us), the 1 us round trip and the
+reads queued ahead. An admission timeout is uncorrectable by default, so the first one contains
+the stuck port and every later request to it gets SLVERR at once. The other port therefore loses
+the AR channel for at most one admission timeout per containment, which is under 5% of any
+measurement window of 160 us or more.
+
+Port block
+----------
+
+Port p's block starts at 0x100 × (p + 1). Offsets 0x06C and 0x0C0 to 0x0FC are holes.
+
+Control registers
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Description
+   * - 0x000
+     - PORT_CONTROL
+     - 0
+     - ENABLE
+     - RW
+     - 0
+     - Train the link from detect and make the port available to the host
+   * -
+     -
+     - 1
+     - SOFT_RESET
+     - RW
+     - 0
+     - Hold the port datapath in reset (see Errors and containment)
+   * -
+     -
+     - 2
+     - DISABLE_LINK
+     - RW
+     - 0
+     - Take the link to disabled
+   * -
+     -
+     - 3
+     - WRITE_FENCE
+     - RW
+     - 0
+     - Master bridge waits for earlier B responses before each write without RO
+   * -
+     -
+     - 6:4
+     - MAX_PAYLOAD
+     - RW
+     - 2
+     - Maximum payload, 128 << value bytes. A write above 2 stores 2.
+   * -
+     -
+     - 10:8
+     - MAX_READ_REQUEST
+     - RW
+     - 2
+     - Maximum read request, 128 << value bytes. A write above 2 stores 2.
+   * - 0x004
+     - PORT_COMMAND
+     - 0
+     - RELEASE
+     - W1P
+     - 0
+     - Release the port from containment once quiesced
+   * -
+     -
+     - 1
+     - HEADER_LOG_CLEAR
+     - W1P
+     - 0
+     - Empty the header log and unlock it
+   * - 0x008
+     - PORT_IDENTITY
+     - 15:0
+     - REQUESTER_ID
+     - RW
+     - 0x0000
+     - Requester ID of host requests and completer ID of completions
+   * -
+     -
+     - 23:16
+     - LINK_NUMBER
+     - RW
+     - 0
+     - Link number sent in training flits
+   * - 0x00C
+     - CPL_TIMEOUT
+     - 15:0
+     - CPL_TIMEOUT_US
+     - RW
+     - 50000
+     - Completion timeout in microseconds. A write below 50 stores 50 and one above 50000
+       stores 50000.
+   * - 0x010
+     - STARVATION_TIMEOUT
+     - 15:0
+     - STARVATION_TIMEOUT_US
+     - RW
+     - 10
+     - Microseconds a class may wait for credits, or new flits for a full replay window
+   * - 0x014
+     - ACK_TIMEOUT
+     - 15:0
+     - ACK_TIMEOUT
+     - RW
+     - 1000
+     - Cycles without ack progress, with flits unacked, before a resend from A
+   * - 0x018
+     - NAK_TIMEOUT
+     - 15:0
+     - NAK_TIMEOUT
+     - RW
+     - 800
+     - Cycles after a NAK before the same sequence is NAKed again
+   * - 0x01C
+     - RECOVERY_TIMEOUT
+     - 15:0
+     - RECOVERY_TIMEOUT
+     - RW
+     - 4000
+     - Cycles recovery may take before it is surprise link down
+   * - 0x020
+     - RECOVERY_RUN
+     - 7:0
+     - RECOVERY_RUN
+     - RW
+     - 4
+     - Consecutive uncorrectable flits in L0 that start recovery, 0 turns this trigger off
+   * - 0x024
+     - FLOOD_LIMIT
+     - 15:0
+     - FLOOD_LIMIT
+     - RW
+     - 16
+     - Unexpected completions in one microsecond above which a completion flood is raised
+   * - 0x028
+     - ERROR_MASK
+     - 15:0
+     - ERROR_MASK
+     - RW
+     - 0xF800
+     - One bit per error. A masked error is counted and nothing else.
+   * - 0x02C
+     - ERROR_SEVERITY
+     - 31:0
+     - ERROR_SEVERITY
+     - RW
+     - 0x003B_FEA7
+     - Two bits per error, error e at bits 2e+1:2e
+   * - 0x030
+     - ERROR_STATUS
+     - 15:0
+     - ERROR_STATUS
+     - W1C
+     - 0
+     - One bit per error, set by an unmasked error
+   * - 0x040, 0x044
+     - DMA_BASE_LO, _HI
+     - 63:0
+     - DMA_BASE
+     - RW
+     - all ones
+     - First address of the inbound DMA window
+   * - 0x048, 0x04C
+     - DMA_LIMIT_LO, _HI
+     - 63:0
+     - DMA_LIMIT
+     - RW
+     - 0
+     - Last address of the inbound DMA window
+   * - 0x050, 0x054
+     - MSI_BASE_LO, _HI
+     - 63:0
+     - MSI_BASE
+     - RW
+     - all ones
+     - First address of the MSI window
+   * - 0x058, 0x05C
+     - MSI_LIMIT_LO, _HI
+     - 63:0
+     - MSI_LIMIT
+     - RW
+     - 0
+     - Last address of the MSI window
+
+The DMA and MSI windows follow the rule of the MMIO windows, so both are empty after reset.
+Error numbers and severity codes are listed in Errors and containment. The severity reset value
+gives every error the default severity of that table.
+
+The timeouts are sized for the 1 us (400 cycle) round trip. The ack timeout of 1,000 cycles covers
+a round trip, the partner's ack scheduling and a full go-back-N resend ahead of the acked flit. The
+NAK timeout of 800 cycles covers a round trip and the resends queued before the NAKed one. The
+recovery timeout of 4,000 cycles is 10 us.
+
+Status registers
+~~~~~~~~~~~~~~~~
+
+Every status register is read-only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x034
+     - LINK_STATUS
+     - 2:0
+     - LINK_STATE
+     - 0
+     - 0 detect, 1 polling, 2 config, 3 L0, 4 recovery, 5 disabled
+   * -
+     -
+     - 4
+     - LINK_UP
+     - 0
+     - Link is in L0
+   * -
+     -
+     - 5
+     - CONTAINED
+     - 0
+     - Port is in containment
+   * -
+     -
+     - 6
+     - QUIESCED
+     - 0
+     - Port is contained and neither bridge has anything outstanding for it
+   * -
+     -
+     - 7
+     - HEADER_LOG_VALID
+     - 0
+     - The header log holds a header and is locked
+   * - 0x038
+     - POSTED_DROPPED
+     - 31:0
+     - POSTED_DROPPED
+     - 0
+     - Posted writes dropped by containment
+   * - 0x03C
+     - SEQUENCE
+     - 7:0
+     - ACKED
+     - 0
+     - Replay sequence A, oldest unacked
+   * -
+     -
+     - 15:8
+     - NEXT
+     - 0
+     - Replay sequence S, next to send
+   * -
+     -
+     - 23:16
+     - EXPECTED
+     - 0
+     - Receive sequence E, next expected
+   * - 0x060
+     - PARTNER_POSTED
+     - 11:0
+     - DATA
+     - 0
+     - Partner's initial posted data credit (16-byte units, 0 infinite)
+   * -
+     -
+     - 23:16
+     - HEADER
+     - 0
+     - Partner's initial posted header credit (0 infinite)
+   * - 0x064
+     - PARTNER_NON_POSTED
+     - 23:0
+     - as above
+     - 0
+     - Partner's initial non-posted credits
+   * - 0x068
+     - PARTNER_COMPLETION
+     - 23:0
+     - as above
+     - 0
+     - Partner's initial completion credits
+   * - 0x070
+     - HEADER_LOG0
+     - 31:0
+     - HEADER_LOG
+     - 0
+     - Logged header bytes 0 to 3 (byte 0 in bits 31:24)
+   * - 0x074
+     - HEADER_LOG1
+     - 31:0
+     - HEADER_LOG
+     - 0
+     - Logged header bytes 4 to 7
+   * - 0x078
+     - HEADER_LOG2
+     - 31:0
+     - HEADER_LOG
+     - 0
+     - Logged header bytes 8 to 11
+   * - 0x07C
+     - HEADER_LOG3
+     - 31:0
+     - HEADER_LOG
+     - 0
+     - Logged header bytes 12 to 15, zero for a 3-DW header
+   * - 0x080 + 4e
+     - ERROR_COUNT0 to ERROR_COUNT15
+     - 15:0
+     - COUNT
+     - 0
+     - Events of error e, saturating at 0xFFFF
+
+So HEADER_LOG0 reads DW0 of the failing TLP exactly as it was on the wire. The partner credits
+are the values received in training, and they are the counts the transmitter started from, not
+the credits available now.
+
+Bring-up example
+----------------
+
+A typical port 0 bring-up writes the MMIO window of port 0 (0x010 to 0x01C), the DMA and MSI
+windows (0x140 to 0x15C), the requester ID (0x108), and then sets ENABLE (0x100 = 0x0000_0221,
+which keeps the payload and read request sizes at 512 bytes). Software then polls LINK_STATUS
+(0x134) until LINK_UP reads 1. The configuration window at CONFIG_BASE is usable from reset, so
+enumeration of the partner can start as soon as the link is up.
