@@ -1,0 +1,214 @@
+Ordering
+========
+
+Each port keeps the producer-consumer ordering of posted, non-posted and completion traffic in
+both directions. On the transmit side the ordering queues hold the three classes apart and an
+arbiter picks the next TLP for the flit packer. On the receive side the receive checker stamps
+every request and completion with the number of posted writes that arrived before it, and the
+DMA AXI4 master counts the B responses of those writes. A TLP that must not pass earlier writes
+waits until its stamp is covered.
+
+Rules
+-----
+
+In the table the row is the later TLP and the column the earlier one. The entry says whether the
+later TLP may pass. "Must be able to" means that the design never lets the later TLP wait for the
+earlier one, in either direction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Later \\ Earlier
+     - Posted
+     - Non-posted
+     - Completion
+   * - Posted
+     - no
+     - yes, and must be able to
+     - yes, and must be able to
+   * - Non-posted
+     - no, unless IDO is set and the IDs differ
+     - free
+     - free
+   * - Completion
+     - no, unless RO is set, or IDO is set and the IDs differ
+     - yes, and must be able to
+     - free, except that completions of one request stay in address order
+
+The ID of a request is its requester ID and the ID of a completion is its completer ID. The RO
+and IDO bits are those of the later TLP. RO does not let a request pass a posted write.
+
+IDs are compared through buckets. The bucket of a TLP is bits 2:0 of its ID, so there are eight
+buckets. A TLP with IDO waits for every earlier posted write of its own bucket, which includes
+every earlier write with the same ID and possibly some with a different ID. Waiting where the
+table says "no, unless" is always allowed, so the bucket is a safe simplification.
+
+Where an entry says "free" the design keeps arrival order, because each class is one queue.
+
+Stamps
+------
+
+A stamp (``ikr_stamp_t``) holds two 16-bit counts and a bucket number. ``total`` is the number of
+posted writes counted before the TLP, and ``bucket_count`` the number of those in the TLP's own
+bucket. Counts are modulo 2^16, and a stamp is covered when ``count - stamp``, taken as a 16-bit
+signed value, is zero or positive. At most a few hundred posted writes are ever in flight, far
+less than 2^15, so the compare cannot wrap.
+
+A TLP may go on when:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Later TLP
+     - Condition
+   * - Non-posted, no IDO
+     - ``total`` is covered
+   * - Non-posted, IDO
+     - ``bucket_count`` is covered by the count of its own bucket
+   * - Completion, RO
+     - always
+   * - Completion, IDO and no RO
+     - ``bucket_count`` is covered by the count of its own bucket
+   * - Completion, neither
+     - ``total`` is covered
+
+Once a stamp is covered the waiting entry remembers it, so a count that later runs far ahead
+cannot make the compare fail again.
+
+Transmit side
+-------------
+
+The ordering queues hold three classes for the flit packer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Class
+     - Headers
+     - Payload
+     - Fed by
+   * - Posted
+     - ``Cfg.tx_p_headers`` (32)
+     - ``Cfg.tx_p_payload_bytes`` (8 KB)
+     - host slave bridge (MWr)
+   * - Non-posted
+     - ``Cfg.tx_np_headers`` (32)
+     - one DW in the header entry
+     - host slave bridge (MRd, CfgRd, CfgWr)
+   * - Completion
+     - ``Cfg.tx_cpl_headers`` (64)
+     - ``Cfg.tx_cpl_payload_bytes`` (32 KB)
+     - DMA AXI4 master (CplD) and the UR responder (Cpl)
+
+Payload is stored in 64-byte slots, and every TLP starts at a new slot. The posted payload is
+accepted beat by beat while a slot is free. Completion payload space is reserved by the DMA AXI4
+master before it issues the AXI read, so writing it never stalls for space.
+
+The queues count posted headers as they enter, in total and per bucket of the requester ID. A
+non-posted or completion header takes these counts as its stamp when it enters. The arbiter counts
+posted TLPs as they leave, in the same way, and a later TLP waits until the leaving counts cover
+its stamp. A posted TLP has left when the arbiter has taken it from its queue, because from there
+on the packer receives TLPs in the order the arbiter took them.
+
+On the transmit side every request carries the root complex's own requester ID and every
+completion the same ID as completer ID, so IDO never finds a different ID there. The arbiter still
+applies the full rule.
+
+A class head is eligible when all of the following hold:
+
+* its payload is fully stored (the last beat of a posted write, or every beat of a completion),
+* its stamp is covered, as in the table above,
+* the partner's credits cover it (header credit and ``ceil(bytes / 16)`` data units, or the
+  class's infinite flag), after subtracting what the arbiter handed over in the previous cycle,
+* the link is up (``link_up``) and the port is not contained.
+
+The arbiter rotates among eligible classes, starting after the class it picked last. A class that
+waits for credit is simply not eligible, so it never blocks another class, and a posted write never
+waits for a non-posted request or a completion. Credits are consumed (``tx_consume``) when the
+packer takes the header. ``tx_class_waiting`` is set for a class whose head is stored and allowed
+by ordering but not covered by credits, and is held low while the link is down or the port is
+contained.
+
+The chosen TLP goes to a single output register. Its header is offered to the packer only when
+its first payload beat is already read from the buffer, and the remaining beats follow one per
+cycle, so the packer sees no gap once it has taken the header. The next header is not offered
+until the last beat of the current TLP has been taken.
+
+Example. The host writes A (posted), then reads B (non-posted), then writes C (posted). The read
+enters with stamp total 1. If the partner has no posted credit, A and C wait, and the read waits
+for A because its stamp is not covered. When credit arrives, A leaves, the leaving count becomes 1,
+and from then on the read and C compete in rotation. C may go before the read, but the read never
+goes before A.
+
+Receive side
+------------
+
+The receive checker counts the posted writes it forwards, in total and per bucket of the requester
+ID, and stamps every non-posted request (bucket of its requester ID) and every completion (bucket
+of its completer ID) with those counts.
+
+The RX posted queue keeps arrival order, and the DMA AXI4 master issues every posted write on one
+AXI write ID in that order. The master counts B responses, in total (``b_count_total``) and per
+bucket of the write's requester ID (``b_count_bucket``). Because every forwarded write becomes
+exactly one AXI write with exactly one B, these counts are the receive-side equivalent of the
+leaving counts on the transmit side. A B response means the write is visible to any later access,
+so a later TLP may go on when the B counts cover its stamp:
+
+* an inbound MRd is issued on AR only when its stamp is covered (non-posted rules),
+* a completed host read is released to the host's R channel by the tag tracker only when the
+  stamp of its completions is covered (completion rules).
+
+Posted writes on the receive side wait for nothing but earlier posted writes and the fences below.
+
+MSI and write fences
+--------------------
+
+A write into the MSI window (``control.msi_base`` to ``control.msi_limit``, both inclusive) waits
+until every earlier write on the port has its B response before its AW is issued. The interrupt
+then cannot overtake the data it announces, whatever the fabric does with writes to different
+targets. Later writes wait behind the MSI write in arrival order.
+
+With ``control.write_fence`` set, every write without RO waits in the same way for all earlier B
+responses. Writes with RO are issued without waiting. The mode costs one memory round trip per
+write and is meant for fabrics that do not meet the requirement below.
+
+Requirement on the DMA fabric
+-----------------------------
+
+Before the first response, AXI4 does not order the visibility of writes with the same ID to
+different addresses. Ikaite-RC issues the partner's posted writes on one write ID in arrival
+order and relies on the fabric to make them visible in that order. A fabric that does not, for
+example one that routes different address ranges to different memories, must be used with
+``control.write_fence`` set, or a consumer can see a flag before the data it guards.
+
+Containment
+-----------
+
+While ``contained`` is high the queues act as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Queue
+     - Action
+   * - TX posted
+     - Every queued and every newly arriving write is dropped once its last beat is stored, and
+       counted in ``posted_dropped``. A write already offered to the packer but not taken is
+       dropped and counted too.
+   * - TX non-posted and completion
+     - Flushed and not counted. New entries are accepted and dropped. Completion payload space is
+       freed as the entries are dropped.
+   * - RX posted
+     - Headers not yet taken by the DMA AXI4 master are dropped once stored and counted in
+       ``posted_dropped``. Their credits are released.
+   * - RX non-posted
+     - Flushed and their credits released.
+   * - Any TLP in transfer
+     - A TLP whose header the packer or the master has already taken gets all its beats.
+
+``posted_dropped`` counts both directions and is cleared only by the port reset. Every posted
+write that entered a queue is therefore either sent on or counted.
