@@ -1,0 +1,376 @@
+Host AXI4 slave
+===============
+
+The host reaches both ports through one AXI4 slave with 512-bit data and 64-bit addresses. The
+slave bridge decodes each request to a port's MMIO window, to the configuration window or to
+nothing. MMIO writes become posted MWr TLPs, MMIO reads become MRd TLPs, and configuration accesses
+become CfgRd or CfgWr TLPs. Read data comes back from each port's tag tracker in issue order and is
+rotated onto the AXI byte lanes. Several reads and writes are in flight per port at any time, and
+one W beat is taken per cycle.
+
+Address decode
+--------------
+
+Every AW and AR is decoded on its start address, in the order of the table. The first match wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Window
+     - Match
+     - Target
+   * - Configuration
+     - ``addr[63:29] == CONFIG_BASE[63:29]``
+     - port ``addr[28]``, CfgRd or CfgWr
+   * - Port 0 MMIO
+     - ``MMIO0_BASE <= addr <= MMIO0_LIMIT``
+     - port 0, MRd or MWr
+   * - Port 1 MMIO
+     - ``MMIO1_BASE <= addr <= MMIO1_LIMIT``
+     - port 1, MRd or MWr
+   * - None
+     - anything else
+     - DECERR
+
+Inside the configuration window, ``addr[27:0]`` is the configuration offset of the interface
+contract: bus ``addr[27:20]``, device ``addr[19:15]``, function ``addr[14:12]`` and register
+``addr[11:2]``. The decode is evaluated when the request is admitted, so a window written while
+requests are in flight affects only requests admitted afterwards.
+
+Burst forms
+-----------
+
+The byte range of a burst runs from ``addr`` to the end of its last beat, that is up to
+``(addr & ~(2^SIZE - 1)) + (LEN + 1) * 2^SIZE - 1``. Narrow and unaligned INCR bursts are supported
+in full. The bridge does not support exclusive access. LOCK is ignored and the response is OKAY,
+which tells an exclusive master that its access failed. CACHE, PROT, QOS and REGION are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Form
+     - Handling
+   * - INCR, any SIZE up to 64 bytes
+     - supported
+   * - FIXED with LEN 0
+     - handled as INCR
+   * - FIXED with LEN above 0, WRAP, reserved BURST
+     - SLVERR
+   * - SIZE above 64 bytes
+     - SLVERR
+   * - MMIO burst whose last byte is above the window's limit, or that crosses a 4 KB boundary
+     - SLVERR
+   * - Configuration access with LEN above 0 or SIZE above 4 bytes
+     - SLVERR
+
+Responses
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Case
+     - Response
+     - TLPs sent
+   * - No window matches
+     - DECERR
+     - none
+   * - Unsupported form (table above)
+     - SLVERR
+     - none
+   * - Target port not available when the request is admitted (contained, disabled, not enabled,
+       in reset or not yet trained since its reset)
+     - SLVERR
+     - none
+   * - Read completion with an error, completion timeout, or read ended by containment
+     - SLVERR on the R beats whose data came from that MRd or CfgRd
+     - as issued
+   * - CfgWr completion with an error, timeout, or containment
+     - SLVERR on B
+     - as issued
+   * - Posted write whose data reached its port while the port was contained or in reset
+     - SLVERR on B
+     - dropped by the port
+   * - Read that waited the admission time for a read slot
+     - SLVERR on every beat
+     - none
+   * - Port goes into reset with reads or CfgWr outstanding
+     - SLVERR for each of them
+     - their completions are lost
+   * - Everything else
+     - OKAY
+     -
+
+An answer without TLPs (DECERR and the SLVERR cases decided at admission) is returned by the
+bridge itself. A write answered this way still takes all its W beats. A port stays available
+through link recovery, so requests during recovery are accepted and wait in the port's queues, and
+a full queue back-pressures W or holds the read at AR.
+
+Writes
+------
+
+W beats are taken in AW order, one per cycle, as AXI4 requires. Each beat's strobes are first
+masked to the byte lanes of that beat (for a narrow or unaligned beat, the bytes from the beat's
+address to the end of its ``2^SIZE`` container). Strobes outside those lanes are ignored.
+
+MMIO writes
+~~~~~~~~~~~
+
+The bridge forms MWr TLPs only once the strobes they cover are known, and sends each header ahead
+of its payload on ``host_p_hdr``. The payload goes out on ``host_p_beat`` packed from byte 0 of the
+TLP's first DW. A TLP covers a run of DWs of one burst in which the middle DWs have all four byte
+enables set. The first and last DW may carry any non-zero byte enable pattern. A new MWr starts
+where one of the following holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Condition
+     - Effect
+   * - A DW with no strobe set
+     - ends the TLP before it. No TLP covers it, and a range of such DWs sends nothing.
+   * - A DW with some but not all strobes set, not the TLP's first DW
+     - becomes the TLP's last DW
+   * - An address that is a multiple of the maximum payload size
+     - ends the TLP before it
+   * - The end of a beat whose lanes end below byte 63 (narrow beats)
+     - ends the TLP, so a TLP spans two beats only across a 64-byte boundary
+   * - The end of the burst
+     - ends the TLP
+
+The maximum payload size is ``128 << MAX_PAYLOAD`` bytes, and values above 2 are taken as 2
+(512 bytes). Because the size divides 4 KB, no MWr crosses a 4 KB boundary. For a one-DW TLP the
+last DW byte enables are 0000. The header carries kind MemWrite, the DW-aligned start address,
+length in DW, ``REQUESTER_ID`` of the port, tag 0, and RO, IDO and NS at zero.
+
+Examples with MAX_PAYLOAD 2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Write
+     - MWr TLPs
+   * - 512 bytes at 0x1000, all strobes
+     - one, 128 DW at 0x1000
+   * - 512 bytes at 0x1010, all strobes
+     - 124 DW at 0x1010, then 4 DW at 0x1200
+   * - one beat at 0x2000, strobes 0x0000_0000_0000_00F0
+     - one, 1 DW at 0x2004, first DW byte enables 1111
+   * - one beat at 0x2000, strobes of bytes 0 to 5 and 8 to 15
+     - 2 DW at 0x2000 (byte enables 1111, 0011), then 2 DW at 0x2008
+   * - 16 beats of 4 bytes (SIZE 2) at 0x3000
+     - 16 one-DW TLPs
+
+A posted write's B becomes ready when the last payload beat of its last MWr has been accepted by
+the port (``host_p_beat_ready``), or at once after its last W beat if it sent no TLP. B responses
+are then released in order, as the section "Response order" states. The MWr itself does not wait
+for anything earlier than it in W order.
+
+Configuration writes
+~~~~~~~~~~~~~~~~~~~~
+
+A write to the configuration window takes one W beat and becomes one CfgWr of one DW. Its first DW
+byte enables are the strobes of the addressed DW (lanes ``4 * addr[5:2]`` up), even when they are
+all zero, and its data is that DW on ``host_np_data``. The CfgWr takes a tag like a read (kind
+WaitCfgWrite, length 0, byte count 4, lower address 0). B is answered when the tag's return beat
+comes back, OKAY or SLVERR as the beat's error flag says. At most eight CfgWr are outstanding per
+port.
+
+W sharing between ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both ports share the one W channel in the order the host issues its writes, because AXI4 gives the
+slave no way to reorder W. A port whose posted queue is full holds W for both ports until it frees
+space. A partner that withholds posted credits is ended by the credit starvation timer, which
+contains the port, and the queues then drop its writes. With both ports busy, each port gets at
+most half the W bandwidth (64 bytes per cycle shared), which is a known limit of the single slave.
+
+Reads
+-----
+
+An MMIO read becomes MRds of at most the maximum read request size ``128 << MAX_READ_REQUEST``
+bytes on boundaries of that size. Values above 4 are taken as 4 (2,048 bytes), which keeps the
+length within 512 DW. The first MRd starts at ``addr & ~3`` and its first DW byte enables start at
+``addr[1:0]``. The last MRd ends with the DW holding the burst's last byte and its last DW byte
+enables end at that byte. Each MRd asks the port's tag tracker for a tag with kind WaitMemRead, its
+length in DW, its byte count (the bytes from its first to its last enabled byte) and the lower
+seven bits of its first enabled byte's address. The MRd is queued on ``host_np`` with the granted
+tag only after the grant. Attributes RO, IDO and NS are zero.
+
+A configuration read becomes one CfgRd of one DW, with first DW byte enables covering the bytes
+of the transfer and a tag request of kind WaitCfgRead, length 1, byte count 4, lower address 0.
+
+While the port is contained or in reset the bridge requests no tag. The MRds of a read that were
+not issued when containment started are not issued at all, and their R beats carry SLVERR.
+
+Read limits
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Limit
+     - Configuration field
+     - Default
+   * - Reads outstanding, both ports
+     - ``host_reads``
+     - 64
+   * - Reads outstanding per port
+     - ``host_reads_per_port``
+     - 32
+   * - R beats (LEN + 1 summed) outstanding per port
+     - ``host_beats_per_port``
+     - 512
+   * - Writes outstanding per port (AW admitted, B not yet sent)
+     - ``host_writes_per_port``
+     - 64
+
+A read counts from its admission until its last R beat has been accepted.
+
+Admission timeout
+~~~~~~~~~~~~~~~~~
+
+A read for an available port that finds no free read slot waits at the head of AR. Every cycle it
+waits is counted. When the count reaches ``ADMISSION_TIMEOUT`` the bridge pulses
+``host_admission_timeout`` for the port and takes the read off AR as an error entry in the port's
+read order, behind the reads the port already holds. The error unit contains the port by default,
+the tag tracker flushes the port's reads, and the waiting read is answered with SLVERR on every
+beat right after them. Later requests to the contained port get SLVERR at once, so AR stays free
+for the other port. A slot freed in the same cycle as the timeout admits the read normally. Up to
+four such error entries per port can wait, and a fifth waits at AR. A value of 0 turns the timeout
+off.
+
+The default of 3,200 cycles (8 us) exceeds the longest wait for a slot at a healthy port (partner
+latency up to 4 us plus the round trip and the R time of the reads ahead), so normal traffic never
+times out. The other port loses AR for at most one admission time per containment and then shares
+R with at most 512 SLVERR beats of the flush, about 3,700 cycles in all. That is under 5% of any
+measurement window of 74,000 cycles (185 us) or more. A shorter timeout gives a smaller loss but
+risks timing out healthy reads.
+
+Read data
+~~~~~~~~~
+
+Return beats arrive in tag grant order, packed from byte 0 of each MRd's first DW. The bridge
+rotates them back to 64-byte address chunks. Every MRd after the first starts at a boundary of at
+least 128 bytes, so only the first MRd of a read needs rotating, and every chunk comes from exactly
+one MRd. Each R beat carries the whole 64-byte chunk that holds its address, so narrow beats that
+fall in one chunk repeat the chunk and the master takes its own lanes. Lanes outside the requested
+bytes carry undefined data.
+
+An R beat is SLVERR when the return beats of its chunk carry the error flag. A read that reached
+its port before an error can therefore carry OKAY and SLVERR beats in one burst.
+
+Response order
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Channel
+     - Rule
+   * - R within one port
+     - In admission order, whatever the IDs. One burst at a time per port.
+   * - R between sources
+     - Port 0, port 1 and the bridge's own error responses are merged beat by beat in turn, so
+       bursts of different IDs interleave. The host must accept read data interleaving.
+   * - B
+     - Per ID in AW order. Posted writes of one port release B in AW order among themselves, and
+       CfgWr of one port likewise. A B also waits for every earlier write of its ID.
+   * - Same ID at another target
+     - An AW or AR whose ID has writes (or reads) outstanding at another target (port 0, port 1 or
+       the bridge's error responder) waits at the head of its channel until those have all been
+       answered.
+
+The hold keeps one ID at one target at a time, so no response depends on the other port. A host
+that gives each port its own IDs never sees the hold.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Same ID on both ports
+     - The later request waits at AW or AR until every response of that ID from the first port has
+       been accepted, then goes to the second port.
+   * - Same ID, CfgWr then MWr to one port
+     - The MWr is queued at once and can reach the partner before the CfgWr completes. Its B
+       follows the CfgWr's B.
+   * - Same ID, a request to a contained port after requests to it that are still outstanding
+     - The SLVERR answer follows the flushed responses of that ID.
+   * - Two writes to one address, one port
+     - The MWrs leave in AW order, so the later write's data is what the partner keeps.
+   * - MMIO write and read of one address, one port
+     - A read issued after the write's B sees the written data, because the MWr is queued before
+       B and the MRd cannot pass it. Without waiting for B the order is free.
+   * - Host write to an address that the partner's DMA reads
+     - The order is free. The two travel on different links and AXI ports.
+   * - A completion and its timeout
+     - Exactly one of the two reaches the bridge, as OKAY data or as SLVERR.
+   * - Containment in the cycle a tag would be granted
+     - No tag is requested while the port is contained, so the MRd is not issued and its beats
+       carry SLVERR.
+   * - Admission timeout in the cycle a slot frees
+     - The read is admitted and no timeout is pulsed.
+   * - Port reset while reads or CfgWr are outstanding
+     - Each is answered with SLVERR without waiting for the port.
+   * - Release before quiesce
+     - The error unit holds the release until ``host_idle`` and the port's own idle signals are
+       high, so no tag the bridge waits for is lost.
+
+Containment
+-----------
+
+When a port is contained, the bridge answers every request admitted afterwards with SLVERR at
+once, issues no further MRd or CfgWr and stops requesting tags. The tag tracker returns the
+port's outstanding reads and CfgWr with the error flag at one beat per cycle. With at most 512 R
+beats per port and R shared beat by beat with the other port, every outstanding response is
+returned within 1,100 cycles of the flush start when the host keeps RREADY and BREADY high, inside
+the 2,000-cycle bound.
+
+``host_idle`` is high for a port when the bridge has no read, CfgWr or MWr for it that has not
+finished at the port: no tag request pending, no tag whose return is still expected, no TLP
+waiting for the port's queues, and no admitted write whose data the port has not yet taken.
+Responses already answered but not yet accepted on R or B do not keep it low.
+
+Reset
+-----
+
+``rst_n`` resets the whole bridge. AWREADY, WREADY and ARREADY and BVALID and RVALID are low while
+it is asserted and rise in the first cycle after release. Requests outstanding at the reset are
+lost.
+
+A port in reset (soft reset or containment release) is not available, so new requests for it get
+SLVERR. Its outstanding reads and CfgWr, whose tags the reset forgets, are answered with SLVERR by
+the bridge, and posted data not yet taken by the port is dropped with SLVERR on B. Nothing is sent
+to the port, and no tag is requested, while it is in reset.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Cycles
+   * - AW accept to AW admitted (decode two stages, admission)
+     - 3
+   * - Last W beat of a TLP accepted to its header on ``host_p_hdr``
+     - 2
+   * - Header accepted to first payload beat on ``host_p_beat``
+     - 3
+   * - AR accept to first tag request
+     - 5
+   * - Return beat to R beat (port source, no contention)
+     - 3
