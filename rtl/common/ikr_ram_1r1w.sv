@@ -31,9 +31,9 @@ module ikr_ram_1r1w #(
 
 `ifndef SYNTHESIS
   write_in_range :
-  assert property (@(posedge clk) write_enable |-> write_address < AddrWidth'(Depth));
+  assert property (@(posedge clk) write_enable |-> int'(write_address) < Depth);
   read_in_range :
-  assert property (@(posedge clk) read_enable |-> read_address < AddrWidth'(Depth));
+  assert property (@(posedge clk) read_enable |-> int'(read_address) < Depth);
   write_known :
   assert property (@(posedge clk) !$isunknown(write_enable) && !$isunknown(read_enable));
 `endif
