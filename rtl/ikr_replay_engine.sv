@@ -1,3 +1,7 @@
+// Replay engine of one port: the transmit half keeps unacked flits and resends them, the receive
+// half orders received flits through the hold buffer and chooses the ack and NAK to return.
+// Both halves read the link control of every good received flit, the transmit half for its ack
+// and NAK and the receive half for the sequence.
 module ikr_replay_engine
   import ikr_pkg::*;
 #(
@@ -5,7 +9,10 @@ module ikr_replay_engine
 ) (
     input logic clk,
     input logic rst_n,
+    // Only the two timeouts of the port control are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input ikr_port_control_t control,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic link_up,
     input logic recovery_exit,
     input logic replay_write_valid,
@@ -27,7 +34,10 @@ module ikr_replay_engine
     input logic flit_valid,
     input logic flit_half,
     input logic [WideWidth-1:0] flit_data,
+    // The credit update fields belong to the credit manager
+    /* verilator lint_off UNUSEDSIGNAL */
     input ikr_link_control_t flit_control,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic flit_good,
     output logic hold_available,
     input logic hold_read_enable,
@@ -39,19 +49,76 @@ module ikr_replay_engine
     output ikr_error_report_t report
 );
 
-  assign resend_valid = '0;
-  assign resend_sequence = '0;
-  assign resend_index = '0;
-  assign resend_data = '0;
-  assign next_sequence = '0;
-  assign window_full = '0;
-  assign control_ack = '0;
-  assign control_nak_kind = NakNone;
-  assign control_nak_offset = '0;
-  assign hold_available = '0;
-  assign hold_read_data = '0;
-  assign acked_sequence = '0;
-  assign expected_sequence = '0;
-  assign report = '0;
+  logic nak_accepted;
+  logic ack_timer_expired;
+
+  ikr_replay_transmit #(
+      .Cfg(Cfg)
+  ) u_transmit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ack_timeout          (control.ack_timeout),
+      .link_up              (link_up),
+      .recovery_exit        (recovery_exit),
+      .replay_write_valid   (replay_write_valid),
+      .replay_write_sequence(replay_write_sequence),
+      .replay_write_index   (replay_write_index),
+      .replay_write_data    (replay_write_data),
+      .resend_valid         (resend_valid),
+      .resend_ready         (resend_ready),
+      .resend_sequence      (resend_sequence),
+      .resend_index         (resend_index),
+      .resend_data          (resend_data),
+      .next_sequence        (next_sequence),
+      .window_full          (window_full),
+      .new_flit_sent        (new_flit_sent),
+      .flit_valid           (flit_valid),
+      .flit_half            (flit_half),
+      .flit_type            (flit_control.flit_type),
+      .flit_ack             (flit_control.ack),
+      .flit_nak_kind        (flit_control.nak_kind),
+      .flit_nak_offset      (flit_control.nak_offset),
+      .flit_good            (flit_good),
+      .acked_sequence       (acked_sequence),
+      .nak_accepted         (nak_accepted),
+      .ack_timer_expired    (ack_timer_expired)
+  );
+
+  ikr_replay_receive #(
+      .Cfg(Cfg)
+  ) u_receive (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .nak_timeout       (control.nak_timeout),
+      .link_up           (link_up),
+      .flit_valid        (flit_valid),
+      .flit_half         (flit_half),
+      .flit_data         (flit_data),
+      .flit_type         (flit_control.flit_type),
+      .flit_sequence     (flit_control.sequence_number),
+      .flit_good         (flit_good),
+      .control_ack       (control_ack),
+      .control_nak_kind  (control_nak_kind),
+      .control_nak_offset(control_nak_offset),
+      .nak_sent          (nak_sent),
+      .hold_available    (hold_available),
+      .hold_read_enable  (hold_read_enable),
+      .hold_read_half    (hold_read_half),
+      .hold_read_data    (hold_read_data),
+      .hold_release      (hold_release),
+      .expected_sequence (expected_sequence)
+  );
+
+  // Error events
+  always_comb begin
+    report = '0;
+    report.events[ErrReplay] = nak_accepted;
+    report.events[ErrReplayStall] = ack_timer_expired;
+  end
+
+`ifndef SYNTHESIS
+  events_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(report.events));
+`endif
 
 endmodule

@@ -1,0 +1,769 @@
+// Two replay engines back to back through a lossy channel model
+module ikr_replay_tb
+  import ikr_pkg::*;
+#(
+    parameter bit Lite = 1'b0
+);
+
+  localparam ikr_cfg_t Cfg = Lite ? IkrLiteCfg : IkrDefaultCfg;
+  localparam int unsigned Sides = 2;
+  localparam int unsigned FlitDwords = FlitTlpBytes / 4;
+  localparam int unsigned ChannelLimit = 4096;
+
+  typedef logic [FlitWidth-1:0] flit_data_t;
+
+  typedef struct {
+    ikr_link_control_t control;
+    flit_data_t        data;
+    longint            due_slot;
+    bit                corrupt;
+  } channel_entry_t;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engines
+  // ---------------------------------------------------------------------------
+  ikr_port_control_t                      control              [Sides];
+  logic                                   link_up              [Sides];
+  logic                                   recovery_exit        [Sides];
+  logic                                   replay_write_valid   [Sides];
+  logic              [      SeqWidth-1:0] replay_write_sequence[Sides];
+  logic              [               1:0] replay_write_index   [Sides];
+  logic              [     BeatWidth-1:0] replay_write_data    [Sides];
+  logic                                   resend_valid         [Sides];
+  logic                                   resend_ready         [Sides];
+  logic              [      SeqWidth-1:0] resend_sequence      [Sides];
+  logic              [               1:0] resend_index         [Sides];
+  logic              [     BeatWidth-1:0] resend_data          [Sides];
+  logic              [      SeqWidth-1:0] next_sequence        [Sides];
+  logic                                   window_full          [Sides];
+  logic                                   new_flit_sent        [Sides];
+  logic              [      SeqWidth-1:0] control_ack          [Sides];
+  ikr_nak_kind_e                          control_nak_kind     [Sides];
+  logic              [NakOffsetWidth-1:0] control_nak_offset   [Sides];
+  logic                                   nak_sent             [Sides];
+  logic                                   flit_valid           [Sides];
+  logic                                   flit_half            [Sides];
+  logic              [     WideWidth-1:0] flit_data            [Sides];
+  ikr_link_control_t                      flit_control         [Sides];
+  logic                                   flit_good            [Sides];
+  logic                                   hold_available       [Sides];
+  logic                                   hold_read_enable     [Sides];
+  logic                                   hold_read_half       [Sides];
+  logic              [     WideWidth-1:0] hold_read_data       [Sides];
+  logic                                   hold_release         [Sides];
+  logic              [      SeqWidth-1:0] acked_sequence       [Sides];
+  logic              [      SeqWidth-1:0] expected_sequence    [Sides];
+  ikr_error_report_t                      report               [Sides];
+
+  for (genvar side = 0; side < Sides; side++) begin : g_side
+    ikr_replay_engine #(
+        .Cfg(Cfg)
+    ) u_dut (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .control              (control[side]),
+        .link_up              (link_up[side]),
+        .recovery_exit        (recovery_exit[side]),
+        .replay_write_valid   (replay_write_valid[side]),
+        .replay_write_sequence(replay_write_sequence[side]),
+        .replay_write_index   (replay_write_index[side]),
+        .replay_write_data    (replay_write_data[side]),
+        .resend_valid         (resend_valid[side]),
+        .resend_ready         (resend_ready[side]),
+        .resend_sequence      (resend_sequence[side]),
+        .resend_index         (resend_index[side]),
+        .resend_data          (resend_data[side]),
+        .next_sequence        (next_sequence[side]),
+        .window_full          (window_full[side]),
+        .new_flit_sent        (new_flit_sent[side]),
+        .control_ack          (control_ack[side]),
+        .control_nak_kind     (control_nak_kind[side]),
+        .control_nak_offset   (control_nak_offset[side]),
+        .nak_sent             (nak_sent[side]),
+        .flit_valid           (flit_valid[side]),
+        .flit_half            (flit_half[side]),
+        .flit_data            (flit_data[side]),
+        .flit_control         (flit_control[side]),
+        .flit_good            (flit_good[side]),
+        .hold_available       (hold_available[side]),
+        .hold_read_enable     (hold_read_enable[side]),
+        .hold_read_half       (hold_read_half[side]),
+        .hold_read_data       (hold_read_data[side]),
+        .hold_release         (hold_release[side]),
+        .acked_sequence       (acked_sequence[side]),
+        .expected_sequence    (expected_sequence[side]),
+        .report               (report[side])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test knobs and counters
+  // ---------------------------------------------------------------------------
+  int unsigned                      passed;
+  int unsigned                      failed;
+  int unsigned                      test_errors;
+  string                            test_name;
+
+  longint                           cycle;
+  longint                           slot;
+  int                               phase;
+
+  // traffic
+  int                               tx_budget            [Sides];
+  int                               tx_load_permille     [Sides];
+  int                               tx_new_count         [Sides];
+  int                               rx_count             [Sides];
+
+  // channel from side d to side 1 - d
+  channel_entry_t                   channel              [Sides]                            [  $];
+  int                               channel_delay        [Sides];
+  int                               corrupt_permille     [Sides];
+  int                               drop_permille        [Sides];
+  int                               burst_permille       [Sides];
+  int                               burst_left           [Sides];
+  bit                               blackout             [Sides];
+  bit                               target_valid         [Sides];
+  logic              [SeqWidth-1:0] target_sequence      [Sides];
+  int                               target_times         [Sides];
+  int                               target_payload_index [Sides];
+  int                               payload_index        [Sides];
+  int                               delivered_payload    [Sides];
+
+  // unpacker
+  int                               unpack_stall_permille[Sides];
+  bit                               unpack_hold          [Sides];
+
+  // observations
+  int                               selective_naks       [Sides]                            [256];
+  int                               go_back_naks         [Sides];
+  int                               resends              [Sides]                            [256];
+  int                               resend_total         [Sides];
+  int                               replay_events        [Sides];
+  int                               stall_events         [Sides];
+  int                               max_ack_step         [Sides];
+  int                               ack_steps_of_depth   [Sides];
+  logic              [SeqWidth-1:0] last_acked           [Sides];
+
+  // packer model state
+  int                               packer_mode          [Sides];  // 0 NOP, 1 new, 2 resend
+  flit_data_t                       packer_data          [Sides];
+  ikr_link_control_t                packer_control       [Sides];
+  int                               packer_new_number    [Sides];
+
+  // unpacker model state
+  int                               unpack_state         [Sides];
+  flit_data_t                       unpack_data          [Sides];
+
+  localparam int PackerNop = 0;
+  localparam int PackerNew = 1;
+  localparam int PackerResend = 2;
+
+  // ---------------------------------------------------------------------------
+  // Reference content of payload flit n from side s
+  // ---------------------------------------------------------------------------
+  function automatic flit_data_t flit_content(int side, int number);
+    flit_data_t content;
+    logic [31:0] word;
+    content = '0;
+    for (int w = 0; w < int'(FlitDwords); w++) begin
+      word = (32'(number) * 32'h9E37_79B1) ^ (32'(w) * 32'h85EB_CA6B) ^ (32'(side) << 31) ^ 32'(w);
+      content[32*w+:32] = word;
+    end
+    content[31:0]  = 32'(number);
+    content[63:32] = 32'(side);
+    return content;
+  endfunction
+
+  function automatic bit tlp_region_equal(flit_data_t left, flit_data_t right);
+    return left[FlitTlpWidth-1:0] == right[FlitTlpWidth-1:0];
+  endfunction
+
+  task automatic fail(string message);
+    test_errors++;
+    if (test_errors <= 10) begin
+      $display("ERROR [%s] cycle %0d: %s", test_name, cycle, message);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packer model: one flit slot every four cycles
+  // ---------------------------------------------------------------------------
+  task automatic packer_step(int side);
+    replay_write_valid[side] = 1'b0;
+    replay_write_index[side] = '0;
+    new_flit_sent[side] = 1'b0;
+    nak_sent[side] = 1'b0;
+    resend_ready[side] = 1'b0;
+
+    if (phase == 0) begin
+      packer_control[side] = '0;
+      packer_control[side].ack = control_ack[side];
+      packer_control[side].nak_kind = control_nak_kind[side];
+      packer_control[side].nak_offset = control_nak_offset[side];
+      if (control_nak_kind[side] != NakNone) begin
+        nak_sent[side] = 1'b1;
+        if (control_nak_kind[side] == NakSelective) begin
+          selective_naks[side][8'(control_ack[side]+1+control_nak_offset[side])]++;
+        end else begin
+          go_back_naks[side]++;
+        end
+      end
+
+      if (resend_valid[side]) begin
+        packer_mode[side] = PackerResend;
+        packer_control[side].flit_type = FlitPayload;
+        packer_control[side].sequence_number = resend_sequence[side];
+        resends[side][resend_sequence[side]]++;
+        resend_total[side]++;
+      end else if (tx_budget[side] > 0 && !window_full[side] && ($urandom_range(
+              999
+          ) < tx_load_permille[side])) begin
+        packer_mode[side] = PackerNew;
+        packer_new_number[side] = tx_new_count[side];
+        packer_data[side] = flit_content(side, tx_new_count[side]);
+        packer_control[side].flit_type = FlitPayload;
+        packer_control[side].sequence_number = next_sequence[side];
+        tx_new_count[side]++;
+        tx_budget[side]--;
+        new_flit_sent[side] = 1'b1;
+        if (next_sequence[side] != 8'(packer_new_number[side])) begin
+          fail($sformatf(
+               "side %0d new flit %0d got sequence %0d",
+               side,
+               packer_new_number[side],
+               next_sequence[side]
+               ));
+        end
+      end else begin
+        packer_mode[side] = PackerNop;
+        packer_data[side] = '0;
+        packer_control[side].flit_type = FlitNop;
+        packer_control[side].sequence_number = next_sequence[side];
+      end
+    end
+
+    if (packer_mode[side] == PackerNew) begin
+      replay_write_valid[side] = 1'b1;
+      replay_write_sequence[side] = packer_control[side].sequence_number;
+      replay_write_index[side] = 2'(phase);
+      replay_write_data[side] = packer_data[side][BeatWidth*phase+:BeatWidth];
+    end
+
+    if (packer_mode[side] == PackerResend) begin
+      resend_ready[side] = 1'b1;
+      if (!resend_valid[side] || resend_index[side] != 2'(phase) ||
+          resend_sequence[side] != packer_control[side].sequence_number) begin
+        fail($sformatf("side %0d resend beat %0d missing or out of order", side, phase));
+      end
+      packer_data[side][BeatWidth*phase+:BeatWidth] = resend_data[side];
+    end
+
+    if (phase == 3) begin
+      channel_push(side);
+    end
+  endtask
+
+  task automatic channel_push(int side);
+    channel_entry_t entry;
+    entry.control = packer_control[side];
+    entry.data = packer_data[side];
+    entry.due_slot = slot + longint'(channel_delay[side]);
+    entry.corrupt = 1'b0;
+
+    if (blackout[side]) begin
+      entry.corrupt = 1'b1;
+    end
+    if (target_valid[side] && entry.control.flit_type == FlitPayload &&
+        entry.control.sequence_number == target_sequence[side] && target_times[side] > 0) begin
+      entry.corrupt = 1'b1;
+      target_times[side]--;
+    end
+    if (burst_left[side] > 0) begin
+      entry.corrupt = 1'b1;
+      burst_left[side]--;
+    end else if ($urandom_range(999) < burst_permille[side]) begin
+      entry.corrupt = 1'b1;
+      burst_left[side] = int'($urandom_range(3, 1));
+    end else if ($urandom_range(999) < corrupt_permille[side]) begin
+      entry.corrupt = 1'b1;
+    end
+    if ($urandom_range(999) < drop_permille[side]) begin
+      return;
+    end
+    if (channel[side].size() >= ChannelLimit) begin
+      fail("channel overflow");
+      return;
+    end
+    channel[side].push_back(entry);
+  endtask
+
+  // Side r receives from side 1 - r
+  logic [WideWidth-1:0] deliver_second_half[Sides];
+  logic flit_valid_last[Sides];
+
+  task automatic channel_deliver(int receiver);
+    int sender;
+    channel_entry_t entry;
+    sender = 1 - receiver;
+    flit_valid[receiver] = 1'b0;
+    flit_half[receiver] = 1'b0;
+
+    if (phase == 0 && channel[sender].size() > 0 && channel[sender][0].due_slot <= slot) begin
+      entry = channel[sender].pop_front();
+      flit_valid[receiver] = 1'b1;
+      flit_half[receiver] = 1'b0;
+      flit_data[receiver] = entry.data[WideWidth-1:0];
+      deliver_second_half[receiver] = entry.data[FlitWidth-1:WideWidth];
+      if (entry.corrupt) begin
+        flit_good[receiver] = 1'b0;
+        flit_control[receiver] = ikr_link_control_t'(48'({$urandom, $urandom}));
+        flit_data[receiver] = ~flit_data[receiver];
+        deliver_second_half[receiver] = ~deliver_second_half[receiver];
+      end else begin
+        flit_good[receiver] = 1'b1;
+        flit_control[receiver] = entry.control;
+      end
+    end else if (phase == 1 && flit_valid_last[receiver]) begin
+      flit_valid[receiver] = 1'b1;
+      flit_half[receiver]  = 1'b1;
+      flit_data[receiver]  = deliver_second_half[receiver];
+    end
+    flit_valid_last[receiver] = flit_valid[receiver] && !flit_half[receiver];
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Unpacker model: reads flit U in two halves, checks it and releases it
+  // ---------------------------------------------------------------------------
+  task automatic unpacker_step(int side);
+    int sender;
+    flit_data_t expected_content;
+    sender = 1 - side;
+    hold_read_enable[side] = 1'b0;
+    hold_read_half[side] = 1'b0;
+    hold_release[side] = 1'b0;
+
+    case (unpack_state[side])
+      0: begin
+        if (hold_available[side] && !unpack_hold[side] && ($urandom_range(
+                999
+            ) >= unpack_stall_permille[side])) begin
+          hold_read_enable[side] = 1'b1;
+          hold_read_half[side] = 1'b0;
+          unpack_state[side] = 1;
+        end
+      end
+      1: begin
+        unpack_data[side][WideWidth-1:0] = hold_read_data[side];
+        hold_read_enable[side] = 1'b1;
+        hold_read_half[side] = 1'b1;
+        unpack_state[side] = 2;
+      end
+      default: begin
+        unpack_data[side][FlitWidth-1:WideWidth] = hold_read_data[side];
+        expected_content = flit_content(sender, rx_count[side]);
+        if (rx_count[side] >= tx_new_count[sender]) begin
+          fail($sformatf("side %0d delivered flit %0d that was never sent", side, rx_count[side]));
+        end else if (!tlp_region_equal(unpack_data[side], expected_content)) begin
+          fail($sformatf(
+               "side %0d delivered flit %0d out of order or corrupt (got number %0d)",
+               side,
+               rx_count[side],
+               unpack_data[side][31:0]
+               ));
+        end
+        rx_count[side]++;
+        hold_release[side] = 1'b1;
+        unpack_state[side] = 0;
+      end
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  task automatic monitor_step(int side);
+    int step;
+    if (report[side].events[ErrReplay]) begin
+      replay_events[side]++;
+    end
+    if (report[side].events[ErrReplayStall]) begin
+      stall_events[side]++;
+    end
+    step = int'(8'(acked_sequence[side] - last_acked[side]));
+    if (step > max_ack_step[side]) begin
+      max_ack_step[side] = step;
+    end
+    if (step == int'(Cfg.replay_depth)) begin
+      ack_steps_of_depth[side]++;
+    end
+    last_acked[side] = acked_sequence[side];
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      for (int side = 0; side < Sides; side++) begin
+        monitor_step(side);
+        packer_step(side);
+        channel_deliver(side);
+        unpacker_step(side);
+      end
+      phase = (phase + 1) % 4;
+      if (phase == 0) begin
+        slot++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequencing
+  // ---------------------------------------------------------------------------
+  task automatic reset_all();
+    rst_n = 1'b0;
+    cycle = 0;
+    slot = 0;
+    phase = 0;
+    test_errors = 0;
+    for (int side = 0; side < Sides; side++) begin
+      control[side] = '0;
+      control[side].ack_timeout = 16'd1000;
+      control[side].nak_timeout = 16'd800;
+      link_up[side] = 1'b1;
+      recovery_exit[side] = 1'b0;
+      replay_write_valid[side] = 1'b0;
+      replay_write_sequence[side] = '0;
+      replay_write_index[side] = '0;
+      replay_write_data[side] = '0;
+      resend_ready[side] = 1'b0;
+      new_flit_sent[side] = 1'b0;
+      nak_sent[side] = 1'b0;
+      flit_valid[side] = 1'b0;
+      flit_half[side] = 1'b0;
+      flit_data[side] = '0;
+      flit_control[side] = '0;
+      flit_good[side] = 1'b0;
+      flit_valid_last[side] = 1'b0;
+      hold_read_enable[side] = 1'b0;
+      hold_read_half[side] = 1'b0;
+      hold_release[side] = 1'b0;
+      tx_budget[side] = 0;
+      tx_load_permille[side] = 1000;
+      tx_new_count[side] = 0;
+      rx_count[side] = 0;
+      channel[side].delete();
+      channel_delay[side] = 8;
+      corrupt_permille[side] = 0;
+      drop_permille[side] = 0;
+      burst_permille[side] = 0;
+      burst_left[side] = 0;
+      blackout[side] = 1'b0;
+      target_valid[side] = 1'b0;
+      target_sequence[side] = '0;
+      target_times[side] = 0;
+      unpack_stall_permille[side] = 0;
+      unpack_hold[side] = 1'b0;
+      for (int s = 0; s < 256; s++) begin
+        selective_naks[side][s] = 0;
+        resends[side][s] = 0;
+      end
+      go_back_naks[side] = 0;
+      resend_total[side] = 0;
+      replay_events[side] = 0;
+      stall_events[side] = 0;
+      max_ack_step[side] = 0;
+      ack_steps_of_depth[side] = 0;
+      last_acked[side] = '0;
+      packer_mode[side] = PackerNop;
+      packer_data[side] = '0;
+      packer_control[side] = '0;
+      unpack_state[side] = 0;
+    end
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Wait until every flit is delivered and acked on both sides
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    while (waited < limit) begin
+      if (tx_budget[0] == 0 && tx_budget[1] == 0 && rx_count[1] == tx_new_count[0] &&
+          rx_count[0] == tx_new_count[1] && acked_sequence[0] == next_sequence[0] &&
+          acked_sequence[1] == next_sequence[1] && !resend_valid[0] && !resend_valid[1]) begin
+        break;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      fail($sformatf(
+           "no progress: sent %0d/%0d delivered %0d/%0d, A %0d/%0d S %0d/%0d",
+           tx_new_count[0],
+           tx_new_count[1],
+           rx_count[1],
+           rx_count[0],
+           acked_sequence[0],
+           acked_sequence[1],
+           next_sequence[0],
+           next_sequence[1]
+           ));
+    end
+  endtask
+
+  task automatic finish_test();
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS %s (%0d cycles, flits %0d/%0d, resends %0d/%0d, go-back NAKs %0d/%0d)",
+               test_name, cycle, tx_new_count[0], tx_new_count[1], resend_total[0],
+               resend_total[1], go_back_naks[0], go_back_naks[1]);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", test_name, test_errors);
+    end
+  endtask
+
+  // Both directions, no errors, idle gaps for NOPs
+  task automatic test_clean();
+    test_name = "clean";
+    reset_all();
+    for (int side = 0; side < Sides; side++) begin
+      tx_budget[side] = 600;
+      tx_load_permille[side] = 850;
+      unpack_stall_permille[side] = 100;
+    end
+    drain(40000);
+    for (int side = 0; side < Sides; side++) begin
+      if (resend_total[side] != 0 || go_back_naks[side] != 0) begin
+        fail($sformatf("side %0d resent on a clean link", side));
+      end
+    end
+    finish_test();
+  endtask
+
+  // Random corruption, bursts and losses in both directions
+  task automatic test_noisy(int seed_flits, int permille, int delay);
+    test_name = $sformatf("noisy_%0d_permille_delay_%0d", permille, delay);
+    reset_all();
+    for (int side = 0; side < Sides; side++) begin
+      tx_budget[side] = seed_flits;
+      tx_load_permille[side] = 950;
+      corrupt_permille[side] = permille;
+      burst_permille[side] = permille / 4;
+      drop_permille[side] = permille / 4;
+      channel_delay[side] = delay;
+      unpack_stall_permille[side] = 200;
+    end
+    drain(400000);
+    finish_test();
+  endtask
+
+  // A payload flit lost just before the link goes idle is NAKed once and resent once
+  task automatic test_tail_nak_once();
+    logic [SeqWidth-1:0] lost;
+    test_name = "tail_nak_once";
+    reset_all();
+    tx_budget[0] = 20;
+    lost = 8'd19;
+    target_valid[0] = 1'b1;
+    target_sequence[0] = lost;
+    target_times[0] = 1;
+    drain(20000);
+    if (Cfg.selective_replay) begin
+      if (selective_naks[1][lost] != 1) begin
+        fail($sformatf("sequence %0d NAKed %0d times", lost, selective_naks[1][lost]));
+      end
+      if (resends[0][lost] != 1 || resend_total[0] != 1) begin
+        fail($sformatf(
+             "sequence %0d resent %0d times, %0d resends in all",
+             lost,
+             resends[0][lost],
+             resend_total[0]
+             ));
+      end
+      if (go_back_naks[1] != 0) begin
+        fail("go-back-N NAK after a single lost tail flit");
+      end
+    end else if (go_back_naks[1] != 1 || resend_total[0] != 1) begin
+      fail($sformatf(
+           "lite: %0d go-back NAKs and %0d resends for one lost tail flit",
+           go_back_naks[1],
+           resend_total[0]
+           ));
+    end
+    if (stall_events[0] != 0) begin
+      fail("ack timer expired");
+    end
+    finish_test();
+  endtask
+
+  // A full window with every ack lost across a recovery, then one ack of A + 127
+  task automatic test_ack_step_full_window();
+    test_name = "ack_step_full_window";
+    reset_all();
+    for (int side = 0; side < Sides; side++) begin
+      control[side].ack_timeout = 16'd0;
+    end
+    blackout[1]  = 1'b1;
+    tx_budget[0] = 200;
+    while (!(window_full[0] && expected_sequence[1] == next_sequence[0])) begin
+      @(negedge clk);
+      if (cycle > 20000) begin
+        fail("window never filled");
+        break;
+      end
+    end
+    link_up[0] = 1'b0;
+    link_up[1] = 1'b0;
+    wait_cycles(50);
+    link_up[0] = 1'b1;
+    link_up[1] = 1'b1;
+    recovery_exit[0] = 1'b1;
+    recovery_exit[1] = 1'b1;
+    @(negedge clk);
+    recovery_exit[0] = 1'b0;
+    recovery_exit[1] = 1'b0;
+    wait_cycles(200);
+    blackout[1] = 1'b0;
+    drain(40000);
+    if (ack_steps_of_depth[0] == 0) begin
+      fail($sformatf("no ack step of %0d seen, largest %0d", Cfg.replay_depth, max_ack_step[0]));
+    end
+    finish_test();
+  endtask
+
+  // One lost flit in the middle of back-to-back traffic in both directions
+  task automatic test_resend_back_to_back();
+    test_name = "resend_back_to_back";
+    reset_all();
+    for (int side = 0; side < Sides; side++) begin
+      tx_budget[side] = 400;
+      target_valid[side] = 1'b1;
+      target_sequence[side] = 8'd50 + 8'(side);
+      target_times[side] = 1;
+    end
+    corrupt_permille[0] = 0;
+    drain(40000);
+    for (int side = 0; side < Sides; side++) begin
+      if (resends[side][8'd50+8'(side)] == 0) begin
+        fail($sformatf("side %0d never resent the lost flit", side));
+      end
+      if (Cfg.selective_replay && resend_total[side] != 1) begin
+        fail($sformatf("side %0d resent %0d flits for one loss", side, resend_total[side]));
+      end
+    end
+    finish_test();
+  endtask
+
+  // A lost flit whose first resend is lost too: the NAK timer falls back to go-back-N
+  task automatic test_nak_timeout();
+    test_name = "nak_timeout";
+    reset_all();
+    tx_budget[0] = 300;
+    tx_load_permille[0] = 900;
+    target_valid[0] = 1'b1;
+    target_sequence[0] = 8'd30;
+    target_times[0] = 2;
+    drain(40000);
+    if (go_back_naks[1] == 0) begin
+      fail("no go-back-N NAK after a lost resend");
+    end
+    finish_test();
+  endtask
+
+  // The unpacker stops long enough for the window to overflow
+  task automatic test_hold_overflow();
+    test_name = "hold_overflow";
+    reset_all();
+    tx_budget[0]   = 400;
+    tx_budget[1]   = 100;
+    unpack_hold[1] = 1'b1;
+    wait_cycles(1500);
+    unpack_hold[1] = 1'b0;
+    drain(60000);
+    if (go_back_naks[1] == 0) begin
+      fail("no go-back-N NAK after the hold buffer filled");
+    end
+    finish_test();
+  endtask
+
+  // Every flit back to the sender is lost for longer than the ack timeout
+  task automatic test_ack_timeout();
+    test_name = "ack_timeout";
+    reset_all();
+    tx_budget[0] = 60;
+    blackout[1]  = 1'b1;
+    wait_cycles(3000);
+    blackout[1] = 1'b0;
+    drain(40000);
+    if (stall_events[0] == 0) begin
+      fail("ack timer never expired");
+    end
+    finish_test();
+  endtask
+
+  // Recovery in the middle of traffic resends from A
+  task automatic test_recovery();
+    test_name = "recovery";
+    reset_all();
+    for (int side = 0; side < Sides; side++) begin
+      tx_budget[side] = 500;
+      corrupt_permille[side] = 5;
+    end
+    wait_cycles(600);
+    for (int side = 0; side < Sides; side++) begin
+      blackout[side] = 1'b1;
+    end
+    wait_cycles(100);
+    for (int side = 0; side < Sides; side++) begin
+      link_up[side] = 1'b0;
+    end
+    wait_cycles(100);
+    for (int side = 0; side < Sides; side++) begin
+      link_up[side] = 1'b1;
+      blackout[side] = 1'b0;
+      recovery_exit[side] = 1'b1;
+    end
+    @(negedge clk);
+    for (int side = 0; side < Sides; side++) begin
+      recovery_exit[side] = 1'b0;
+    end
+    drain(60000);
+    finish_test();
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    rst_n  = 1'b0;
+    test_clean();
+    test_tail_nak_once();
+    test_resend_back_to_back();
+    test_ack_step_full_window();
+    test_nak_timeout();
+    test_hold_overflow();
+    test_ack_timeout();
+    test_recovery();
+    test_noisy(3000, 10, 8);
+    test_noisy(2000, 10, 25);
+    test_noisy(1500, 40, 8);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "replay unit tests failed");
+    end
+    $finish;
+  end
+
+endmodule

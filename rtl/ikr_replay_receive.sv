@@ -1,0 +1,402 @@
+// Receive half of the replay engine: expected sequence E, hold buffer, receive window and NAKs.
+// A good payload flit inside the window [E, U + depth) is written to the hold buffer at slot
+// sequence mod depth, and E then steps over every consecutive filled slot. Gaps that a held
+// flit or a NOP reveals are NAKed selectively once, and a NAK that times out, or a flit beyond
+// the window, drops the held flits and falls back to go-back-N for E. The decision is taken in
+// the cycle after the first half arrives, so the second half is written straight from the input.
+module ikr_replay_receive
+  import ikr_pkg::*;
+#(
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] nak_timeout,
+    input logic link_up,
+
+    input logic flit_valid,
+    input logic flit_half,
+    input logic [WideWidth-1:0] flit_data,
+    input ikr_flit_type_e flit_type,
+    input logic [SeqWidth-1:0] flit_sequence,
+    input logic flit_good,
+
+    output logic [SeqWidth-1:0] control_ack,
+    output ikr_nak_kind_e control_nak_kind,
+    output logic [NakOffsetWidth-1:0] control_nak_offset,
+    input logic nak_sent,
+
+    output logic hold_available,
+    input logic hold_read_enable,
+    input logic hold_read_half,
+    output logic [WideWidth-1:0] hold_read_data,
+    input logic hold_release,
+
+    output logic [SeqWidth-1:0] expected_sequence
+);
+
+  localparam int unsigned HoldDepth = Cfg.hold_depth;
+  localparam int unsigned SlotWidth = (HoldDepth > 1) ? $clog2(HoldDepth) : 1;
+  localparam int unsigned RunWidth = $clog2(HoldDepth + 1);
+  localparam int unsigned RowAddressWidth = SlotWidth + 1;
+  localparam bit SelectiveReplay = Cfg.selective_replay;
+
+  typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [HoldDepth-1:0] slots_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  // Slot vector helpers
+  function automatic slots_t rotate_left(slots_t value, slot_t amount);
+    return (value << amount) | (value >> (HoldDepth - int'(amount)));
+  endfunction
+
+  function automatic slots_t rotate_right(slots_t value, slot_t amount);
+    return (value >> amount) | (value << (HoldDepth - int'(amount)));
+  endfunction
+
+  function automatic slots_t low_mask(seq_t count);
+    slots_t mask;
+    for (int i = 0; i < HoldDepth; i++) begin
+      mask[i] = (seq_t'(i) < count);
+    end
+    return mask;
+  endfunction
+
+  // Slots of the sequences [first, first + count), count at most the depth
+  function automatic slots_t range_mask(slot_t first, seq_t count);
+    return rotate_left(low_mask(count), first);
+  endfunction
+
+  function automatic logic [RunWidth-1:0] first_set(slots_t value);
+    logic [RunWidth-1:0] index;
+    index = RunWidth'(HoldDepth);
+    for (int i = HoldDepth - 1; i >= 0; i--) begin
+      if (value[i]) begin
+        index = RunWidth'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Sequence state
+  seq_t   expected;  // E
+  seq_t   unread;  // U
+  seq_t   room;
+  slots_t filled;
+  slots_t nak_pending;
+  slots_t nak_waiting;
+  logic   go_back;
+  logic   go_back_nak_pending;
+  logic   go_back_nak_waiting;
+
+  assign room = unread + seq_t'(HoldDepth) - expected;
+  assign expected_sequence = expected;
+  assign hold_available = (unread != expected);
+
+  // Arrival capture
+  logic arrival_valid;
+  logic arrival_payload;
+  seq_t arrival_sequence;
+  logic [WideWidth-1:0] first_half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_valid <= 1'b0;
+      arrival_payload <= 1'b0;
+      arrival_sequence <= '0;
+    end else begin
+      arrival_valid <= flit_valid && !flit_half && flit_good &&
+          (flit_type inside {FlitNop, FlitPayload});
+      if (flit_valid && !flit_half) begin
+        arrival_payload  <= (flit_type == FlitPayload);
+        arrival_sequence <= flit_sequence;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flit_valid && !flit_half) begin
+      first_half <= flit_data;
+    end
+  end
+
+  // Window decision
+  seq_t  ahead;
+  slot_t arrival_slot;
+  logic  in_window;
+  logic  take_write;
+  logic  take_expected;
+  logic  take_go_back;
+  logic  take_renak;
+  seq_t  mark_count;
+
+  assign ahead = arrival_sequence - expected;
+  assign arrival_slot = arrival_sequence[SlotWidth-1:0];
+  assign in_window = (ahead < room);
+
+  always_comb begin
+    take_write = 1'b0;
+    take_expected = 1'b0;
+    take_go_back = 1'b0;
+    take_renak = 1'b0;
+    mark_count = '0;
+    if (arrival_valid && arrival_payload && !ahead[SeqWidth-1]) begin
+      if (go_back) begin
+        if (ahead == '0) begin
+          take_write = in_window;
+          take_expected = in_window;
+          take_renak = !in_window;
+        end
+      end else if (!in_window || (!SelectiveReplay && (ahead != '0))) begin
+        take_go_back = 1'b1;
+      end else if (!filled[arrival_slot]) begin
+        take_write = 1'b1;
+        take_expected = (ahead == '0);
+        mark_count = ahead;
+      end
+    end else if (arrival_valid && !arrival_payload && !go_back && (ahead != '0) &&
+                 (ahead <= seq_t'(128))) begin
+      if (SelectiveReplay) begin
+        mark_count = (ahead < room) ? ahead : room;
+      end else begin
+        take_go_back = 1'b1;
+      end
+    end
+  end
+
+  // Hold buffer writes, second half first
+  logic row0_pending;
+  slot_t row0_slot;
+  logic ram_write_enable;
+  logic [RowAddressWidth-1:0] ram_write_address;
+  logic [WideWidth-1:0] ram_write_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row0_pending <= 1'b0;
+      row0_slot <= '0;
+    end else begin
+      row0_pending <= take_write;
+      row0_slot <= arrival_slot;
+    end
+  end
+
+  assign ram_write_enable = take_write || row0_pending;
+  assign ram_write_address = take_write ? {arrival_slot, 1'b1} : {row0_slot, 1'b0};
+  assign ram_write_data = take_write ? flit_data : first_half;
+
+  // Advance E over consecutive filled slots
+  logic advance_pending;
+  logic step_valid;
+  seq_t step;
+  seq_t run;
+  seq_t advance_step;
+
+  assign run = seq_t'(first_set(~rotate_right(filled, expected[SlotWidth-1:0])));
+  assign advance_step = (run < room) ? run : room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance_pending <= 1'b0;
+      step_valid <= 1'b0;
+      step <= '0;
+    end else begin
+      advance_pending <= take_expected;
+      step_valid <= advance_pending;
+      step <= advance_step;
+    end
+  end
+
+  // NAK timer
+  logic nak_outstanding;
+  logic pipeline_busy;
+  logic [15:0] nak_timer;
+  logic nak_timer_due;
+  logic timer_go_back;
+  logic timer_renak;
+
+  assign nak_outstanding = go_back ? go_back_nak_waiting : (|nak_waiting);
+  assign pipeline_busy = arrival_valid || advance_pending || step_valid;
+  assign nak_timer_due = link_up && nak_outstanding && (nak_timeout != '0) &&
+      (nak_timer >= nak_timeout);
+  assign timer_renak = nak_timer_due && go_back;
+  assign timer_go_back = nak_timer_due && !go_back && !pipeline_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_timer <= '0;
+    end else if (!nak_outstanding || step_valid || timer_renak || timer_go_back) begin
+      nak_timer <= '0;
+    end else if (link_up && !nak_timer_due) begin
+      nak_timer <= nak_timer + 1'b1;
+    end
+  end
+
+  // NAK to send
+  logic select_valid;
+  seq_t select_sequence;
+  logic [RunWidth-1:0] select_offset;
+  logic present_go_back;
+  logic present_selective;
+  logic enter_go_back;
+
+  assign select_offset = first_set(rotate_right(nak_pending, expected[SlotWidth-1:0]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid <= 1'b0;
+      select_sequence <= '0;
+    end else begin
+      select_valid <= |nak_pending;
+      select_sequence <= expected + seq_t'(select_offset);
+    end
+  end
+
+  assign present_go_back = go_back && go_back_nak_pending;
+  // Present a selection only while its slot is still pending and inside the window, because
+  // it was taken from the flags of the cycle before.
+  assign present_selective = !go_back && select_valid &&
+      nak_pending[select_sequence[SlotWidth-1:0]] && ((select_sequence - expected) < room);
+  assign control_ack = expected - 1'b1;
+  assign control_nak_kind = present_go_back ? NakGoBackN :
+      (present_selective ? NakSelective : NakNone);
+  assign control_nak_offset = present_selective ? NakOffsetWidth'(select_sequence - expected) : '0;
+
+  // Slot state update
+  slots_t write_mask;
+  slots_t release_mask;
+  slots_t sent_mask;
+  slots_t missing_mask;
+  slots_t keep_mask;
+
+  assign enter_go_back = take_go_back || timer_go_back;
+  assign write_mask = take_write ? slots_t'(1) << arrival_slot : '0;
+  assign release_mask = hold_release ? slots_t'(1) << unread[SlotWidth-1:0] : '0;
+  assign sent_mask = (nak_sent && present_selective) ?
+      slots_t'(1) << select_sequence[SlotWidth-1:0] : '0;
+  assign missing_mask = SelectiveReplay ? range_mask(
+      expected[SlotWidth-1:0], mark_count
+  ) & ~filled & ~nak_waiting : '0;
+  assign keep_mask = range_mask(unread[SlotWidth-1:0], expected - unread);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled <= '0;
+      nak_pending <= '0;
+      nak_waiting <= '0;
+    end else if (enter_go_back) begin
+      filled <= filled & keep_mask & ~release_mask;
+      nak_pending <= '0;
+      nak_waiting <= '0;
+    end else begin
+      filled <= (filled | write_mask) & ~release_mask;
+      nak_pending <= (nak_pending | missing_mask) & ~write_mask & ~sent_mask;
+      nak_waiting <= (nak_waiting | sent_mask) & ~write_mask;
+    end
+  end
+
+  // Go-back-N state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_back <= 1'b0;
+      go_back_nak_pending <= 1'b0;
+      go_back_nak_waiting <= 1'b0;
+    end else if (enter_go_back) begin
+      go_back <= 1'b1;
+      go_back_nak_pending <= 1'b1;
+      go_back_nak_waiting <= 1'b0;
+    end else if (go_back && take_expected) begin
+      go_back <= 1'b0;
+      go_back_nak_pending <= 1'b0;
+      go_back_nak_waiting <= 1'b0;
+    end else if (take_renak || timer_renak) begin
+      go_back_nak_pending <= 1'b1;
+      go_back_nak_waiting <= 1'b0;
+    end else if (nak_sent && present_go_back) begin
+      go_back_nak_pending <= 1'b0;
+      go_back_nak_waiting <= 1'b1;
+    end
+  end
+
+  // Sequence update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected <= '0;
+      unread   <= '0;
+    end else begin
+      if (step_valid) begin
+        expected <= expected + step;
+      end
+      if (hold_release) begin
+        unread <= unread + 1'b1;
+      end
+    end
+  end
+
+  ikr_ram_1r1w #(
+      .Width(WideWidth),
+      .Depth(2 * HoldDepth)
+  ) u_hold_ram (
+      .clk          (clk),
+      .write_enable (ram_write_enable),
+      .write_address(ram_write_address),
+      .write_data   (ram_write_data),
+      .read_enable  (hold_read_enable),
+      .read_address ({unread[SlotWidth-1:0], hold_read_half}),
+      .read_data    (hold_read_data)
+  );
+
+`ifndef SYNTHESIS
+  // Shadow count of free slots, kept apart from the filled flags
+  logic [RunWidth:0] free_slots;
+  logic [RunWidth:0] dropped;
+
+  assign dropped = enter_go_back ? (RunWidth + 1)'($countones(
+      filled & ~keep_mask & ~release_mask
+  )) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_slots <= (RunWidth + 1)'(HoldDepth);
+    end else begin
+      free_slots <= free_slots + (RunWidth + 1)'(hold_release) + dropped -
+          (RunWidth + 1)'(take_write);
+    end
+  end
+
+  slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) free_slots + (RunWidth + 1)'($countones(
+      filled
+  )) == (RunWidth + 1)'(HoldDepth));
+  no_write_to_unread_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) take_write |-> !filled[arrival_slot]);
+  write_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_write |-> (arrival_sequence - unread) < seq_t'(HoldDepth));
+  accepted_slots_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) (filled & keep_mask) == keep_mask);
+  unread_behind_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) (expected - unread) <= seq_t'(HoldDepth));
+  one_write_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_write && row0_pending));
+  second_half_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_valid && !flit_half |=> flit_valid && flit_half);
+  bursts_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_valid && flit_half |=> !flit_valid ##1 !flit_valid);
+  write_with_second_half :
+  assert property (@(posedge clk) disable iff (!rst_n) take_write |-> flit_valid && flit_half);
+  read_only_available :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_read_enable |-> hold_available);
+  release_only_available :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_release |-> hold_available);
+  nak_states_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (nak_pending & nak_waiting) == '0 && (nak_pending & filled) == '0);
+  no_selective_in_go_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go_back |-> nak_pending == '0 && nak_waiting == '0);
+`endif
+
+endmodule

@@ -1,0 +1,409 @@
+// Transmit half of the replay engine: replay buffer, ack and NAK processing, resend scheduling.
+// Every new payload flit is kept in a 1R1W RAM as two 1024-bit rows until an ack passes it.
+// Acks and NAKs from good received flits pass a live-window check one stage apart, so the NAK
+// check sees the updated A. Resends come from a queue of selectively NAKed sequences first and
+// then from the go-back-N pointer, and are read a row ahead so the packer gets four beats back to
+// back.
+module ikr_replay_transmit
+  import ikr_pkg::*;
+#(
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] ack_timeout,
+    input logic link_up,
+    input logic recovery_exit,
+
+    input logic replay_write_valid,
+    input logic [SeqWidth-1:0] replay_write_sequence,
+    input logic [1:0] replay_write_index,
+    input logic [BeatWidth-1:0] replay_write_data,
+
+    output logic resend_valid,
+    input logic resend_ready,
+    output logic [SeqWidth-1:0] resend_sequence,
+    output logic [1:0] resend_index,
+    output logic [BeatWidth-1:0] resend_data,
+
+    output logic [SeqWidth-1:0] next_sequence,
+    output logic window_full,
+    input logic new_flit_sent,
+
+    input logic flit_valid,
+    input logic flit_half,
+    input ikr_flit_type_e flit_type,
+    input logic [SeqWidth-1:0] flit_ack,
+    input ikr_nak_kind_e flit_nak_kind,
+    input logic [NakOffsetWidth-1:0] flit_nak_offset,
+    input logic flit_good,
+
+    output logic [SeqWidth-1:0] acked_sequence,
+    output logic nak_accepted,
+    output logic ack_timer_expired
+);
+
+  localparam int unsigned ReplayDepth = Cfg.replay_depth;
+  localparam int unsigned SlotWidth = $clog2(ReplayDepth);
+  localparam int unsigned RowAddressWidth = SlotWidth + 1;
+  localparam int unsigned SelectiveQueueDepth = 32;
+  localparam bit SelectiveReplay = Cfg.selective_replay;
+
+  typedef logic [SeqWidth-1:0] seq_t;
+
+  // Sequence state
+  seq_t oldest;  // A
+  seq_t next;  // S
+  seq_t unacked;
+
+  assign unacked = next - oldest;
+  assign next_sequence = next;
+  assign acked_sequence = oldest;
+  assign window_full = (unacked == seq_t'(ReplayDepth));
+
+  // Partner control capture
+  logic control_valid;
+  seq_t control_ack;
+  ikr_nak_kind_e control_nak_kind;
+  logic [NakOffsetWidth-1:0] control_nak_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_valid <= 1'b0;
+      control_ack <= '0;
+      control_nak_kind <= NakNone;
+      control_nak_offset <= '0;
+    end else begin
+      control_valid <= flit_valid && !flit_half && flit_good &&
+          (flit_type inside {FlitNop, FlitPayload});
+      if (flit_valid && !flit_half) begin
+        control_ack <= flit_ack;
+        control_nak_kind <= flit_nak_kind;
+        control_nak_offset <= flit_nak_offset;
+      end
+    end
+  end
+
+  // Ack window check
+  seq_t ack_step;
+  logic ack_take;
+  seq_t oldest_after_ack;
+
+  assign ack_step = control_ack + 1'b1 - oldest;
+  assign ack_take = control_valid && (ack_step != '0) && (ack_step <= unacked);
+  assign oldest_after_ack = ack_take ? control_ack + 1'b1 : oldest;
+
+  // NAK stage, one cycle behind the ack
+  logic nak_valid;
+  ikr_nak_kind_e nak_kind;
+  seq_t nak_sequence;
+  logic nak_live;
+  logic nak_go_back;
+  logic nak_queue;
+  logic [ReplayDepth-1:0] naked;
+  logic [SlotWidth-1:0] nak_slot;
+  logic queue_push_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_valid <= 1'b0;
+      nak_kind <= NakNone;
+      nak_sequence <= '0;
+    end else begin
+      nak_valid <= control_valid && (control_nak_kind inside {NakSelective, NakGoBackN});
+      nak_kind <= control_nak_kind;
+      nak_sequence <= control_ack + 1'b1 + seq_t'(control_nak_offset);
+    end
+  end
+
+  assign nak_slot = nak_sequence[SlotWidth-1:0];
+  assign nak_live = nak_valid && ((nak_sequence - oldest) < unacked);
+  assign nak_go_back = nak_live &&
+      ((nak_kind == NakGoBackN) || !SelectiveReplay || naked[nak_slot] || !queue_push_ready);
+  assign nak_queue = nak_live && !nak_go_back;
+  assign nak_accepted = nak_live;
+
+  // NAKed-once flags, cleared when the slot takes a new flit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      naked <= '0;
+    end else begin
+      if (replay_write_valid && replay_write_index == 2'd0) begin
+        naked[replay_write_sequence[SlotWidth-1:0]] <= 1'b0;
+      end
+      if (nak_queue) begin
+        naked[nak_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Ack timer
+  logic [15:0] ack_timer;
+
+  assign ack_timer_expired = link_up && (ack_timeout != '0) && (unacked != '0) &&
+      !ack_take && (ack_timer >= ack_timeout);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_timer <= '0;
+    end else if (ack_take || (unacked == '0) || ack_timer_expired) begin
+      ack_timer <= '0;
+    end else if (link_up && (ack_timer != '1)) begin
+      ack_timer <= ack_timer + 1'b1;
+    end
+  end
+
+  // Sequence update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest <= '0;
+      next   <= '0;
+    end else begin
+      oldest <= oldest_after_ack;
+      if (new_flit_sent) begin
+        next <= next + 1'b1;
+      end
+    end
+  end
+
+  // Replay buffer writes, two beats to a row
+  logic [BeatWidth-1:0] write_stage;
+  logic ram_write_enable;
+  logic [RowAddressWidth-1:0] ram_write_address;
+  logic [WideWidth-1:0] ram_write_data;
+  logic write_open;
+  seq_t write_open_sequence;
+
+  always_ff @(posedge clk) begin
+    if (replay_write_valid && !replay_write_index[0]) begin
+      write_stage <= replay_write_data;
+    end
+  end
+
+  assign ram_write_enable = replay_write_valid && replay_write_index[0];
+  assign ram_write_address = {replay_write_sequence[SlotWidth-1:0], replay_write_index[1]};
+  assign ram_write_data = {replay_write_data, write_stage};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open <= 1'b0;
+      write_open_sequence <= '0;
+    end else if (replay_write_valid) begin
+      write_open <= (replay_write_index != 2'd3);
+      write_open_sequence <= replay_write_sequence;
+    end
+  end
+
+  // Selective resend queue
+  logic queue_push;
+  logic queue_pop;
+  logic queue_head_valid;
+  seq_t queue_head;
+  // The occupancy count is not needed, because push_ready tells a full queue.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(SelectiveQueueDepth+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign queue_push = nak_queue;
+
+  ikr_fifo #(
+      .item_t(seq_t),
+      .Depth (SelectiveQueueDepth)
+  ) u_selective_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(queue_push),
+      .push_ready(queue_push_ready),
+      .push_item (nak_sequence),
+      .pop_valid (queue_head_valid),
+      .pop_ready (queue_pop),
+      .pop_item  (queue_head),
+      .count     (queue_count)
+  );
+
+  // Resend candidates
+  logic go_back_active;
+  seq_t go_back_pointer;
+  logic head_live;
+  logic head_stale;
+  logic head_blocked;
+  logic pointer_blocked;
+  logic candidate_valid;
+  logic candidate_from_queue;
+  seq_t candidate;
+
+  function automatic logic being_written(seq_t sequence_number);
+    return (write_open && (write_open_sequence == sequence_number)) ||
+        (replay_write_valid && (replay_write_sequence == sequence_number));
+  endfunction
+
+  assign head_live = queue_head_valid && ((queue_head - oldest) < unacked);
+  assign head_stale = queue_head_valid && !head_live;
+  assign head_blocked = being_written(queue_head);
+  assign pointer_blocked = being_written(go_back_pointer);
+  assign candidate_from_queue = head_live;
+  assign candidate = head_live ? queue_head : go_back_pointer;
+  assign candidate_valid = head_live ? !head_blocked : (go_back_active && !pointer_blocked);
+
+  // Resend reader
+  logic flit_active;
+  logic row_high;
+  logic beat_high;
+  seq_t active_sequence;
+  logic resend_accept;
+  logic row_done;
+  logic flit_done;
+  logic resend_start;
+  logic ram_read_enable;
+  logic [RowAddressWidth-1:0] ram_read_address;
+  logic [WideWidth-1:0] ram_read_data;
+
+  assign resend_accept = resend_valid && resend_ready;
+  assign row_done = resend_accept && beat_high && !row_high;
+  assign flit_done = resend_accept && beat_high && row_high;
+  assign resend_start = candidate_valid && (!flit_active || flit_done);
+  assign queue_pop = head_stale || (resend_start && candidate_from_queue);
+
+  assign ram_read_enable = resend_start || row_done;
+  assign ram_read_address = resend_start ? {candidate[SlotWidth-1:0], 1'b0} :
+      {active_sequence[SlotWidth-1:0], 1'b1};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flit_active <= 1'b0;
+      row_high <= 1'b0;
+      beat_high <= 1'b0;
+      active_sequence <= '0;
+    end else if (resend_start) begin
+      flit_active <= 1'b1;
+      row_high <= 1'b0;
+      beat_high <= 1'b0;
+      active_sequence <= candidate;
+    end else if (flit_done) begin
+      flit_active <= 1'b0;
+      row_high <= 1'b0;
+      beat_high <= 1'b0;
+    end else if (row_done) begin
+      row_high  <= 1'b1;
+      beat_high <= 1'b0;
+    end else if (resend_accept) begin
+      beat_high <= 1'b1;
+    end
+  end
+
+  assign resend_valid = flit_active;
+  assign resend_sequence = active_sequence;
+  assign resend_index = {row_high, beat_high};
+  assign resend_data = beat_high ? ram_read_data[WideWidth-1:BeatWidth] :
+      ram_read_data[BeatWidth-1:0];
+
+  // Go-back-N pointer
+  logic restart;
+  seq_t restart_sequence;
+  logic pointer_step;
+  seq_t pointer_base;
+  logic active_base;
+  logic pointer_acked;
+
+  assign restart = nak_go_back || ack_timer_expired || (recovery_exit && (unacked != '0));
+  assign restart_sequence = nak_go_back ? nak_sequence : oldest;
+  assign pointer_step = resend_start && !candidate_from_queue;
+
+  always_comb begin
+    pointer_base = go_back_pointer;
+    active_base  = go_back_active;
+    if (restart) begin
+      pointer_base = restart_sequence;
+      active_base  = 1'b1;
+    end else if (pointer_step) begin
+      pointer_base = go_back_pointer + 1'b1;
+      active_base  = (go_back_pointer + 1'b1) != next;
+    end
+  end
+
+  assign pointer_acked = ack_take && ((pointer_base - oldest) < ack_step);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_back_active  <= 1'b0;
+      go_back_pointer <= '0;
+    end else if (active_base && pointer_acked) begin
+      go_back_active  <= (oldest_after_ack != next);
+      go_back_pointer <= oldest_after_ack;
+    end else begin
+      go_back_active  <= active_base;
+      go_back_pointer <= pointer_base;
+    end
+  end
+
+  ikr_ram_1r1w #(
+      .Width(WideWidth),
+      .Depth(2 * ReplayDepth)
+  ) u_replay_ram (
+      .clk          (clk),
+      .write_enable (ram_write_enable),
+      .write_address(ram_write_address),
+      .write_data   (ram_write_data),
+      .read_enable  (ram_read_enable),
+      .read_address (ram_read_address),
+      .read_data    (ram_read_data)
+  );
+
+`ifndef SYNTHESIS
+  // Shadow count of free slots, kept apart from A and S
+  logic [SeqWidth:0] free_slots;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_slots <= (SeqWidth + 1)'(ReplayDepth);
+    end else begin
+      free_slots <= free_slots + (ack_take ? (SeqWidth + 1)'(ack_step) : '0) -
+          (SeqWidth + 1)'(new_flit_sent);
+    end
+  end
+
+  slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_slots + (SeqWidth + 1)'(unacked) == (SeqWidth + 1)'(ReplayDepth));
+  window_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) unacked <= seq_t'(ReplayDepth));
+  no_send_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) new_flit_sent |-> !window_full);
+  write_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_write_valid |-> (replay_write_sequence - oldest) < seq_t'(ReplayDepth));
+  write_beats_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_write_valid && replay_write_index[0] |->
+      write_open && (write_open_sequence == replay_write_sequence));
+  one_read_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(resend_start && row_done));
+  no_read_of_written_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ram_read_enable && ram_write_enable && ram_read_address == ram_write_address));
+  resend_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resend_valid && !resend_ready |=> resend_valid && $stable(
+      resend_index
+  ) && $stable(
+      resend_sequence
+  ) && $stable(
+      resend_data
+  ));
+  resend_beats_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resend_accept && (resend_index != 2'd3) |=> resend_valid &&
+      (resend_index == $past(
+      resend_index
+  ) + 2'd1) && $stable(
+      resend_sequence
+  ));
+  queue_head_only_live_or_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_head_valid);
+  pointer_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go_back_active |-> (go_back_pointer - oldest) < unacked);
+`endif
+
+endmodule
