@@ -1,0 +1,674 @@
+// Link partner: training, replay, acks and NAKs, credits, TLP packing and unpacking
+
+typedef enum int {
+  PartnerDetect,
+  PartnerPolling,
+  PartnerConfig,
+  PartnerL0,
+  PartnerRecoveryLock,
+  PartnerRecoveryConfig
+} ikr_partner_state_e;
+
+class ikr_link_partner;
+  localparam int unsigned ClassCount = 3;
+  localparam int unsigned SeqSpace = 256;
+  localparam int unsigned TrainingBytes = 12;
+
+  string name;
+  int unsigned port;
+  bit fec_enable = 1'b1;
+  ikr_partner_knobs knobs;
+  ikr_channel rx_channel;
+  ikr_completer completer;
+  ikr_requester requester;
+
+  // Training
+  ikr_partner_state_e state = PartnerDetect;
+  localparam int unsigned TsRun = 8;
+  localparam int unsigned Ts2Sent = 16;
+  int unsigned ts_run;  // consecutive counted TS1 or TS2
+  int unsigned ts2_run;  // consecutive counted TS2
+  bit ts2_reached;
+  bit ts2_counting;
+  int unsigned ts2_sent;
+  bit [7:0] link_number;
+  bit design_transmitting;
+  bit trained_once;
+  ikr_training_set_t design_training;
+  int unsigned l0_entries;
+  int unsigned recovery_entries;
+  int unsigned disabled_seen;
+
+  // Transmit side
+  ikr_tlp tx_queue[ClassCount][$];
+  bit [7:0] tx_stream[$];
+  ikr_flit_t replay[int];
+  bit [SeqWidth-1:0] seq_acked;  // A
+  bit [SeqWidth-1:0] seq_next;  // S
+  int resend[$];
+  bit naked_before[SeqSpace];
+  longint unsigned ack_progress;
+  int unsigned tlp_serial;
+
+  // Design credits as seen by the partner
+  ikr_credit_t design_initial[ClassCount];
+  bit [HeaderCreditWidth-1:0] design_header_limit[ClassCount];
+  bit [DataCreditWidth-1:0] design_data_limit[ClassCount];
+  bit [HeaderCreditWidth-1:0] header_consumed[ClassCount];
+  bit [DataCreditWidth-1:0] data_consumed[ClassCount];
+
+  // Receive side
+  bit [SeqWidth-1:0] seq_expected;  // E
+  ikr_flit_t hold[int];
+  int unsigned nak_count[SeqSpace];
+  longint unsigned nak_time[SeqSpace];
+  int pending_nak[$];
+  bit go_back_mode;
+  bit go_back_pending;
+  longint unsigned go_back_time;
+  bit [7:0] rx_stream[$];
+  int unsigned rx_need;
+  bit [SeqWidth-1:0] frozen_ack;
+
+  // Own advertised credits
+  bit [HeaderCreditWidth-1:0] own_header_limit[ClassCount];
+  bit [DataCreditWidth-1:0] own_data_limit[ClassCount];
+  int unsigned update_class;
+
+  // Logs and counters
+  ikr_tlp received[$];
+  int unsigned malformed_seen;
+  int unsigned uncorrectable_flits;
+  int unsigned corrected_flits;
+  int unsigned duplicate_flits;
+  int unsigned payload_flits_received;
+  int unsigned payload_flits_sent;
+  int unsigned resent_flits;
+  int unsigned naks_sent;
+  int unsigned naks_received;
+  int unsigned credit_violations;
+  int unsigned protocol_errors;
+
+  function new(string name, int unsigned port, ikr_partner_knobs knobs, ikr_channel rx_channel,
+               ikr_completer completer, ikr_requester requester);
+    this.name = name;
+    this.port = port;
+    this.knobs = knobs;
+    this.rx_channel = rx_channel;
+    this.completer = completer;
+    this.requester = requester;
+    reset_link();
+  endfunction
+
+  function void error(string what);
+    protocol_errors++;
+    ikr_model_error({name, ": ", what});
+  endfunction
+
+  // Sequence, replay and stream state from detect
+  function void reset_link();
+    state = PartnerDetect;
+    reset_training();
+    tx_stream.delete();
+    replay.delete();
+    resend.delete();
+    seq_acked = 0;
+    seq_next = 0;
+    seq_expected = 0;
+    hold.delete();
+    pending_nak.delete();
+    go_back_mode = 0;
+    go_back_pending = 0;
+    rx_stream.delete();
+    rx_need = 0;
+    for (int i = 0; i < SeqSpace; i++) begin
+      naked_before[i] = 0;
+      nak_count[i] = 0;
+    end
+    for (int c = 0; c < ClassCount; c++) begin
+      header_consumed[c] = 0;
+      data_consumed[c] = 0;
+      own_header_limit[c] = knobs.own_credit[c].header;
+      own_data_limit[c] = knobs.own_credit[c].data;
+    end
+  endfunction
+
+  function bit transmitting();
+    return state != PartnerDetect;
+  endfunction
+
+  function bit link_up();
+    return state == PartnerL0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Queues toward the design
+  // ---------------------------------------------------------------------------
+  function void send(ikr_tlp tlp);
+    tlp.serial = tlp_serial++;
+    tx_queue[int'(tlp.tlp_class())].push_back(tlp);
+  endfunction
+
+  function int unsigned queued();
+    int unsigned count;
+    count = tx_stream.size();
+    for (int c = 0; c < ClassCount; c++) count += tx_queue[c].size();
+    return count;
+  endfunction
+
+  function bit idle();
+    return queued() == 0 && seq_acked == seq_next && resend.size() == 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  function bit has_credit(ikr_tlp tlp);
+    int c;
+    bit [HeaderCreditWidth-1:0] header_room;
+    bit [DataCreditWidth-1:0] data_room;
+    if (knobs.ignore_credits) return 1'b1;
+    c = int'(tlp.tlp_class());
+    header_room = design_header_limit[c] - header_consumed[c];
+    data_room = design_data_limit[c] - data_consumed[c];
+    if (design_initial[c].header != 0 && header_room == 0) return 1'b0;
+    if (design_initial[c].data != 0 && int'(data_room) < int'(tlp.data_units())) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void consume_credit(ikr_tlp tlp);
+    int c;
+    c = int'(tlp.tlp_class());
+    header_consumed[c] += 1;
+    data_consumed[c] += DataCreditWidth'(tlp.data_units());
+  endfunction
+
+  function void take_credit_update(ikr_link_control_t control);
+    int c;
+    bit [HeaderCreditWidth-1:0] header_step;
+    bit [DataCreditWidth-1:0] data_step;
+    if (control.credit_class == ClassNone) return;
+    c = int'(control.credit_class);
+    header_step = control.header_limit - design_header_limit[c];
+    data_step = control.data_limit - design_data_limit[c];
+    if (design_initial[c].header != 0 && header_step <= design_initial[c].header)
+      design_header_limit[c] = control.header_limit;
+    if (design_initial[c].data != 0 && data_step <= design_initial[c].data)
+      design_data_limit[c] = control.data_limit;
+  endfunction
+
+  // Credits return as soon as a TLP is taken, unless withheld
+  function void release_credit(ikr_tlp tlp);
+    int c;
+    if (knobs.withhold_credits) return;
+    c = int'(tlp.tlp_class());
+    own_header_limit[c] += 1;
+    own_data_limit[c] += DataCreditWidth'(tlp.data_units());
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transmit
+  // ---------------------------------------------------------------------------
+  // Oldest TLP with credits; no request or completion passes an older posted write
+  function ikr_tlp pick_tlp();
+    int best;
+    best = -1;
+    for (int c = 0; c < ClassCount; c++) begin
+      if (tx_queue[c].size() == 0) continue;
+      if (c != int'(ClassPosted) && tx_queue[ClassPosted].size() != 0 &&
+          tx_queue[ClassPosted][0].serial < tx_queue[c][0].serial)
+        continue;
+      if (!has_credit(tx_queue[c][0])) continue;
+      if (best < 0 || tx_queue[c][0].serial < tx_queue[best][0].serial) best = c;
+    end
+    if (best < 0) return null;
+    return tx_queue[best].pop_front();
+  endfunction
+
+  function bit window_full();
+    return int'(SeqWidth'(seq_next - seq_acked)) >= int'(knobs.replay_window);
+  endfunction
+
+  // Fill a TLP region from the stream; returns 0 when nothing was placed
+  function bit pack_region(ref ikr_flit_t flit);
+    int unsigned position;
+    ikr_tlp tlp;
+    ikr_bytes_t bytes;
+    position = 0;
+    while (position < FlitTlpBytes) begin
+      if (tx_stream.size() == 0) begin
+        tlp = pick_tlp();
+        if (tlp == null) break;
+        consume_credit(tlp);
+        if ($urandom_range(9999) < knobs.malformed_rate) tlp.raw_type = 8'h7F;
+        bytes = tlp.to_bytes();
+        foreach (bytes[i]) tx_stream.push_back(bytes[i]);
+      end
+      flit[position] = tx_stream.pop_front();
+      position++;
+    end
+    return position != 0;
+  endfunction
+
+  function bit in_window(bit [SeqWidth-1:0] sequence_number);
+    return SeqWidth'(sequence_number - seq_acked) < SeqWidth'(seq_next - seq_acked);
+  endfunction
+
+  function void go_back_from(bit [SeqWidth-1:0] first);
+    resend.delete();
+    for (bit [SeqWidth-1:0] s = first; s != seq_next; s++) resend.push_back(int'(s));
+  endfunction
+
+  function ikr_link_control_t control_fields(longint unsigned now);
+    ikr_link_control_t control;
+    int nak;
+    control = '0;
+    control.ack = knobs.freeze_acks ? frozen_ack : seq_expected - 1;
+    if (!knobs.freeze_acks) frozen_ack = control.ack;
+
+    // NAK: go-back-N first, then the oldest selective one still missing
+    if (go_back_pending) begin
+      control.nak_kind = NakGoBackN;
+      control.nak_offset = 0;
+      go_back_pending = 0;
+      go_back_time = now;
+      naks_sent++;
+    end else begin
+      while (pending_nak.size() != 0) begin
+        nak = pending_nak.pop_front();
+        if (SeqWidth'(nak - seq_expected) >= SeqWidth'(knobs.hold_flits) || hold.exists(nak))
+          continue;
+        control.nak_kind   = NakSelective;
+        control.nak_offset = NakOffsetWidth'(SeqWidth'(nak) - seq_expected);
+        naks_sent++;
+        break;
+      end
+    end
+
+    // Credit update, rotating over finite classes
+    control.credit_class = ClassNone;
+    for (int i = 0; i < ClassCount; i++) begin
+      update_class = (update_class + 1) % ClassCount;
+      if (knobs.own_credit[update_class] != 0) begin
+        control.credit_class = ikr_class_e'(update_class);
+        control.header_limit = own_header_limit[update_class];
+        control.data_limit   = own_data_limit[update_class];
+        break;
+      end
+    end
+    return control;
+  endfunction
+
+  function void training_flit(ref ikr_flit_t flit, input ikr_training_kind_e kind);
+    ikr_training_set_t set;
+    bit [8*TrainingBytes-1:0] value;
+    ikr_link_control_t control;
+    set = '0;
+    set.kind = kind;
+    set.link_number = link_number;
+    set.lane_count = 8'(LaneCount);
+    set.control.from_detect = state inside {PartnerPolling, PartnerConfig};
+    set.posted = knobs.own_credit[ClassPosted];
+    set.non_posted = knobs.own_credit[ClassNonPosted];
+    set.completion = knobs.own_credit[ClassCpl];
+    value = {set, 4'b0000};
+    for (int i = 0; i < TrainingBytes; i++) flit[i] = value[8*TrainingBytes-1-8*i-:8];
+    control = '0;
+    control.flit_type = FlitTraining;
+    ikr_flit_codec::put_control(flit, control);
+  endfunction
+
+  // Next flit for the wire: training, resend, new payload or NOP
+  function ikr_flit_t build_flit(longint unsigned now);
+    ikr_flit_t flit;
+    ikr_link_control_t control;
+    int sequence_number;
+    bit payload;
+    for (int i = 0; i < FlitBytes; i++) flit[i] = 8'd0;
+    poll(now);
+
+    if (state == PartnerL0 && knobs.send_training_in_l0) begin
+      knobs.send_training_in_l0 = 0;
+      start_recovery();
+    end
+    if (state != PartnerL0) begin
+      if (state inside {PartnerConfig, PartnerRecoveryConfig}) begin
+        training_flit(flit, TrainingTs2);
+        if (ts2_counting) ts2_sent++;
+        if (ts2_reached && ts2_sent >= Ts2Sent) enter_l0(now);
+      end else training_flit(flit, TrainingTs1);
+      ikr_flit_codec::encode(flit, fec_enable);
+      return flit;
+    end
+
+    // Resend first, then a new payload flit, else a NOP
+    payload = 0;
+    while (resend.size() != 0) begin
+      sequence_number = resend.pop_front();
+      if (!in_window(SeqWidth'(sequence_number)) || !replay.exists(sequence_number)) continue;
+      flit = replay[sequence_number];
+      payload = 1;
+      resent_flits++;
+      break;
+    end
+    if (!payload && !window_full() && pack_region(flit)) begin
+      sequence_number = int'(seq_next);
+      replay[sequence_number] = flit;
+      if (seq_next == seq_acked) ack_progress = now;
+      seq_next++;
+      payload = 1;
+      payload_flits_sent++;
+    end
+
+    control = control_fields(now);
+    control.flit_type = payload ? FlitPayload : FlitNop;
+    control.sequence_number = payload ? SeqWidth'(sequence_number) : seq_next;
+    if (!payload) for (int i = 0; i < FlitTlpBytes; i++) flit[i] = 8'd0;
+    ikr_flit_codec::put_control(flit, control);
+    ikr_flit_codec::encode(flit, fec_enable);
+    return flit;
+  endfunction
+
+  // Timers and completions that fell due
+  function void poll(longint unsigned now);
+    ikr_tlp tlp;
+    if (completer != null) while (completer.pop_due(now, tlp)) send(tlp);
+    if (requester != null) while (requester.pop_due(now, tlp)) send(tlp);
+    if (state != PartnerL0) return;
+
+    // Ack timer: resend from A
+    if (seq_next != seq_acked && now - ack_progress > longint'(knobs.ack_timeout) && resend.size() == 0) begin
+      go_back_from(seq_acked);
+      ack_progress = now;
+    end
+
+    // NAK timer: give up on the selective NAK and fall back to go-back-N
+    for (int i = 0; i < int'(knobs.hold_flits); i++) begin
+      int s;
+      s = int'(SeqWidth'(seq_expected + SeqWidth'(i)));
+      if (nak_count[s] != 0 && now - nak_time[s] > longint'(knobs.nak_timeout) && !go_back_mode)
+        enter_go_back(now);
+    end
+    if (go_back_mode && !go_back_pending && now - go_back_time > longint'(knobs.nak_timeout))
+      go_back_pending = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Receive
+  // ---------------------------------------------------------------------------
+  function void receive_due(longint unsigned now);
+    ikr_flit_t flit;
+    while (rx_channel.pop(now, flit)) receive_flit(flit, now);
+  endfunction
+
+  function void receive_flit(ikr_flit_t flit, longint unsigned now);
+    ikr_codeword_status_e status[FecCodewords];
+    ikr_link_control_t control;
+    if (!ikr_flit_codec::decode(flit, fec_enable, status)) begin
+      uncorrectable_flits++;
+      break_runs();
+      return;
+    end
+    foreach (status[i]) if (status[i] == CodewordCorrected) corrected_flits++;
+    control = ikr_flit_codec::get_control(flit);
+
+    if (control.flit_type == FlitTraining) begin
+      receive_training(flit, now);
+      return;
+    end
+    break_runs();
+    if (state != PartnerL0) return;
+    if (control.flit_type == FlitReserved) begin
+      error("reserved flit type");
+      return;
+    end
+
+    take_ack(control, now);
+    take_credit_update(control);
+    if (control.flit_type == FlitPayload) receive_payload(flit, control.sequence_number, now);
+    else receive_nop(control, now);
+  endfunction
+
+  function void break_runs();
+    ts_run  = 0;
+    ts2_run = 0;
+  endfunction
+
+  // Polling and config from detect, lock and config steps in recovery
+  function void receive_training(const ref ikr_flit_t flit, input longint unsigned now);
+    ikr_training_set_t set;
+    bit [8*TrainingBytes-1:0] value;
+    bit counted;
+    for (int i = 0; i < TrainingBytes; i++) value = {value[8*TrainingBytes-9:0], flit[i]};
+    set = ikr_training_set_t'(value[8*TrainingBytes-1:4]);
+    if (!(set.kind inside {TrainingTs1, TrainingTs2}))
+      error($sformatf("training set of kind %02h", set.kind));
+
+    // Disable takes the link down; from detect in L0 means the design lost its sequence state
+    if (set.control.disable_link) begin
+      disabled_seen++;
+      if (state != PartnerPolling) begin
+        link_lost();
+        state = PartnerPolling;
+      end
+      return;
+    end
+    if (state inside {PartnerL0, PartnerRecoveryLock, PartnerRecoveryConfig} && set.control.from_detect) begin
+      link_lost();
+      state = PartnerPolling;
+    end
+    if (state == PartnerL0) start_recovery();
+
+    counted = set.lane_count == 8'(LaneCount) && !set.control.hot_reset &&
+        (state == PartnerPolling || set.link_number == link_number);
+    if (!counted) begin
+      break_runs();
+      return;
+    end
+    ts_run++;
+    if (set.kind == TrainingTs2) ts2_run++;
+    else ts2_run = 0;
+
+    unique case (state)
+      PartnerPolling, PartnerRecoveryLock:
+      if (ts_run >= TsRun) begin
+        if (state == PartnerPolling) link_number = set.link_number;
+        state = state == PartnerPolling ? PartnerConfig : PartnerRecoveryConfig;
+        ts2_run = 0;
+        ts2_sent = 0;
+        ts2_counting = 0;
+        ts2_reached = 0;
+      end
+      PartnerConfig, PartnerRecoveryConfig: begin
+        if (set.kind == TrainingTs2) ts2_counting = 1;
+        if (ts2_run >= TsRun && !ts2_reached) begin
+          ts2_reached = 1;
+          if (state == PartnerConfig) design_training = set;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void start_recovery();
+    recovery_entries++;
+    state = PartnerRecoveryLock;
+    reset_training();
+  endfunction
+
+  function void enter_l0(longint unsigned now);
+    bit from_detect;
+    from_detect = state == PartnerConfig;
+    state = PartnerL0;
+    l0_entries++;
+    trained_once = 1;
+    ack_progress = now;
+    if (from_detect) begin
+      design_initial[ClassPosted] = design_training.posted;
+      design_initial[ClassNonPosted] = design_training.non_posted;
+      design_initial[ClassCpl] = design_training.completion;
+      for (int c = 0; c < ClassCount; c++) begin
+        design_header_limit[c] = design_initial[c].header;
+        design_data_limit[c] = design_initial[c].data;
+        header_consumed[c] = 0;
+        data_consumed[c] = 0;
+      end
+    end
+    // Recovery keeps replay state; resend everything unacked
+    go_back_from(seq_acked);
+  endfunction
+
+  function void take_ack(ikr_link_control_t control, longint unsigned now);
+    bit [SeqWidth-1:0] step;
+    bit [SeqWidth-1:0] naked;
+    step = control.ack - (seq_acked - 1);
+    if (step >= 1 && step <= SeqWidth'(seq_next - seq_acked)) begin
+      for (bit [SeqWidth-1:0] s = seq_acked; s != control.ack + 1; s++) begin
+        replay.delete(int'(s));
+        naked_before[s] = 0;
+      end
+      seq_acked = control.ack + 1;
+      ack_progress = now;
+    end
+    if (control.nak_kind == NakNone) return;
+    naks_received++;
+    naked = control.ack + 1 + SeqWidth'(control.nak_offset);
+    if (!in_window(naked)) return;
+    if (control.nak_kind == NakGoBackN || naked_before[naked]) go_back_from(naked);
+    else if (control.nak_kind == NakSelective) begin
+      naked_before[naked] = 1;
+      resend.push_back(int'(naked));
+    end else error("reserved NAK kind");
+  endfunction
+
+  function void enter_go_back(longint unsigned now);
+    go_back_mode = 1;
+    go_back_pending = 1;
+    hold.delete();
+    pending_nak.delete();
+    for (int i = 0; i < SeqSpace; i++) nak_count[i] = 0;
+  endfunction
+
+  function void nak_missing(bit [SeqWidth-1:0] last, longint unsigned now);
+    for (bit [SeqWidth-1:0] s = seq_expected; s != last; s++)
+    if (!hold.exists(int'(s)) && nak_count[s] == 0) begin
+      nak_count[s] = 1;
+      nak_time[s]  = now;
+      pending_nak.push_back(int'(s));
+    end
+  endfunction
+
+  function void receive_payload(const ref ikr_flit_t flit, input bit [SeqWidth-1:0] sequence_number,
+                                input longint unsigned now);
+    bit [SeqWidth-1:0] distance;
+    distance = sequence_number - seq_expected;
+    if (distance == 0) begin
+      accept(flit, now);
+      while (hold.exists(
+          int'(seq_expected)
+      )) begin
+        ikr_flit_t held;
+        held = hold[int'(seq_expected)];
+        hold.delete(int'(seq_expected));
+        accept(held, now);
+      end
+    end else if (distance >= 128) duplicate_flits++;
+    else if (knobs.selective && !go_back_mode && distance < SeqWidth'(knobs.hold_flits)) begin
+      hold[int'(sequence_number)] = flit;
+      nak_missing(sequence_number, now);
+    end else if (!go_back_mode) enter_go_back(now);
+  endfunction
+
+  function void receive_nop(ikr_link_control_t control, longint unsigned now);
+    bit [SeqWidth-1:0] distance;
+    distance = control.sequence_number - seq_expected;
+    if (distance == 0 || distance >= 128 || go_back_mode) return;
+    if (knobs.selective && distance <= SeqWidth'(knobs.hold_flits))
+      nak_missing(control.sequence_number, now);
+    else enter_go_back(now);
+  endfunction
+
+  function void accept(const ref ikr_flit_t flit, input longint unsigned now);
+    nak_count[seq_expected] = 0;
+    seq_expected++;
+    go_back_mode = 0;
+    go_back_pending = 0;
+    payload_flits_received++;
+    unpack_region(flit, now);
+  endfunction
+
+  // TLP delineation over the DW stream of payload flits
+  function void unpack_region(const ref ikr_flit_t flit, input longint unsigned now);
+    int unsigned position;
+    int unsigned header;
+    int unsigned take;
+    ikr_tlp_kind_e kind;
+    bit [LengthWidth-1:0] length;
+    position = 0;
+    while (position < FlitTlpBytes) begin
+      if (rx_need == 0) begin
+        if (flit[position] == 8'h00) break;
+        length = {flit[position+2][1:0], flit[position+3]};
+        if (!ikr_tlp::header_size_of(
+                flit[position], header, kind
+            ) || (ikr_kind_has_data(
+                kind
+            ) && (length == 0 || length > LengthWidth'(ikr_tlp::MaxPayloadDwords)))) begin
+          malformed_seen++;
+          error($sformatf(
+                "malformed TLP from the design, type %02h length %0d", flit[position], length));
+          break;
+        end
+        rx_need = header + (ikr_kind_has_data(kind) ? 4 * int'(length) : 0);
+        rx_stream.delete();
+      end
+      take = rx_need - rx_stream.size();
+      if (take > FlitTlpBytes - position) take = FlitTlpBytes - position;
+      for (int unsigned i = 0; i < take; i++) rx_stream.push_back(flit[position+i]);
+      position += take;
+      if (rx_stream.size() == rx_need) begin
+        deliver(now);
+        rx_need = 0;
+      end
+    end
+  endfunction
+
+  function void deliver(longint unsigned now);
+    ikr_tlp tlp;
+    int unsigned consumed;
+    ikr_bytes_t bytes;
+    bytes = rx_stream;
+    void'(ikr_tlp::parse(bytes, 0, tlp, consumed));
+    received.push_back(tlp);
+    release_credit(tlp);
+    if (tlp.kind inside {KindCpl, KindCplData}) begin
+      if (requester != null) requester.take_completion(tlp, now);
+    end else if (completer != null) completer.take_request(tlp, now);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Link events from the PHY
+  // ---------------------------------------------------------------------------
+  // The design's transmitter left or entered electrical idle
+  function void design_activity(bit active);
+    if (active == design_transmitting) return;
+    design_transmitting = active;
+    if (!active) link_lost();
+    else if (state == PartnerDetect) state = PartnerPolling;
+  endfunction
+
+  function void reset_training();
+    ts_run = 0;
+    ts2_run = 0;
+    ts2_reached = 0;
+    ts2_counting = 0;
+    ts2_sent = 0;
+  endfunction
+
+  // Back to detect: sequence, replay and stream state start again
+  function void link_lost();
+    trained_once = 0;
+    reset_link();
+    if (design_transmitting) state = PartnerPolling;
+  endfunction
+endclass

@@ -1,0 +1,23 @@
+// Misbehaviour and sizing knobs of one link partner
+
+class ikr_partner_knobs;
+  // Replay and flow control of the partner itself
+  bit selective = 1'b1;
+  int unsigned replay_window = 128;
+  int unsigned hold_flits = 32;
+  int unsigned ack_timeout = 1200;  // cycles without ack progress before a resend from A
+  int unsigned nak_timeout = 600;  // cycles before a NAKed flit is given up and go-back-N follows
+  ikr_credit_t own_credit[3];  // advertised to the design, zero means infinite
+
+  // Misbehaviour, rates per 10,000 TLPs or flits
+  int unsigned malformed_rate = 0;  // TLP sent with an undefined type byte
+  int unsigned unexpected_cpl_rate = 0;  // completion for a tag never requested
+  int unsigned duplicate_cpl_rate = 0;  // a completion sent twice
+  int unsigned wrong_length_cpl_rate = 0;  // a completion with a wrong byte count and length
+  bit ignore_credits = 1'b0;  // send past the design's credit limits
+  int unsigned flood_completions = 0;  // small unexpected completions queued at once
+  bit withhold_completions = 1'b0;  // never answer a request
+  bit withhold_credits = 1'b0;  // advertise finite credit and never return it
+  bit freeze_acks = 1'b0;  // keep sending the same ack
+  bit send_training_in_l0 = 1'b0;  // force the design into recovery
+endclass

@@ -1,0 +1,112 @@
+// Top-level testbench of Ikaite-RC
+`timescale 1ns / 1ps
+
+module ikr_tb;
+  import ikr_pkg::*;
+  import ikr_model_pkg::*;
+  import ikr_tb_pkg::*;
+
+`ifdef IKR_LITE
+  localparam ikr_cfg_t Cfg = IkrLiteCfg;
+`else
+  localparam ikr_cfg_t Cfg = IkrDefaultCfg;
+`endif
+  localparam realtime HalfPeriod = 1.25ns;
+
+  logic clk;
+  logic rst_n;
+  logic presetn;
+  logic [PortCount-1:0] irq;
+
+  ikr_apb_if apb_if (.clk(clk));
+  ikr_axi_if host_if (.clk(clk));
+  ikr_axi_if dma_if[PortCount] (.clk(clk));
+  ikr_pipe_if pipe_if[PortCount] (.clk(clk));
+
+  ikr_axi_req_t  [PortCount-1:0] dma_req;
+  ikr_axi_resp_t [PortCount-1:0] dma_resp;
+  ikr_pipe_tx_t  [PortCount-1:0] pipe_tx;
+  ikr_pipe_rx_t  [PortCount-1:0] pipe_rx;
+
+  for (genvar p = 0; p < PortCount; p++) begin : g_port
+    assign dma_if[p].req = dma_req[p];
+    assign dma_resp[p] = dma_if[p].resp;
+    assign pipe_if[p].tx = pipe_tx[p];
+    assign pipe_rx[p] = pipe_if[p].rx;
+  end
+
+  ikr_top #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .presetn(presetn),
+      .psel(apb_if.psel),
+      .penable(apb_if.penable),
+      .pwrite(apb_if.pwrite),
+      .paddr(apb_if.paddr),
+      .pwdata(apb_if.pwdata),
+      .pstrb(apb_if.pstrb),
+      .pprot(apb_if.pprot),
+      .prdata(apb_if.prdata),
+      .pready(apb_if.pready),
+      .pslverr(apb_if.pslverr),
+      .host_req(host_if.req),
+      .host_resp(host_if.resp),
+      .dma_req(dma_req),
+      .dma_resp(dma_resp),
+      .pipe_tx(pipe_tx),
+      .pipe_rx(pipe_rx),
+      .irq(irq)
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #(HalfPeriod) clk = ~clk;
+  end
+
+  // Cycle watchdog
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+  string test_name;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void finish(string name, int unsigned errors);
+    if (errors == 0) $display("TEST %s PASSED", name);
+    else $display("TEST %s FAILED (%0d errors)", name, errors);
+    $finish;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 600000;
+    wait (cycle >= max_cycles);
+    $error("watchdog: %0d cycles passed", max_cycles);
+    finish(test_name, 1);
+  end
+
+  // Test
+  initial begin
+    ikr_env env;
+    ikr_tests tests;
+    int unsigned reset_cycles;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "link_up";
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    env = new(Cfg, pipe_if[0], pipe_if[1], apb_if, host_if, dma_if[0], dma_if[1]);
+    tests = new(env);
+    env.start();
+    reset_cycles = $urandom_range(20, 8);
+    repeat (reset_cycles) @(posedge clk);
+    rst_n   <= 1'b1;
+    presetn <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    tests.run(test_name);
+    env.report();
+    finish(test_name,
+           env.errors + ikr_model_errors + env.host.protocol_errors + env.memory[0].protocol_errors +
+           env.memory[1].protocol_errors);
+  end
+endmodule

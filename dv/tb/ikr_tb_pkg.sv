@@ -1,0 +1,11 @@
+// Testbench agents, environment and tests
+package ikr_tb_pkg;
+  import ikr_pkg::*;
+  import ikr_model_pkg::*;
+
+  `include "ikr_apb_driver.svh"
+  `include "ikr_axi_host.svh"
+  `include "ikr_axi_memory.svh"
+  `include "ikr_env.svh"
+  `include "ikr_tests.svh"
+endpackage

@@ -1,0 +1,273 @@
+// Directed and random tests of the first bring-up
+
+class ikr_tests;
+  ikr_env env;
+  string  vectors;
+
+  function new(ikr_env env);
+    this.env = env;
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = "dv/tests/cases/crc_fec_vectors.txt";
+  endfunction
+
+  function void error(string what);
+    env.error(what);
+  endfunction
+
+  task bring_up(output bit ok);
+    bit [31:0] id;
+    bit slverr;
+    env.apb.read(ikr_env::RegId, id, slverr);
+    ok = !slverr && id == 32'h494B_0100;
+    if (!ok) begin
+      error($sformatf("ID register reads %08h with PSLVERR %0d, expected 494b0100", id, slverr));
+      return;
+    end
+    env.configure();
+    env.wait_link_up(400, ok);
+    if (!ok) error("links did not reach L0");
+  endtask
+
+  // Flit codec of the model against the independent vectors
+  task codec_vectors();
+    ikr_codec_vectors check = new();
+    if (check.run(vectors) != 0) error("flit codec disagrees with the vector file");
+  endtask
+
+  // Both links train to L0, seen through LINK_STATUS and the partner credits
+  task link_up();
+    bit ok;
+    bit [31:0] value;
+    bring_up(ok);
+    if (!ok) return;
+    for (int p = 0; p < PortCount; p++) begin
+      if (!env.partner[p].link_up()) error($sformatf("partner %0d is not in L0", p));
+      env.read_register(env.port_register(p, ikr_env::PortPartnerPosted), value);
+      if (value[23:16] != env.knobs[p].own_credit[ClassPosted].header ||
+          value[11:0] != env.knobs[p].own_credit[ClassPosted].data)
+        error($sformatf(
+              "port %0d PARTNER_POSTED %08h, partner offered %0d headers, %0d units",
+              p,
+              value,
+              env.knobs[p].own_credit[ClassPosted].header,
+              env.knobs[p].own_credit[ClassPosted].data
+              ));
+      if (env.partner[p].design_initial[ClassPosted] != ikr_credit_t
+'{header: 8'd64, data: 12'd1856}
+          || env.partner[p].design_initial[ClassNonPosted] != ikr_credit_t
+'{header: 8'd32, data: 12'd32}
+          || env.partner[p].design_initial[ClassCpl] != '0)
+        error($sformatf(
+              "port %0d advertised P %0d/%0d NP %0d/%0d Cpl %0d/%0d, flow control gives 64/1856 32/32 0/0",
+              p,
+              env.partner[p].design_initial[0].header,
+              env.partner[p].design_initial[0].data,
+              env.partner[p].design_initial[1].header,
+              env.partner[p].design_initial[1].data,
+              env.partner[p].design_initial[2].header,
+              env.partner[p].design_initial[2].data
+              ));
+    end
+    env.wait_cycles(2000);
+    for (int p = 0; p < PortCount; p++)
+      if (!env.partner[p].link_up()) error($sformatf("partner %0d left L0 on an idle link", p));
+  endtask
+
+  function automatic ikr_bytes_t random_bytes(int unsigned count);
+    ikr_bytes_t bytes;
+    for (int unsigned i = 0; i < count; i++) bytes.push_back(8'($urandom));
+    return bytes;
+  endfunction
+
+  // Host posted writes reach the partner exactly once with their data
+  task host_posted_write();
+    bit ok;
+    int unsigned count;
+    ikr_axi_transfer transfers[$];
+    bit [7:0] expected[bit [AddrWidth-1:0]];
+    int unsigned delivered[bit [AddrWidth-1:0]];
+    bring_up(ok);
+    if (!ok) return;
+    if (!$value$plusargs("count=%d", count)) count = 40;
+
+    // Disjoint 1 KB slots, random offset and size inside each
+    for (int p = 0; p < PortCount; p++)
+      for (int unsigned i = 0; i < count; i++) begin
+        bit [AddrWidth-1:0] address;
+        int unsigned bytes;
+        ikr_bytes_t data;
+        bytes = $urandom_range(512, 1);
+        address = ikr_env::MmioBase[p] + AddrWidth'(1024 * i) +
+            AddrWidth'($urandom_range(1024 - bytes));
+        data = random_bytes(bytes);
+        foreach (data[k]) expected[address+AddrWidth'(k)] = data[k];
+        transfers.push_back(env.host.write(address, data, 8'(p)));
+      end
+    env.wait_host_idle(200000, ok);
+    if (!ok) error($sformatf("%0d host writes without B", env.host.outstanding));
+    foreach (transfers[i])
+      if (transfers[i].done && transfers[i].resp != AxiRespOkay)
+        error($sformatf("write to %016h answered %0d", transfers[i].address, transfers[i].resp));
+    env.wait_cycles(4000);
+
+    // Every enabled byte of every received MWr, counted
+    for (int p = 0; p < PortCount; p++)
+      foreach (env.completer[p].writes[i]) begin
+        ikr_tlp tlp = env.completer[p].writes[i];
+        for (int k = 0; k < tlp.payload.size(); k++)
+        if (ikr_completer::byte_enabled(tlp, k)) begin
+          bit [AddrWidth-1:0] address = tlp.address + AddrWidth'(k);
+          if (!delivered.exists(address)) delivered[address] = 0;
+          delivered[address]++;
+          if (!expected.exists(address))
+            error($sformatf("port %0d MWr wrote unexpected byte %016h", p, address));
+          else if (tlp.payload[k] != expected[address])
+            error($sformatf(
+                  "port %0d byte %016h is %02h, written %02h",
+                  p,
+                  address,
+                  tlp.payload[k],
+                  expected[address]
+                  ));
+          if (address < ikr_env::MmioBase[p] || address >= ikr_env::MmioBase[p] + ikr_env::MmioSize)
+            error($sformatf("byte %016h arrived at port %0d", address, p));
+        end
+      end
+    foreach (expected[address]) begin
+      if (!delivered.exists(address)) begin
+        error($sformatf("byte %016h never arrived", address));
+        break;
+      end
+      if (delivered[address] != 1)
+        error($sformatf("byte %016h arrived %0d times", address, delivered[address]));
+    end
+    $display("host_posted_write: %0d writes, %0d bytes, %0d MWr received", transfers.size(),
+             expected.num(), env.completer[0].writes.size() + env.completer[1].writes.size());
+  endtask
+
+  // Partner DMA writes land in the port's AXI memory exactly once
+  task dma_write();
+    bit ok;
+    int unsigned count;
+    bit [7:0] expected[PortCount][bit [AddrWidth-1:0]];
+    int unsigned written[bit [AddrWidth-1:0]];
+    bit [7:0] port_expected[bit [AddrWidth-1:0]];
+    bring_up(ok);
+    if (!ok) return;
+    if (!$value$plusargs("count=%d", count)) count = 40;
+    for (int p = 0; p < PortCount; p++)
+      for (int unsigned i = 0; i < count; i++) begin
+        bit [AddrWidth-1:0] address;
+        int unsigned bytes;
+        ikr_tlp tlp;
+        bytes = $urandom_range(512, 1);
+        address = ikr_env::DmaBase + AddrWidth'(4096 * i) +
+            AddrWidth'($urandom_range(4096 - bytes));
+        tlp = env.requester[p].write(address, bytes, i, 1'($urandom_range(1)), 0);
+        for (int k = 0; k < tlp.payload.size(); k++)
+        if (ikr_completer::byte_enabled(tlp, k))
+          expected[p][tlp.address+AddrWidth'(k)] = tlp.payload[k];
+      end
+    for (int unsigned i = 0; i < 20000; i++) begin
+      if (env.memory[0].writes.size() >= expected[0].num() && env.memory[1].writes.size() >= expected[1].num())
+        break;
+      @(posedge env.pipe_vif[0].clk);
+    end
+    env.wait_cycles(500);
+    for (int p = 0; p < PortCount; p++) begin
+      written.delete();
+      foreach (env.memory[p].writes[i]) begin
+        bit [AddrWidth-1:0] address = env.memory[p].writes[i].address;
+        if (!written.exists(address)) written[address] = 0;
+        written[address]++;
+        if (!expected[p].exists(address))
+          error($sformatf("port %0d AXI wrote unexpected byte %016h", p, address));
+        else if (env.memory[p].writes[i].data != expected[p][address])
+          error($sformatf(
+                "port %0d AXI byte %016h is %02h, partner wrote %02h",
+                p,
+                address,
+                env.memory[p].writes[i].data,
+                expected[p][address]
+                ));
+      end
+      port_expected = expected[p];
+      foreach (port_expected[address]) begin
+        if (!written.exists(address)) begin
+          error($sformatf(
+                "port %0d byte %016h never written on AXI (%0d of %0d bytes arrived)",
+                p,
+                address,
+                env.memory[p].writes.size(),
+                expected[p].num()
+                ));
+          break;
+        end
+        if (written[address] != 1)
+          error($sformatf("port %0d byte %016h written %0d times", p, address, written[address]));
+      end
+    end
+  endtask
+
+  // Host reads of the partner's memory, completions split at 64 bytes
+  task host_read();
+    bit ok;
+    int unsigned count;
+    ikr_axi_transfer transfers[$];
+    int ports[$];
+    bring_up(ok);
+    if (!ok) return;
+    if (!$value$plusargs("count=%d", count)) count = 24;
+    for (int p = 0; p < PortCount; p++) env.completer[p].latency_max = 1600;
+    for (int unsigned i = 0; i < count; i++)
+      for (int p = 0; p < PortCount; p++) begin
+        bit [AddrWidth-1:0] address;
+        int unsigned bytes;
+        bytes = $urandom_range(1024, 1);
+        address = ikr_env::MmioBase[p] + AddrWidth'(8192 * i) +
+            AddrWidth'($urandom_range(4096 - bytes));
+        transfers.push_back(env.host.read(address, bytes, 8'(16 * p + i % 4)));
+        ports.push_back(p);
+      end
+    env.wait_host_idle(400000, ok);
+    if (!ok) error($sformatf("%0d host reads without R", env.host.outstanding));
+    foreach (transfers[i]) begin
+      ikr_axi_transfer transfer = transfers[i];
+      if (!transfer.done) continue;
+      if (transfer.resp != AxiRespOkay) begin
+        error($sformatf("read of %016h answered %0d", transfer.address, transfer.resp));
+        continue;
+      end
+      if (transfer.data.size() != transfer.bytes)
+        error($sformatf(
+              "read of %016h returned %0d of %0d bytes",
+              transfer.address,
+              transfer.data.size(),
+              transfer.bytes
+              ));
+      foreach (transfer.data[k]) begin
+        bit [7:0] want = env.completer[ports[i]].read_byte(transfer.address + AddrWidth'(k));
+        if (transfer.data[k] != want) begin
+          error($sformatf(
+                "read of %016h byte %0d is %02h, memory holds %02h",
+                transfer.address,
+                k,
+                transfer.data[k],
+                want
+                ));
+          break;
+        end
+      end
+    end
+  endtask
+
+  task run(string name);
+    case (name)
+      "codec_vectors": codec_vectors();
+      "link_up": link_up();
+      "host_posted_write": host_posted_write();
+      "dma_write": dma_write();
+      "host_read": host_read();
+      default: error({"unknown test ", name});
+    endcase
+  endtask
+endclass
