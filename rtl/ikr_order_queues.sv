@@ -1,5 +1,9 @@
+// Ordering queues of one port: the transmit class queues with their arbiter, and the receive
+// posted and non-posted queues in front of the DMA master. Credits of receive entries are released
+// as the entries leave, and posted writes dropped by containment are counted in both directions.
 module ikr_order_queues
   import ikr_pkg::*;
+  import ikr_order_pkg::*;
 #(
     parameter ikr_cfg_t Cfg = IkrDefaultCfg
 ) (
@@ -82,34 +86,210 @@ module ikr_order_queues
     output logic [DataCreditWidth-1:0] rx_release_data
 );
 
-  assign posted_dropped = '0;
-  assign host_p_hdr_ready = '0;
-  assign host_p_beat_ready = '0;
-  assign host_np_ready = '0;
-  assign cpl_reserve_ready = '0;
-  assign cpl_hdr_ready = '0;
-  assign cpl_beat_ready = '0;
-  assign ur_ready = '0;
-  assign tx_tlp_hdr_valid = '0;
-  assign tx_tlp_hdr = '0;
-  assign tx_tlp_beat_valid = '0;
-  assign tx_tlp_beat = '0;
-  assign tx_consume_valid = '0;
-  assign tx_consume_class = ClassNone;
-  assign tx_consume_data = '0;
-  assign tx_class_waiting = '0;
-  assign rx_p_hdr_ready = '0;
-  assign rx_p_beat_ready = '0;
-  assign rx_np_ready = '0;
-  assign dma_p_hdr_valid = '0;
-  assign dma_p_hdr = '0;
-  assign dma_p_beat_valid = '0;
-  assign dma_p_beat = '0;
-  assign dma_np_valid = '0;
-  assign dma_np_hdr = '0;
-  assign dma_np_stamp = '0;
-  assign rx_release_valid = '0;
-  assign rx_release_class = ClassNone;
-  assign rx_release_data = '0;
+
+  localparam int unsigned NpReleaseDepth = 4;
+
+  // Ready outputs stay low in reset
+  logic active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else begin
+      active <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transmit queues
+  // ---------------------------------------------------------------------------
+  logic [1:0] tx_dropped;
+
+  ikr_tx_queues #(
+      .Cfg(Cfg)
+  ) u_tx (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .link_up                 (link_up),
+      .contained               (contained),
+      .posted_dropped_increment(tx_dropped),
+      .host_p_hdr_valid        (host_p_hdr_valid),
+      .host_p_hdr_ready        (host_p_hdr_ready),
+      .host_p_hdr              (host_p_hdr),
+      .host_p_beat_valid       (host_p_beat_valid),
+      .host_p_beat_ready       (host_p_beat_ready),
+      .host_p_beat             (host_p_beat),
+      .host_np_valid           (host_np_valid),
+      .host_np_ready           (host_np_ready),
+      .host_np_hdr             (host_np_hdr),
+      .host_np_data            (host_np_data),
+      .cpl_reserve_valid       (cpl_reserve_valid),
+      .cpl_reserve_ready       (cpl_reserve_ready),
+      .cpl_reserve_beats       (cpl_reserve_beats),
+      .cpl_hdr_valid           (cpl_hdr_valid),
+      .cpl_hdr_ready           (cpl_hdr_ready),
+      .cpl_hdr                 (cpl_hdr),
+      .cpl_beat_valid          (cpl_beat_valid),
+      .cpl_beat_ready          (cpl_beat_ready),
+      .cpl_beat                (cpl_beat),
+      .ur_valid                (ur_valid),
+      .ur_ready                (ur_ready),
+      .ur_hdr                  (ur_hdr),
+      .tx_tlp_hdr_valid        (tx_tlp_hdr_valid),
+      .tx_tlp_hdr_ready        (tx_tlp_hdr_ready),
+      .tx_tlp_hdr              (tx_tlp_hdr),
+      .tx_tlp_beat_valid       (tx_tlp_beat_valid),
+      .tx_tlp_beat_ready       (tx_tlp_beat_ready),
+      .tx_tlp_beat             (tx_tlp_beat),
+      .tx_credit_room          (tx_credit_room),
+      .tx_header_infinite      (tx_header_infinite),
+      .tx_data_infinite        (tx_data_infinite),
+      .tx_consume_valid        (tx_consume_valid),
+      .tx_consume_class        (tx_consume_class),
+      .tx_consume_data         (tx_consume_data),
+      .tx_class_waiting        (tx_class_waiting)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Receive posted queue
+  // ---------------------------------------------------------------------------
+  logic rx_dropped;
+  logic p_release_valid;
+  logic p_release_ready;
+  logic [DataCreditWidth-1:0] p_release_data;
+
+  ikr_rx_queue_posted #(
+      .Cfg(Cfg)
+  ) u_rx_posted (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .contained               (contained),
+      .posted_dropped_increment(rx_dropped),
+      .rx_p_hdr_valid          (rx_p_hdr_valid),
+      .rx_p_hdr_ready          (rx_p_hdr_ready),
+      .rx_p_hdr                (rx_p_hdr),
+      .rx_p_beat_valid         (rx_p_beat_valid),
+      .rx_p_beat_ready         (rx_p_beat_ready),
+      .rx_p_beat               (rx_p_beat),
+      .dma_p_hdr_valid         (dma_p_hdr_valid),
+      .dma_p_hdr_ready         (dma_p_hdr_ready),
+      .dma_p_hdr               (dma_p_hdr),
+      .dma_p_beat_valid        (dma_p_beat_valid),
+      .dma_p_beat_ready        (dma_p_beat_ready),
+      .dma_p_beat              (dma_p_beat),
+      .release_valid           (p_release_valid),
+      .release_ready           (p_release_ready),
+      .release_data            (p_release_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Receive non-posted queue, flushed while contained
+  // ---------------------------------------------------------------------------
+  logic np_fifo_ready;
+  logic np_head_valid;
+  ikr_rx_np_entry_t np_entry;
+  ikr_rx_np_entry_t np_head;
+  logic np_pop;
+  logic [$clog2(Cfg.rx_np_headers+1)-1:0] np_count;
+  logic np_release_push_ready;
+  logic np_release_valid;
+  logic np_release_ready;
+  logic [DataCreditWidth-1:0] np_release_data;
+  logic [$clog2(NpReleaseDepth+1)-1:0] np_release_count;
+
+  assign rx_np_ready = active && np_fifo_ready;
+  assign np_entry.hdr = rx_np_hdr;
+  assign np_entry.stamp = rx_np_stamp;
+
+  ikr_order_ram_fifo #(
+      .item_t(ikr_rx_np_entry_t),
+      .Depth (Cfg.rx_np_headers)
+  ) u_rx_non_posted (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(rx_np_valid && rx_np_ready),
+      .push_ready(np_fifo_ready),
+      .push_item (np_entry),
+      .pop_valid (np_head_valid),
+      .pop_ready (np_pop),
+      .pop_item  (np_head),
+      .count     (np_count)
+  );
+
+  assign dma_np_valid = np_head_valid && np_release_push_ready && !contained;
+  assign dma_np_hdr = np_head.hdr;
+  assign dma_np_stamp = np_head.stamp;
+  assign np_pop = (dma_np_valid && dma_np_ready)
+      || (np_head_valid && np_release_push_ready && contained);
+
+  ikr_fifo #(
+      .item_t(logic [DataCreditWidth-1:0]),
+      .Depth (NpReleaseDepth)
+  ) u_np_releases (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(np_pop),
+      .push_ready(np_release_push_ready),
+      .push_item (ikr_kind_has_data(np_head.hdr.kind) ? ikr_data_units(np_head.hdr.length) : '0),
+      .pop_valid (np_release_valid),
+      .pop_ready (np_release_ready),
+      .pop_item  (np_release_data),
+      .count     (np_release_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Credit releases, posted and non-posted in turn
+  // ---------------------------------------------------------------------------
+  logic np_release_turn;
+  logic take_np;
+
+  assign take_np = np_release_valid && (np_release_turn || !p_release_valid);
+  assign np_release_ready = take_np;
+  assign p_release_ready = p_release_valid && !take_np;
+
+  assign rx_release_valid = p_release_valid || np_release_valid;
+  assign rx_release_class = take_np ? ClassNonPosted : ClassPosted;
+  assign rx_release_data = take_np ? np_release_data : p_release_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      np_release_turn <= 1'b0;
+    end else if (rx_release_valid) begin
+      np_release_turn <= !take_np;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dropped posted writes
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_dropped <= '0;
+    end else begin
+      posted_dropped <= posted_dropped + 32'(tx_dropped) + 32'(rx_dropped);
+    end
+  end
+
+`ifndef SYNTHESIS
+  non_posted_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_np_valid && !dma_np_ready |=> (dma_np_valid && $stable(
+      dma_np_hdr
+  ) && $stable(
+      dma_np_stamp
+  )) || contained);
+  non_posted_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) np_count <= $bits(
+      np_count
+  )'(Cfg.rx_np_headers) && np_release_count <= $bits(
+      np_release_count
+  )'(NpReleaseDepth));
+  one_release_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(p_release_ready && np_release_ready));
+  no_rx_ready_in_reset :
+  assert property (@(posedge clk) !active |-> !rx_np_ready);
+`endif
 
 endmodule

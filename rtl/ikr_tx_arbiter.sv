@@ -1,0 +1,340 @@
+// Transmit ordering arbiter.
+// It looks at the heads of the posted, non-posted and completion queues, lets a head go only when
+// its payload is stored, its stamp is covered by the posted TLPs that have left and the partner's
+// credits cover it, and rotates among the eligible classes. The chosen TLP waits in one output
+// register until the flit packer takes it; while contained, heads are dropped instead.
+module ikr_tx_arbiter
+  import ikr_pkg::*;
+  import ikr_order_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic link_up,
+    input logic contained,
+
+    // queue heads
+    input  logic              p_head_valid,
+    input  ikr_tlp_hdr_t      p_head,
+    input  logic              p_head_stored,
+    output logic              p_pop,
+    input  logic              np_head_valid,
+    input  ikr_tx_np_entry_t  np_head,
+    output logic              np_pop,
+    input  logic              cpl_head_valid,
+    input  ikr_tx_cpl_entry_t cpl_head,
+    output logic              cpl_pop,
+
+    // posted TLPs that have left
+    output logic [TxStampWidth-1:0] p_left_total,
+    output logic [1:0] posted_dropped_increment,
+
+    // partner credits
+    input  ikr_credit_t [                2:0] tx_credit_room,
+    input  logic        [                2:0] tx_header_infinite,
+    input  logic        [                2:0] tx_data_infinite,
+    output logic                              tx_consume_valid,
+    output ikr_class_e                        tx_consume_class,
+    output logic        [DataCreditWidth-1:0] tx_consume_data,
+    output logic        [                2:0] tx_class_waiting,
+
+    // payload streamer
+    output logic                             job_valid,
+    input  logic                             job_ready,
+    output ikr_tx_job_t                      job,
+    input  logic                             payload_phase,
+    input  logic                             first_beat_stored,
+    output logic                             payload_start,
+    output logic        [SlotBeatsWidth-1:0] payload_beats,
+
+    // to the flit packer
+    output logic         tx_tlp_hdr_valid,
+    input  logic         tx_tlp_hdr_ready,
+    output ikr_tlp_hdr_t tx_tlp_hdr
+);
+
+  localparam int unsigned ClassCount = 3;
+  localparam int unsigned Posted = 0;
+  localparam int unsigned NonPosted = 1;
+  localparam int unsigned Completion = 2;
+
+  typedef logic [ClassCount-1:0] class_mask_t;
+
+  // Stamp compare modulo 2^TxStampWidth
+  function automatic logic covered(logic [TxStampWidth-1:0] count, logic [TxStampWidth-1:0] stamp);
+    logic [TxStampWidth-1:0] difference;
+    difference = count - stamp;
+    return !difference[TxStampWidth-1];
+  endfunction
+
+  // First set bit after the last pick, in rotation
+  function automatic logic [1:0] rotate_pick(class_mask_t candidates, logic [1:0] last);
+    logic [2:0] index;
+    for (int step = 1; step <= ClassCount; step++) begin
+      index = 3'(last) + 3'(step);
+      if (index >= 3'(ClassCount)) begin
+        index = index - 3'(ClassCount);
+      end
+      if (candidates[index[1:0]]) begin
+        return index[1:0];
+      end
+    end
+    return last;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Head properties
+  // ---------------------------------------------------------------------------
+  ikr_tlp_hdr_t head_hdr[ClassCount];
+  logic [DataCreditWidth-1:0] need_data[ClassCount];
+  logic [SlotBeatsWidth-1:0] job_beats[ClassCount];
+  logic [SlotBeatsWidth-1:0] packer_beats[ClassCount];
+  class_mask_t head_ready;
+  class_mask_t credit_ok;
+  class_mask_t eligible;
+  class_mask_t droppable;
+  logic cpl_abort;
+  logic np_covered;
+  logic cpl_covered;
+  logic np_met;
+  logic cpl_met;
+  logic [BucketCount-1:0][TxStampWidth-1:0] p_left_bucket;
+
+  assign head_hdr[Posted] = p_head;
+  assign head_hdr[NonPosted] = np_head.hdr;
+  assign head_hdr[Completion] = cpl_head.hdr;
+  assign cpl_abort = ikr_cpl_aborted(cpl_head.hdr.kind, cpl_head.hdr.status);
+
+  assign need_data[Posted] = ikr_data_units(p_head.length);
+  assign need_data[NonPosted] = ikr_kind_has_data(
+      np_head.hdr.kind
+  ) ? ikr_data_units(
+      np_head.hdr.length
+  ) : '0;
+  assign need_data[Completion] = (cpl_head.hdr.kind == KindCplData) && !cpl_abort ? ikr_data_units(
+      cpl_head.hdr.length
+  ) : '0;
+
+  assign job_beats[Posted] = ikr_payload_beats(p_head.length);
+  assign job_beats[NonPosted] = ikr_kind_has_data(np_head.hdr.kind) ? SlotBeatsWidth'(1) : '0;
+  assign job_beats[Completion] = (cpl_head.hdr.kind == KindCplData) ? ikr_payload_beats(
+      cpl_head.hdr.length
+  ) : '0;
+
+  assign packer_beats[Posted] = job_beats[Posted];
+  assign packer_beats[NonPosted] = job_beats[NonPosted];
+  assign packer_beats[Completion] = cpl_abort ? '0 : job_beats[Completion];
+
+  // Stamps
+  assign np_covered = np_head.hdr.ido ? covered(
+      p_left_bucket[np_head.stamp.bucket], np_head.stamp.bucket_count
+  ) : covered(
+      p_left_total, np_head.stamp.total
+  );
+  assign cpl_covered = cpl_head.hdr.ro || (cpl_head.hdr.ido ? covered(
+      p_left_bucket[cpl_head.stamp.bucket], cpl_head.stamp.bucket_count
+  ) : covered(
+      p_left_total, cpl_head.stamp.total
+  ));
+
+  // A head once covered stays covered until it leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      np_met  <= 1'b0;
+      cpl_met <= 1'b0;
+    end else begin
+      np_met  <= np_head_valid && !np_pop && (np_met || np_covered);
+      cpl_met <= cpl_head_valid && !cpl_pop && (cpl_met || cpl_covered);
+    end
+  end
+
+  assign head_ready[Posted] = p_head_valid && p_head_stored;
+  assign head_ready[NonPosted] = np_head_valid && np_met;
+  assign head_ready[Completion] = cpl_head_valid && cpl_met;
+
+  // ---------------------------------------------------------------------------
+  // Credits, less what was handed over in the previous cycle
+  // ---------------------------------------------------------------------------
+  class_mask_t consumed_header;
+  logic [DataCreditWidth-1:0] consumed_data[ClassCount];
+
+  always_comb begin
+    for (int unsigned index = 0; index < ClassCount; index++) begin
+      logic header_ok;
+      logic data_ok;
+      header_ok = tx_header_infinite[index]
+          || (tx_credit_room[index].header > HeaderCreditWidth'(consumed_header[index]));
+      data_ok = tx_data_infinite[index]
+          || (({1'b0, need_data[index]} + {1'b0, consumed_data[index]})
+              <= {1'b0, tx_credit_room[index].data});
+      credit_ok[index] = header_ok && data_ok;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consumed_header <= '0;
+      for (int unsigned index = 0; index < ClassCount; index++) begin
+        consumed_data[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < ClassCount; index++) begin
+        consumed_header[index] <= tx_consume_valid && (tx_consume_class == ikr_class_e'(index));
+        consumed_data[index] <= (tx_consume_valid && (tx_consume_class == ikr_class_e'(index))) ?
+            tx_consume_data : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+  logic pending_valid;
+  ikr_tlp_hdr_t pending_hdr;
+  ikr_class_e pending_class;
+  logic [DataCreditWidth-1:0] pending_data;
+  logic [SlotBeatsWidth-1:0] pending_beats;
+  logic [1:0] last_class;
+  logic [1:0] pick;
+  logic pick_valid;
+  logic [1:0] drop;
+  logic drop_valid;
+  logic pending_drop;
+  logic handover;
+  ikr_tlp_hdr_t picked_hdr;
+
+  assign eligible = head_ready & credit_ok;
+  assign pick = rotate_pick(eligible, last_class);
+  assign pick_valid = (eligible != '0) && !pending_valid && job_ready && link_up && !contained;
+
+  // Drops while contained, posted first
+  assign droppable = {cpl_head_valid, np_head_valid, p_head_valid && p_head_stored};
+  assign drop = droppable[Posted] ? 2'(Posted) : (droppable[NonPosted] ? 2'(NonPosted) :
+      2'(Completion));
+  assign drop_valid = contained && (droppable != '0) && job_ready;
+  assign pending_drop = contained && pending_valid;
+
+  assign p_pop = (pick_valid && (pick == 2'(Posted))) || (drop_valid && (drop == 2'(Posted)));
+  assign np_pop = (pick_valid && (pick == 2'(NonPosted)))
+      || (drop_valid && (drop == 2'(NonPosted)));
+  assign cpl_pop = (pick_valid && (pick == 2'(Completion)))
+      || (drop_valid && (drop == 2'(Completion)));
+
+  // Aborted completions go out without data
+  always_comb begin
+    picked_hdr = head_hdr[pick];
+    if ((pick == 2'(Completion)) && cpl_abort) begin
+      picked_hdr.kind   = KindCpl;
+      picked_hdr.length = '0;
+    end
+  end
+
+  // Payload order for the streamer
+  always_comb begin
+    logic [1:0] source;
+    source = pick_valid ? pick : drop;
+    job_valid = (pick_valid || drop_valid) && (job_beats[source] != '0);
+    job.source = ikr_class_e'(source);
+    job.discard = drop_valid || ((source == 2'(Completion)) && cpl_abort);
+    job.beats = job_beats[source];
+    job.bytes = PayloadBytesWidth'({head_hdr[source].length, 2'b00});
+    job.data = np_head.data;
+  end
+
+  assign handover = tx_tlp_hdr_valid && tx_tlp_hdr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+      pending_hdr   <= '0;
+      pending_class <= ClassNone;
+      pending_data  <= '0;
+      pending_beats <= '0;
+      last_class    <= 2'(Completion);
+    end else begin
+      if (pick_valid) begin
+        pending_valid <= 1'b1;
+        pending_hdr   <= picked_hdr;
+        pending_class <= ikr_class_e'(pick);
+        pending_data  <= need_data[pick];
+        pending_beats <= packer_beats[pick];
+        last_class    <= pick;
+      end else if (handover || pending_drop) begin
+        pending_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Posted counts and drops
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_left_total  <= '0;
+      p_left_bucket <= '0;
+    end else if (p_pop) begin
+      p_left_total <= p_left_total + 1'b1;
+      p_left_bucket[p_head.requester_id[BucketWidth-1:0]] <=
+          p_left_bucket[p_head.requester_id[BucketWidth-1:0]] + 1'b1;
+    end
+  end
+
+  assign posted_dropped_increment = 2'(drop_valid && (drop == 2'(Posted)))
+      + 2'(pending_drop && (pending_class == ClassPosted));
+
+  // ---------------------------------------------------------------------------
+  // Packer and credit manager
+  // ---------------------------------------------------------------------------
+  assign tx_tlp_hdr_valid = pending_valid && !payload_phase
+      && ((pending_beats == '0) || first_beat_stored) && link_up && !contained;
+  assign tx_tlp_hdr = pending_hdr;
+  assign payload_start = handover;
+  assign payload_beats = pending_beats;
+
+  assign tx_consume_valid = handover;
+  assign tx_consume_class = pending_class;
+  assign tx_consume_data = pending_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_class_waiting <= '0;
+    end else begin
+      tx_class_waiting <= (link_up && !contained) ? (head_ready & ~credit_ok) : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  header_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_tlp_hdr_valid && !tx_tlp_hdr_ready |=> (tx_tlp_hdr_valid && $stable(
+      tx_tlp_hdr
+  )) || !link_up || contained);
+  one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({p_pop, np_pop, cpl_pop}));
+  pop_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!p_pop || p_head_valid) && (!np_pop || np_head_valid) && (!cpl_pop || cpl_head_valid));
+  posted_stored_before_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) p_pop |-> p_head_stored);
+  nothing_offered_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> !tx_tlp_hdr_valid);
+  non_posted_after_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && (pick == 2'(NonPosted)) && !np_head.hdr.ido
+      |-> covered(
+      p_left_total, np_head.stamp.total
+  ));
+  completion_after_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && (pick == 2'(Completion)) && !cpl_head.hdr.ro && !cpl_head.hdr.ido
+      |-> covered(
+      p_left_total, cpl_head.stamp.total
+  ));
+  credit_covers_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> credit_ok[pick]);
+  job_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready);
+  header_not_during_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_phase |-> !tx_tlp_hdr_valid);
+`endif
+
+endmodule
