@@ -1,0 +1,154 @@
+/* Ikaite-RC APB4 register map */
+#ifndef IKR_REGS_H
+#define IKR_REGS_H
+
+#include <stdint.h>
+
+/* Global block */
+#define IKR_ID                           0x000u
+#define IKR_BUILD                        0x004u
+#define IKR_MMIO_BASE_LO(port)           (0x010u + 0x10u * (port))
+#define IKR_MMIO_BASE_HI(port)           (0x014u + 0x10u * (port))
+#define IKR_MMIO_LIMIT_LO(port)          (0x018u + 0x10u * (port))
+#define IKR_MMIO_LIMIT_HI(port)          (0x01Cu + 0x10u * (port))
+#define IKR_CONFIG_BASE_LO               0x030u
+#define IKR_CONFIG_BASE_HI               0x034u
+#define IKR_ADMISSION                    0x038u
+
+#define IKR_ID_VALUE                     0x494B0100u
+#define IKR_BUILD_PORTS_MASK             0x0000000Fu
+#define IKR_BUILD_FEC                    (1u << 8)
+#define IKR_BUILD_SELECTIVE              (1u << 9)
+#define IKR_BUILD_REPLAY_DEPTH_SHIFT     16
+#define IKR_BUILD_REPLAY_DEPTH_MASK      0xFFFF0000u
+#define IKR_CONFIG_BASE_LO_MASK          0xE0000000u
+#define IKR_ADMISSION_RESET              3200u
+
+/* Port blocks */
+#define IKR_PORT_COUNT                   2u
+#define IKR_PORT_BASE(port)              (0x100u * ((port) + 1u))
+
+#define IKR_PORT_CONTROL                 0x000u
+#define IKR_PORT_COMMAND                 0x004u
+#define IKR_PORT_IDENTITY                0x008u
+#define IKR_CPL_TIMEOUT                  0x00Cu
+#define IKR_STARVATION_TIMEOUT           0x010u
+#define IKR_ACK_TIMEOUT                  0x014u
+#define IKR_NAK_TIMEOUT                  0x018u
+#define IKR_RECOVERY_TIMEOUT             0x01Cu
+#define IKR_RECOVERY_RUN                 0x020u
+#define IKR_FLOOD_LIMIT                  0x024u
+#define IKR_ERROR_MASK                   0x028u
+#define IKR_ERROR_SEVERITY               0x02Cu
+#define IKR_ERROR_STATUS                 0x030u
+#define IKR_LINK_STATUS                  0x034u
+#define IKR_POSTED_DROPPED               0x038u
+#define IKR_SEQUENCE                     0x03Cu
+#define IKR_DMA_BASE_LO                  0x040u
+#define IKR_DMA_BASE_HI                  0x044u
+#define IKR_DMA_LIMIT_LO                 0x048u
+#define IKR_DMA_LIMIT_HI                 0x04Cu
+#define IKR_MSI_BASE_LO                  0x050u
+#define IKR_MSI_BASE_HI                  0x054u
+#define IKR_MSI_LIMIT_LO                 0x058u
+#define IKR_MSI_LIMIT_HI                 0x05Cu
+#define IKR_PARTNER_POSTED               0x060u
+#define IKR_PARTNER_NON_POSTED           0x064u
+#define IKR_PARTNER_COMPLETION           0x068u
+#define IKR_HEADER_LOG(word)             (0x070u + 4u * (word))
+#define IKR_ERROR_COUNT(error)           (0x080u + 4u * (error))
+
+/* PORT_CONTROL */
+#define IKR_PORT_CONTROL_ENABLE          (1u << 0)
+#define IKR_PORT_CONTROL_SOFT_RESET      (1u << 1)
+#define IKR_PORT_CONTROL_DISABLE_LINK    (1u << 2)
+#define IKR_PORT_CONTROL_WRITE_FENCE     (1u << 3)
+#define IKR_PORT_CONTROL_MAX_PAYLOAD_SHIFT 4
+#define IKR_PORT_CONTROL_MAX_PAYLOAD_MASK  0x00000070u
+#define IKR_PORT_CONTROL_MAX_READ_SHIFT    8
+#define IKR_PORT_CONTROL_MAX_READ_MASK     0x00000700u
+#define IKR_PORT_CONTROL_RESET           0x00000220u
+
+/* PORT_COMMAND */
+#define IKR_PORT_COMMAND_RELEASE         (1u << 0)
+#define IKR_PORT_COMMAND_HEADER_LOG_CLEAR (1u << 1)
+
+/* PORT_IDENTITY */
+#define IKR_PORT_IDENTITY_REQUESTER_ID_MASK 0x0000FFFFu
+#define IKR_PORT_IDENTITY_LINK_NUMBER_SHIFT 16
+#define IKR_PORT_IDENTITY_LINK_NUMBER_MASK  0x00FF0000u
+
+/* Timeouts and limits, reset values */
+#define IKR_CPL_TIMEOUT_RESET            50000u
+#define IKR_CPL_TIMEOUT_MIN              50u
+#define IKR_CPL_TIMEOUT_MAX              50000u
+#define IKR_STARVATION_TIMEOUT_RESET     10u
+#define IKR_ACK_TIMEOUT_RESET            1000u
+#define IKR_NAK_TIMEOUT_RESET            800u
+#define IKR_RECOVERY_TIMEOUT_RESET       4000u
+#define IKR_RECOVERY_RUN_RESET           4u
+#define IKR_FLOOD_LIMIT_RESET            16u
+
+/* Error numbers: bit in mask and status, counter index */
+#define IKR_ERR_MALFORMED                0u
+#define IKR_ERR_UNEXPECTED_CPL           1u
+#define IKR_ERR_CPL_LENGTH               2u
+#define IKR_ERR_CPL_STATUS               3u
+#define IKR_ERR_CPL_TIMEOUT              4u
+#define IKR_ERR_CREDIT_OVERFLOW          5u
+#define IKR_ERR_CREDIT_STARVATION        6u
+#define IKR_ERR_CPL_FLOOD                7u
+#define IKR_ERR_ADMISSION_TIMEOUT        8u
+#define IKR_ERR_UNSUPPORTED_REQUEST      9u
+#define IKR_ERR_SURPRISE_DOWN            10u
+#define IKR_ERR_FEC_CORRECTED            11u
+#define IKR_ERR_FLIT_UNCORRECTABLE       12u
+#define IKR_ERR_REPLAY                   13u
+#define IKR_ERR_RECOVERY                 14u
+#define IKR_ERR_REPLAY_STALL             15u
+#define IKR_ERR_COUNT                    16u
+
+#define IKR_SEVERITY_CORRECTABLE         0u
+#define IKR_SEVERITY_ADVISORY            1u
+#define IKR_SEVERITY_NON_FATAL           2u
+#define IKR_SEVERITY_UNCORRECTABLE       3u
+#define IKR_SEVERITY_SHIFT(error)        (2u * (error))
+#define IKR_SEVERITY_MASK(error)         (3u << IKR_SEVERITY_SHIFT(error))
+
+#define IKR_ERROR_MASK_RESET             0x0000F800u
+#define IKR_ERROR_SEVERITY_RESET         0x003BFEA7u
+
+/* LINK_STATUS */
+#define IKR_LINK_STATUS_STATE_MASK       0x00000007u
+#define IKR_LINK_STATUS_UP               (1u << 4)
+#define IKR_LINK_STATUS_CONTAINED        (1u << 5)
+#define IKR_LINK_STATUS_QUIESCED         (1u << 6)
+#define IKR_LINK_STATUS_HEADER_LOG_VALID (1u << 7)
+
+#define IKR_LINK_DETECT                  0u
+#define IKR_LINK_POLLING                 1u
+#define IKR_LINK_CONFIG                  2u
+#define IKR_LINK_L0                      3u
+#define IKR_LINK_RECOVERY                4u
+#define IKR_LINK_DISABLED                5u
+
+/* SEQUENCE */
+#define IKR_SEQUENCE_ACKED_MASK          0x000000FFu
+#define IKR_SEQUENCE_NEXT_SHIFT          8
+#define IKR_SEQUENCE_NEXT_MASK           0x0000FF00u
+#define IKR_SEQUENCE_EXPECTED_SHIFT      16
+#define IKR_SEQUENCE_EXPECTED_MASK       0x00FF0000u
+
+/* PARTNER_* credits */
+#define IKR_CREDIT_DATA_MASK             0x00000FFFu
+#define IKR_CREDIT_HEADER_SHIFT          16
+#define IKR_CREDIT_HEADER_MASK           0x00FF0000u
+
+#define IKR_ERROR_COUNT_MAX              0xFFFFu
+
+static inline uint32_t ikr_port_reg(uint32_t port, uint32_t offset)
+{
+    return IKR_PORT_BASE(port) + offset;
+}
+
+#endif /* IKR_REGS_H */
