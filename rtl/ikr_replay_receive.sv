@@ -233,34 +233,39 @@ module ikr_replay_receive
   end
 
   // NAK to send
-  logic select_valid;
-  seq_t select_sequence;
+  // The selected NAK is held until it is sent or its slot stops pending, so a packer that
+  // reports nak_sent a cycle after it sampled the fields still marks the NAK it sent.
   logic [RunWidth-1:0] select_offset;
+  logic held_valid;
+  seq_t held_sequence;
+  logic held_live;
   logic present_go_back;
   logic present_selective;
+  logic consume_selective;
   logic enter_go_back;
 
   assign select_offset = first_set(rotate_right(nak_pending, expected[SlotWidth-1:0]));
+  assign held_live = held_valid && nak_pending[held_sequence[SlotWidth-1:0]];
+  assign present_go_back = go_back && go_back_nak_pending;
+  assign present_selective = !go_back && held_live;
+  assign consume_selective = nak_sent && present_selective;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      select_valid <= 1'b0;
-      select_sequence <= '0;
-    end else begin
-      select_valid <= |nak_pending;
-      select_sequence <= expected + seq_t'(select_offset);
+      held_valid <= 1'b0;
+      held_sequence <= '0;
+    end else if (consume_selective) begin
+      held_valid <= 1'b0;
+    end else if (!held_live) begin
+      held_valid <= |nak_pending;
+      held_sequence <= expected + seq_t'(select_offset);
     end
   end
 
-  assign present_go_back = go_back && go_back_nak_pending;
-  // Present a selection only while its slot is still pending and inside the window, because
-  // it was taken from the flags of the cycle before.
-  assign present_selective = !go_back && select_valid &&
-      nak_pending[select_sequence[SlotWidth-1:0]] && ((select_sequence - expected) < room);
   assign control_ack = expected - 1'b1;
   assign control_nak_kind = present_go_back ? NakGoBackN :
       (present_selective ? NakSelective : NakNone);
-  assign control_nak_offset = present_selective ? NakOffsetWidth'(select_sequence - expected) : '0;
+  assign control_nak_offset = present_selective ? NakOffsetWidth'(held_sequence - expected) : '0;
 
   // Slot state update
   slots_t write_mask;
@@ -272,8 +277,7 @@ module ikr_replay_receive
   assign enter_go_back = take_go_back || timer_go_back;
   assign write_mask = take_write ? slots_t'(1) << arrival_slot : '0;
   assign release_mask = hold_release ? slots_t'(1) << unread[SlotWidth-1:0] : '0;
-  assign sent_mask = (nak_sent && present_selective) ?
-      slots_t'(1) << select_sequence[SlotWidth-1:0] : '0;
+  assign sent_mask = consume_selective ? slots_t'(1) << held_sequence[SlotWidth-1:0] : '0;
   assign missing_mask = SelectiveReplay ? range_mask(
       expected[SlotWidth-1:0], mark_count
   ) & ~filled & ~nak_waiting : '0;
@@ -391,6 +395,9 @@ module ikr_replay_receive
   assert property (@(posedge clk) disable iff (!rst_n) hold_read_enable |-> hold_available);
   release_only_available :
   assert property (@(posedge clk) disable iff (!rst_n) hold_release |-> hold_available);
+  held_nak_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_live |-> (held_sequence - expected) < room);
   nak_states_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       (nak_pending & nak_waiting) == '0 && (nak_pending & filled) == '0);

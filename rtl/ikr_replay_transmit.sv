@@ -171,8 +171,6 @@ module ikr_replay_transmit
   logic ram_write_enable;
   logic [RowAddressWidth-1:0] ram_write_address;
   logic [WideWidth-1:0] ram_write_data;
-  logic write_open;
-  seq_t write_open_sequence;
 
   always_ff @(posedge clk) begin
     if (replay_write_valid && !replay_write_index[0]) begin
@@ -183,16 +181,6 @@ module ikr_replay_transmit
   assign ram_write_enable = replay_write_valid && replay_write_index[0];
   assign ram_write_address = {replay_write_sequence[SlotWidth-1:0], replay_write_index[1]};
   assign ram_write_data = {replay_write_data, write_stage};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_open <= 1'b0;
-      write_open_sequence <= '0;
-    end else if (replay_write_valid) begin
-      write_open <= (replay_write_index != 2'd3);
-      write_open_sequence <= replay_write_sequence;
-    end
-  end
 
   // Selective resend queue
   logic queue_push;
@@ -227,24 +215,15 @@ module ikr_replay_transmit
   seq_t go_back_pointer;
   logic head_live;
   logic head_stale;
-  logic head_blocked;
-  logic pointer_blocked;
   logic candidate_valid;
   logic candidate_from_queue;
   seq_t candidate;
 
-  function automatic logic being_written(seq_t sequence_number);
-    return (write_open && (write_open_sequence == sequence_number)) ||
-        (replay_write_valid && (replay_write_sequence == sequence_number));
-  endfunction
-
   assign head_live = queue_head_valid && ((queue_head - oldest) < unacked);
   assign head_stale = queue_head_valid && !head_live;
-  assign head_blocked = being_written(queue_head);
-  assign pointer_blocked = being_written(go_back_pointer);
   assign candidate_from_queue = head_live;
   assign candidate = head_live ? queue_head : go_back_pointer;
-  assign candidate_valid = head_live ? !head_blocked : (go_back_active && !pointer_blocked);
+  assign candidate_valid = head_live || go_back_active;
 
   // Resend reader
   logic flit_active;
@@ -373,10 +352,23 @@ module ikr_replay_transmit
   write_into_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_write_valid |-> (replay_write_sequence - oldest) < seq_t'(ReplayDepth));
-  write_beats_in_order :
+  // A flit is written on four consecutive cycles from the one that counts it, so a resend
+  // never reads a row before it is written.
+  counted_with_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      replay_write_valid && replay_write_index[0] |->
-      write_open && (write_open_sequence == replay_write_sequence));
+      new_flit_sent |-> replay_write_valid && (replay_write_index == 2'd0) &&
+      (replay_write_sequence == next));
+  first_beat_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_write_valid && (replay_write_index == 2'd0) |-> new_flit_sent);
+  write_beats_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_write_valid && (replay_write_index != 2'd3) |=> replay_write_valid &&
+      (replay_write_index == $past(
+      replay_write_index
+  ) + 2'd1) && $stable(
+      replay_write_sequence
+  ));
   one_read_request :
   assert property (@(posedge clk) disable iff (!rst_n) !(resend_start && row_done));
   no_read_of_written_row :

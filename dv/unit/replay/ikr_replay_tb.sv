@@ -130,6 +130,8 @@ module ikr_replay_tb
   int                               burst_permille       [Sides];
   int                               burst_left           [Sides];
   bit                               blackout             [Sides];
+  bit                               stale_control        [Sides];
+  bit                               recovery_on_write    [Sides];
   bit                               target_valid         [Sides];
   logic              [SeqWidth-1:0] target_sequence      [Sides];
   int                               target_times         [Sides];
@@ -208,8 +210,9 @@ module ikr_replay_tb
       packer_control[side].ack = control_ack[side];
       packer_control[side].nak_kind = control_nak_kind[side];
       packer_control[side].nak_offset = control_nak_offset[side];
+      // Side 1 reports the NAK a cycle after sampling it, as a registered packer does
       if (control_nak_kind[side] != NakNone) begin
-        nak_sent[side] = 1'b1;
+        nak_sent[side] = (side == 0);
         if (control_nak_kind[side] == NakSelective) begin
           selective_naks[side][8'(control_ack[side]+1+control_nak_offset[side])]++;
         end else begin
@@ -250,6 +253,15 @@ module ikr_replay_tb
       end
     end
 
+    // Recovery exit while beat 1 of a new flit is written, when A may be that flit
+    if (recovery_on_write[side]) begin
+      recovery_exit[side] = (packer_mode[side] == PackerNew) && (phase == 1);
+    end
+
+    if (phase == 1 && side == 1 && packer_control[side].nak_kind != NakNone) begin
+      nak_sent[side] = 1'b1;
+    end
+
     if (packer_mode[side] == PackerNew) begin
       replay_write_valid[side] = 1'b1;
       replay_write_sequence[side] = packer_control[side].sequence_number;
@@ -280,6 +292,12 @@ module ikr_replay_tb
 
     if (blackout[side]) begin
       entry.corrupt = 1'b1;
+    end
+    // A partner repeating an old ack and NAKing beyond what was sent
+    if (stale_control[side]) begin
+      entry.control.ack = acked_sequence[1-side] - 8'd2;
+      entry.control.nak_kind = (slot % 2 == 0) ? NakSelective : NakGoBackN;
+      entry.control.nak_offset = 5'd31;
     end
     if (target_valid[side] && entry.control.flit_type == FlitPayload &&
         entry.control.sequence_number == target_sequence[side] && target_times[side] > 0) begin
@@ -465,6 +483,8 @@ module ikr_replay_tb
       burst_permille[side] = 0;
       burst_left[side] = 0;
       blackout[side] = 1'b0;
+      stale_control[side] = 1'b0;
+      recovery_on_write[side] = 1'b0;
       target_valid[side] = 1'b0;
       target_sequence[side] = '0;
       target_times[side] = 0;
@@ -554,10 +574,12 @@ module ikr_replay_tb
   endtask
 
   // Random corruption, bursts and losses in both directions
-  task automatic test_noisy(int seed_flits, int permille, int delay);
-    test_name = $sformatf("noisy_%0d_permille_delay_%0d", permille, delay);
+  task automatic test_noisy(int seed_flits, int permille, int delay, int nak_timeout = 800);
+    test_name =
+        $sformatf("noisy_%0d_permille_delay_%0d_nak_timeout_%0d", permille, delay, nak_timeout);
     reset_all();
     for (int side = 0; side < Sides; side++) begin
+      control[side].nak_timeout = 16'(nak_timeout);
       tx_budget[side] = seed_flits;
       tx_load_permille[side] = 950;
       corrupt_permille[side] = permille;
@@ -714,6 +736,37 @@ module ikr_replay_tb
     finish_test();
   endtask
 
+  // Every flit to the receiver is lost, and its NOPs keep repeating the same ack
+  task automatic test_ack_timeout_repeated_ack();
+    test_name = "ack_timeout_repeated_ack";
+    reset_all();
+    tx_budget[0] = 30;
+    blackout[0]  = 1'b1;
+    wait_cycles(1500);
+    blackout[0] = 1'b0;
+    drain(40000);
+    if (stall_events[0] == 0) begin
+      fail("ack timer never expired while acks repeated");
+    end
+    finish_test();
+  endtask
+
+  // Resends from A start while A is still being written
+  task automatic test_recovery_during_write();
+    test_name = "recovery_during_write";
+    reset_all();
+    tx_budget[0] = 60;
+    tx_load_permille[0] = 200;
+    recovery_on_write[0] = 1'b1;
+    drain(40000);
+    recovery_on_write[0] = 1'b0;
+    recovery_exit[0] = 1'b0;
+    if (resend_total[0] == 0) begin
+      fail("no resend after recovery exits");
+    end
+    finish_test();
+  endtask
+
   // Recovery in the middle of traffic resends from A
   task automatic test_recovery();
     test_name = "recovery";
@@ -744,6 +797,28 @@ module ikr_replay_tb
     finish_test();
   endtask
 
+  // Stale acks and NAKs outside [A, S) are ignored
+  task automatic test_stale_control();
+    test_name = "stale_control";
+    reset_all();
+    tx_budget[0] = 20;
+    stale_control[1] = 1'b1;
+    wait_cycles(400);
+    if (resend_total[0] != 0 || replay_events[0] != 0) begin
+      fail($sformatf(
+           "%0d resends and %0d replay events from stale NAKs", resend_total[0], replay_events[0]));
+    end
+    if (acked_sequence[0] != 8'd0) begin
+      fail($sformatf("stale ack moved A to %0d", acked_sequence[0]));
+    end
+    stale_control[1] = 1'b0;
+    drain(20000);
+    if (replay_events[0] != 0 || stall_events[0] != 0) begin
+      fail("resend after the stale control stopped");
+    end
+    finish_test();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -755,10 +830,15 @@ module ikr_replay_tb
     test_nak_timeout();
     test_hold_overflow();
     test_ack_timeout();
+    test_ack_timeout_repeated_ack();
     test_recovery();
+    test_stale_control();
+    test_recovery_during_write();
     test_noisy(3000, 10, 8);
     test_noisy(2000, 10, 25);
     test_noisy(1500, 40, 8);
+    test_noisy(1500, 20, 8, 60);
+    test_noisy(1500, 20, 3, 25);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "replay unit tests failed");
