@@ -49,11 +49,11 @@ Condition                                       Event            Action
 =============================================== ================ ===============================
 requester ID is not control.requester_id, or    ErrUnexpectedCpl drop
 the tag has no outstanding request
-byte count is above the remaining byte count    ErrUnexpectedCpl drop as a duplicate, the request
-(a CplD repeating data already received)                         goes on
 status is not success                           ErrCplStatus     end the request with error
 a Cpl with success for a read, or a CplD        ErrCplLength     end with error, quarantine
 for a CfgWr
+byte count is above the remaining byte count    ErrUnexpectedCpl drop as a duplicate, the request
+(a CplD repeating data already received)                         goes on
 byte count is below the remaining byte count,   ErrCplLength     end with error, quarantine
 or lower address is not the expected one
 otherwise                                       none             write the payload, end the
@@ -61,7 +61,8 @@ otherwise                                       none             write the paylo
                                                                  byte count is used up
 =============================================== ================ ===============================
 
-A successful Cpl ends a CfgWr. A completion that ends a request with success is the one whose
+A successful Cpl ends a CfgWr, and the byte count and lower address of a CfgWr's completion are
+not checked. A completion that ends a request with success is the one whose
 payload reaches the end of the remaining byte count. The receive checker has already rejected a
 CplD whose length disagrees with its own byte count and lower address (rule M9 of the TLP
 header chapter), so a completion that passes these checks always fits the chunks of its request.
