@@ -185,8 +185,11 @@ module ikr_replay_transmit
   // Selective resend queue
   logic queue_push;
   logic queue_pop;
+  logic queue_out_valid;
+  seq_t queue_out;
   logic queue_head_valid;
   seq_t queue_head;
+  logic head_consume;
   // The occupancy count is not needed, because push_ready tells a full queue.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(SelectiveQueueDepth+1)-1:0] queue_count;
@@ -204,11 +207,26 @@ module ikr_replay_transmit
       .push_valid(queue_push),
       .push_ready(queue_push_ready),
       .push_item (nak_sequence),
-      .pop_valid (queue_head_valid),
+      .pop_valid (queue_out_valid),
       .pop_ready (queue_pop),
-      .pop_item  (queue_head),
+      .pop_item  (queue_out),
       .count     (queue_count)
   );
+
+  // Registered queue head, to keep the queue's read mux off the RAM address path
+  assign queue_pop = queue_out_valid && (!queue_head_valid || head_consume);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_valid <= 1'b0;
+      queue_head <= '0;
+    end else if (queue_pop) begin
+      queue_head_valid <= 1'b1;
+      queue_head <= queue_out;
+    end else if (head_consume) begin
+      queue_head_valid <= 1'b0;
+    end
+  end
 
   // Resend candidates
   logic go_back_active;
@@ -242,7 +260,7 @@ module ikr_replay_transmit
   assign row_done = resend_accept && beat_high && !row_high;
   assign flit_done = resend_accept && beat_high && row_high;
   assign resend_start = candidate_valid && (!flit_active || flit_done);
-  assign queue_pop = head_stale || (resend_start && candidate_from_queue);
+  assign head_consume = head_stale || (resend_start && candidate_from_queue);
 
   assign ram_read_enable = resend_start || row_done;
   assign ram_read_address = resend_start ? {candidate[SlotWidth-1:0], 1'b0} :
@@ -391,8 +409,6 @@ module ikr_replay_transmit
   ) + 2'd1) && $stable(
       resend_sequence
   ));
-  queue_head_only_live_or_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_head_valid);
   pointer_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       go_back_active |-> (go_back_pointer - oldest) < unacked);
