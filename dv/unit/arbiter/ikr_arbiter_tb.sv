@@ -192,8 +192,7 @@ module ikr_arbiter_tb;
     return value;
   endfunction
 
-  function automatic tlp_c new_tlp(ikr_class_e tlp_class, ikr_tlp_kind_e kind,
-                                   int unsigned length);
+  function automatic tlp_c new_tlp(ikr_class_e tlp_class, ikr_tlp_kind_e kind, int unsigned length);
     tlp_c tlp = new();
     tlp.id = next_id++;
     tlp.tlp_class = tlp_class;
@@ -218,8 +217,9 @@ module ikr_arbiter_tb;
   initial begin
     forever begin
       @(negedge clk);
-      if (!host_p_hdr_valid && !stop_traffic && (posted_count < posted_target)
-          && ($urandom_range(0, 99) < 40)) begin
+      if (!host_p_hdr_valid && !stop_traffic && (posted_count < posted_target) && ($urandom_range(
+              0, 99
+          ) < 40)) begin
         automatic tlp_c tlp = new_tlp(ClassPosted, KindMemWrite, $urandom_range(1, 128));
         automatic int unsigned beat_count = (tlp.hdr.length + 15) / 16;
         for (int beat = 0; beat < beat_count; beat++) begin
@@ -250,10 +250,10 @@ module ikr_arbiter_tb;
       if ((posted_beat_queue.size() != 0) && ($urandom_range(0, 99) < 80)) begin
         automatic tlp_c tlp = posted_beat_queue[0];
         automatic int unsigned total = tlp.hdr.length * 4;
-        host_p_beat.data <= tlp.beats[beat];
+        host_p_beat.data  <= tlp.beats[beat];
         host_p_beat.bytes <= 7'((total - beat * 64 > 64) ? 64 : total - beat * 64);
         host_p_beat.first <= (beat == 0);
-        host_p_beat.last <= (beat == tlp.beats.size() - 1);
+        host_p_beat.last  <= (beat == tlp.beats.size() - 1);
         host_p_beat_valid <= 1'b1;
         #0.5;
         while (!host_p_beat_ready) begin
@@ -278,14 +278,22 @@ module ikr_arbiter_tb;
     forever begin
       @(negedge clk);
       host_np_valid <= 1'b0;
-      if (!stop_traffic && (non_posted_count < non_posted_target) && ($urandom_range(0, 99) < 25)) begin
+      if (!stop_traffic && (non_posted_count < non_posted_target) && ($urandom_range(
+              0, 99
+          ) < 25)) begin
         automatic int unsigned pick = $urandom_range(0, 2);
-        automatic tlp_c tlp = (pick == 0) ? new_tlp(ClassNonPosted, KindMemRead, $urandom_range(1, 128)) :
-            (pick == 1) ? new_tlp(ClassNonPosted, KindCfgRead, 1) :
-            new_tlp(ClassNonPosted, KindCfgWrite, 1);
+        automatic
+        tlp_c
+        tlp = (pick == 0) ? new_tlp(
+            ClassNonPosted, KindMemRead, $urandom_range(1, 128)
+        ) : (pick == 1) ? new_tlp(
+            ClassNonPosted, KindCfgRead, 1
+        ) : new_tlp(
+            ClassNonPosted, KindCfgWrite, 1
+        );
         non_posted_count++;
-        host_np_hdr <= tlp.hdr;
-        host_np_data <= tlp.np_data;
+        host_np_hdr   <= tlp.hdr;
+        host_np_data  <= tlp.np_data;
         host_np_valid <= 1'b1;
         #0.5;
         while (!host_np_ready) begin
@@ -343,10 +351,10 @@ module ikr_arbiter_tb;
 
           // beats
           for (int beat = 0; beat < beat_count; beat++) begin
-            cpl_beat.data <= tlp.beats[beat];
+            cpl_beat.data  <= tlp.beats[beat];
             cpl_beat.bytes <= 7'((beat == beat_count - 1) ? 4 * tlp.hdr.length - 64 * beat : 64);
             cpl_beat.first <= (beat == 0);
-            cpl_beat.last <= (beat == beat_count - 1);
+            cpl_beat.last  <= (beat == beat_count - 1);
             cpl_beat_valid <= 1'b1;
             #0.5;
             while (!cpl_beat_ready) begin
@@ -388,7 +396,7 @@ module ikr_arbiter_tb;
         tlp.hdr.tag = TagWidth'($urandom);
         tlp.hdr.byte_count = 12'hFFF;
         ur_count++;
-        ur_hdr <= tlp.hdr;
+        ur_hdr   <= tlp.hdr;
         ur_valid <= 1'b1;
         #0.5;
         while (!ur_ready) begin
@@ -409,7 +417,7 @@ module ikr_arbiter_tb;
       automatic ikr_credit_t room = tx_credit_room[index];
       if (tx_consume_valid && (tx_consume_class == ikr_class_e'(index))) begin
         room.header = room.header - 1'b1;
-        room.data = room.data - tx_consume_data;
+        room.data   = room.data - tx_consume_data;
       end
       if (!credit_blocked[index] && ($urandom_range(0, 99) < credit_percent)) begin
         if (room.header < 8'd4) begin
@@ -459,8 +467,8 @@ module ikr_arbiter_tb;
       may_pass = (tlp.hdr.ido && (earlier.hdr.requester_id != own_id))
           || ((tlp.tlp_class == ClassCpl) && tlp.hdr.ro);
       if (!may_pass) begin
-        fail($sformatf("TLP %0d (class %0d) passed posted TLP %0d", tlp.id, tlp.tlp_class,
-                       earlier.id));
+        fail($sformatf(
+             "TLP %0d (class %0d) passed posted TLP %0d", tlp.id, tlp.tlp_class, earlier.id));
       end
     end
 
@@ -485,7 +493,7 @@ module ikr_arbiter_tb;
     return ikr_kind_has_data(tlp.hdr.kind) ? (tlp.hdr.length + 15) / 16 : 0;
   endfunction
 
-  function automatic int unsigned units(tlp_c tlp);
+  function automatic int unsigned credit_units(tlp_c tlp);
     if (packer_beats(tlp) == 0) begin
       return 0;
     end
@@ -495,7 +503,7 @@ module ikr_arbiter_tb;
   initial begin
     forever begin
       @(negedge clk);
-      tx_tlp_hdr_ready <= ($urandom_range(0, 99) < ready_percent);
+      tx_tlp_hdr_ready  <= ($urandom_range(0, 99) < ready_percent);
       tx_tlp_beat_ready <= ($urandom_range(0, 99) < ready_percent);
       #0.5;
       if (!link_up && tx_tlp_hdr_valid) begin
@@ -532,12 +540,15 @@ module ikr_arbiter_tb;
           if (!tx_header_infinite[class_index] && tx_credit_room[class_index].header == 0) begin
             fail($sformatf("TLP %0d sent without header credit", id));
           end
-          if (!tx_data_infinite[class_index]
-              && tx_credit_room[class_index].data < 12'(units(tlp))) begin
+          if (!tx_data_infinite[class_index] && tx_credit_room[class_index].data < 12'(credit_units(
+                  tlp
+              ))) begin
             fail($sformatf("TLP %0d sent without data credit", id));
           end
           if (!tx_consume_valid || tx_consume_class != tlp.tlp_class
-              || tx_consume_data != 12'(units(tlp))) begin
+              || tx_consume_data != 12'(credit_units(
+                  tlp
+              ))) begin
             fail($sformatf("TLP %0d consumed wrong credits", id));
           end
           check_order(tlp);
@@ -555,13 +566,19 @@ module ikr_arbiter_tb;
           fail("beat without a header");
         end else begin
           automatic int unsigned total_beats = packer_beats(current);
-          automatic int unsigned total_bytes = (current.hdr.kind == KindCfgWrite) ? 4 :
-              4 * current.hdr.length;
-          automatic int unsigned bytes = (current_beat == total_beats - 1) ?
-              total_bytes - 64 * current_beat : 64;
-          automatic logic [BeatWidth-1:0] expected = (current.hdr.kind == KindCfgWrite) ?
+          automatic
+          int unsigned
+          total_bytes = (current.hdr.kind == KindCfgWrite) ? 4 : 4 * current.hdr.length;
+          automatic
+          int unsigned
+          bytes = (current_beat == total_beats - 1) ? total_bytes - 64 * current_beat : 64;
+          automatic
+          logic [BeatWidth-1:0]
+          expected = (current.hdr.kind == KindCfgWrite) ?
               BeatWidth'(current.np_data) : current.beats[current_beat];
-          automatic logic [BeatWidth-1:0] mask = (bytes == 64) ? '1 : ((BeatWidth'(1) << (8 * bytes)) - 1);
+          automatic
+          logic [BeatWidth-1:0]
+          mask = (bytes == 64) ? '1 : ((BeatWidth'(1) << (8 * bytes)) - 1);
           if (((tx_tlp_beat.data ^ expected) & mask) != '0) begin
             fail($sformatf("TLP %0d beat %0d data", current.id, current_beat));
           end
@@ -643,8 +660,8 @@ module ikr_arbiter_tb;
       waited++;
     end
     if (waited >= limit) begin
-      fail($sformatf("%s: %0d of %0d TLPs sent after %0d cycles", name, emitted_count,
-                     sent.size(), limit));
+      fail($sformatf(
+           "%s: %0d of %0d TLPs sent after %0d cycles", name, emitted_count, sent.size(), limit));
     end
   endtask
 
@@ -663,7 +680,7 @@ module ikr_arbiter_tb;
     int unsigned errors_before = errors;
     reset_all();
     tx_header_infinite <= 3'($urandom);
-    tx_data_infinite <= 3'($urandom);
+    tx_data_infinite   <= 3'($urandom);
     ready_percent = $urandom_range(40, 100);
     credit_percent = $urandom_range(5, 60);
     link_flap_percent = 2;
@@ -679,7 +696,7 @@ module ikr_arbiter_tb;
     int unsigned posted_before;
     reset_all();
     tx_header_infinite <= 3'b001;
-    tx_data_infinite <= 3'b001;
+    tx_data_infinite   <= 3'b001;
     ready_percent = 100;
     credit_percent = 50;
     link_flap_percent = 0;
@@ -700,7 +717,7 @@ module ikr_arbiter_tb;
     end
     credit_blocked = 3'b000;
     tx_header_infinite <= 3'b111;
-    tx_data_infinite <= 3'b111;
+    tx_data_infinite   <= 3'b111;
     drain("posted_passes_blocked", 20000);
     finish_test("posted_passes_blocked", errors_before);
   endtask
@@ -711,7 +728,7 @@ module ikr_arbiter_tb;
     int unsigned relaxed = 0;
     reset_all();
     tx_header_infinite <= 3'b110;
-    tx_data_infinite <= 3'b110;
+    tx_data_infinite   <= 3'b110;
     ready_percent = 100;
     credit_percent = 0;
     link_flap_percent = 0;
@@ -744,7 +761,7 @@ module ikr_arbiter_tb;
     int unsigned errors_before = errors;
     reset_all();
     tx_header_infinite <= 3'b000;
-    tx_data_infinite <= 3'b000;
+    tx_data_infinite   <= 3'b000;
     ready_percent = 70;
     credit_percent = 10;
     link_flap_percent = 0;
@@ -758,8 +775,9 @@ module ikr_arbiter_tb;
       fail("payload of a TLP in transfer not finished after containment");
     end
     if (posted_dropped != posted_sent.size() - posted_emitted) begin
-      fail($sformatf("posted_dropped %0d, expected %0d", posted_dropped,
-                     posted_sent.size() - posted_emitted));
+      fail($sformatf(
+           "posted_dropped %0d, expected %0d", posted_dropped, posted_sent.size() - posted_emitted
+           ));
     end
     if (!host_p_beat_ready || !cpl_reserve_ready) begin
       fail("payload space not freed by containment");
