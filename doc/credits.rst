@@ -86,8 +86,8 @@ Credit starvation
 
 A partner that stops returning credits, or stops acknowledging flits, would otherwise hold the
 port's transmit queues, and through them the host's shared write channel, for ever. Each class
-therefore has a starvation timer. It counts microsecond ticks while the class has a TLP waiting
-that cannot leave (tx_class_waiting) or while the replay window is full (window_full). It starts
+therefore has a starvation timer. It counts microsecond ticks while the link is up and the class has
+a TLP waiting that cannot leave (tx_class_waiting) or the replay window is full (window_full). It starts
 again from zero whenever the class sends a TLP or neither condition holds. When it reaches
 control.starvation_timeout_us, the credit manager raises ErrCreditStarvation, once for each time
 the timer runs out. Its default severity is uncorrectable. A timeout of zero disables the timers.
