@@ -1,5 +1,11 @@
+// Host AXI4 slave shared by both ports.
+// AW and AR are decoded to a port, the configuration window or the bridge's own error responder,
+// and admitted once their ID is not outstanding at another target. Writes are split into MWr TLPs
+// from the strobes, or become CfgWr; reads become MRds of at most the maximum read request size.
+// R data is rebuilt per port in issue order and merged beat by beat; B leaves in per-ID order.
 module ikr_axi_slave_bridge
   import ikr_pkg::*;
+  import ikr_host_pkg::*;
 #(
     parameter ikr_cfg_t Cfg = IkrDefaultCfg,
     parameter type axi_req_t = ikr_axi_req_t,
@@ -35,18 +41,554 @@ module ikr_axi_slave_bridge
     output logic [PortCount-1:0] host_admission_timeout
 );
 
-  assign axi_resp = '0;
-  assign host_p_hdr_valid = '0;
-  assign host_p_hdr = '0;
-  assign host_p_beat_valid = '0;
-  assign host_p_beat = '0;
-  assign host_np_valid = '0;
-  assign host_np_hdr = '0;
-  assign host_np_data = '0;
-  assign tag_request_valid = '0;
-  assign tag_request = '0;
-  assign host_return_ready = '0;
-  assign host_idle = '0;
-  assign host_admission_timeout = '0;
+  localparam int unsigned RSources = PortCount + 1;
+  localparam int unsigned LocalRSource = PortCount;
+  localparam int unsigned RSourceWidth = $clog2(RSources);
+  localparam int unsigned BusyWidth = $clog2(Cfg.host_writes_per_port + 1);
+  localparam int unsigned LocalOutputDepth = 2;
+
+  // ---------------------------------------------------------------------------
+  // AXI request fields
+  // ---------------------------------------------------------------------------
+  ikr_host_ax_t aw;
+  ikr_host_ax_t ar;
+  logic aw_ready;
+  logic w_ready;
+  logic ar_ready;
+
+  assign aw = '{
+          id: axi_req.aw.id,
+          addr: axi_req.aw.addr,
+          len: axi_req.aw.len,
+          size: axi_req.aw.size,
+          burst: axi_req.aw.burst
+      };
+  assign ar = '{
+          id: axi_req.ar.id,
+          addr: axi_req.ar.addr,
+          len: axi_req.ar.len,
+          size: axi_req.ar.size,
+          burst: axi_req.ar.burst
+      };
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  logic aw_request_valid;
+  logic aw_request_ready;
+  ikr_host_request_t aw_request;
+  logic ar_request_valid;
+  logic ar_request_ready;
+  ikr_host_request_t ar_request;
+
+  ikr_host_decode u_aw_decode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mmio_base    (host_control.mmio_base),
+      .mmio_limit   (host_control.mmio_limit),
+      .config_base  (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
+      .ax_valid     (axi_req.aw_valid),
+      .ax_ready     (aw_ready),
+      .ax           (aw),
+      .request_valid(aw_request_valid),
+      .request_ready(aw_request_ready),
+      .request      (aw_request)
+  );
+
+  ikr_host_decode u_ar_decode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mmio_base    (host_control.mmio_base),
+      .mmio_limit   (host_control.mmio_limit),
+      .config_base  (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
+      .ax_valid     (axi_req.ar_valid),
+      .ax_ready     (ar_ready),
+      .ax           (ar),
+      .request_valid(ar_request_valid),
+      .request_ready(ar_request_ready),
+      .request      (ar_request)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write path
+  // ---------------------------------------------------------------------------
+  logic [AxiIdWidth-1:0] write_lookup_id;
+  logic [TicketWidth-1:0] write_lookup_issued;
+  logic write_lookup_busy;
+  ikr_host_target_e write_lookup_target;
+  logic write_issue_valid;
+  ikr_host_target_e write_issue_target;
+  logic [ResponseSources-1:0][AxiIdWidth-1:0] b_head_id;
+  logic [ResponseSources-1:0][TicketWidth-1:0] b_head_served;
+  logic b_serve_valid;
+  logic [AxiIdWidth-1:0] b_serve_id;
+  logic b_done_valid;
+  ikr_host_target_e b_done_target;
+  logic b_done_config;
+  logic b_valid;
+  logic [AxiIdWidth-1:0] b_id;
+  logic [1:0] b_resp;
+
+  logic write_valid;
+  logic write_ready;
+  ikr_host_write_t write;
+
+  logic ring_write_enable;
+  logic [RingIndexWidth-1:0] ring_write_address;
+  logic [BeatWidth-1:0] ring_write_data;
+  logic [RingPointerWidth-1:0] ring_free_pointer;
+  logic [PortCount-1:0] split_header_valid;
+  logic [PortCount-1:0] split_header_ready;
+  ikr_tlp_hdr_t split_header;
+  logic job_valid;
+  logic job_ready;
+  ikr_host_job_t job;
+  logic [PortCount-1:0] cfg_write_valid;
+  logic [PortCount-1:0] cfg_write_ready;
+  ikr_host_cfg_write_t cfg_write;
+  logic local_b_valid;
+  logic local_b_ready;
+  ikr_host_b_t local_b;
+  logic [PortCount-1:0] posted_b_valid;
+  logic [PortCount-1:0] posted_b_ready;
+  ikr_host_b_t posted_b;
+  logic [PortCount-1:0] cfg_b_valid;
+  logic [PortCount-1:0] cfg_b_ready;
+  ikr_host_b_t [PortCount-1:0] cfg_b;
+
+  ikr_host_id_table #(
+      .HeadCount(ResponseSources)
+  ) u_write_ids (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_id    (write_lookup_id),
+      .lookup_issued(write_lookup_issued),
+      .lookup_busy  (write_lookup_busy),
+      .lookup_target(write_lookup_target),
+      .issue_valid  (write_issue_valid),
+      .issue_id     (write_lookup_id),
+      .issue_target (write_issue_target),
+      .serve_valid  (b_serve_valid),
+      .serve_id     (b_serve_id),
+      .head_id      (b_head_id),
+      .head_served  (b_head_served)
+  );
+
+  ikr_host_write_admit #(
+      .Cfg(Cfg)
+  ) u_write_admit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .port_available(port_available),
+      .request_valid (aw_request_valid),
+      .request_ready (aw_request_ready),
+      .request       (aw_request),
+      .lookup_id     (write_lookup_id),
+      .lookup_issued (write_lookup_issued),
+      .lookup_busy   (write_lookup_busy),
+      .lookup_target (write_lookup_target),
+      .issue_valid   (write_issue_valid),
+      .issue_target  (write_issue_target),
+      .b_done_valid  (b_done_valid),
+      .b_done_target (b_done_target),
+      .b_done_config (b_done_config),
+      .write_valid   (write_valid),
+      .write_ready   (write_ready),
+      .write         (write)
+  );
+
+  ikr_host_write_split u_write_split (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .port_control      (port_control),
+      .write_valid       (write_valid),
+      .write_ready       (write_ready),
+      .write             (write),
+      .w_valid           (axi_req.w_valid),
+      .w_ready           (w_ready),
+      .w_data            (axi_req.w.data),
+      .w_strb            (axi_req.w.strb),
+      .w_last            (axi_req.w.last),
+      .ring_write_enable (ring_write_enable),
+      .ring_write_address(ring_write_address),
+      .ring_write_data   (ring_write_data),
+      .ring_free_pointer (ring_free_pointer),
+      .header_valid      (split_header_valid),
+      .header_ready      (split_header_ready),
+      .header            (split_header),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job),
+      .cfg_write_valid   (cfg_write_valid),
+      .cfg_write_ready   (cfg_write_ready),
+      .cfg_write         (cfg_write),
+      .local_b_valid     (local_b_valid),
+      .local_b_ready     (local_b_ready),
+      .local_b           (local_b)
+  );
+
+  ikr_host_payload u_payload (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .port_contained    (port_contained),
+      .port_in_reset     (port_in_reset),
+      .header_valid      (split_header_valid),
+      .header_ready      (split_header_ready),
+      .header            (split_header),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job),
+      .ring_write_enable (ring_write_enable),
+      .ring_write_address(ring_write_address),
+      .ring_write_data   (ring_write_data),
+      .ring_free_pointer (ring_free_pointer),
+      .host_p_hdr_valid  (host_p_hdr_valid),
+      .host_p_hdr_ready  (host_p_hdr_ready),
+      .host_p_hdr        (host_p_hdr),
+      .host_p_beat_valid (host_p_beat_valid),
+      .host_p_beat_ready (host_p_beat_ready),
+      .host_p_beat       (host_p_beat),
+      .posted_b_valid    (posted_b_valid),
+      .posted_b_ready    (posted_b_ready),
+      .posted_b          (posted_b)
+  );
+
+  ikr_host_b_order #(
+      .Cfg(Cfg)
+  ) u_b_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .posted_valid (posted_b_valid),
+      .posted_ready (posted_b_ready),
+      .posted       ({PortCount{posted_b}}),
+      .config_valid (cfg_b_valid),
+      .config_ready (cfg_b_ready),
+      .config_b     (cfg_b),
+      .local_valid  (local_b_valid),
+      .local_ready  (local_b_ready),
+      .local_b      (local_b),
+      .head_id      (b_head_id),
+      .head_served  (b_head_served),
+      .serve_valid  (b_serve_valid),
+      .serve_id     (b_serve_id),
+      .b_done_valid (b_done_valid),
+      .b_done_target(b_done_target),
+      .b_done_config(b_done_config),
+      .b_valid      (b_valid),
+      .b_ready      (axi_req.b_ready),
+      .b_id         (b_id),
+      .b_resp       (b_resp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read path
+  // ---------------------------------------------------------------------------
+  logic [AxiIdWidth-1:0] read_lookup_id;
+  logic read_lookup_busy;
+  ikr_host_target_e read_lookup_target;
+  logic read_issue_valid;
+  ikr_host_target_e read_issue_target;
+  logic read_serve_valid;
+  logic [PortCount-1:0] read_done;
+  logic [PortCount-1:0] read_done_error_only;
+  logic [PortCount-1:0][AxiLenWidth:0] read_done_beats;
+  logic [PortCount-1:0] read_valid;
+  logic [PortCount-1:0] read_ready;
+  ikr_host_read_t read;
+  logic local_read_valid;
+  logic local_read_ready;
+  ikr_host_local_read_t local_read;
+  logic [TicketWidth-1:0] read_issued_unused;
+  logic [TicketWidth-1:0] read_served_unused;
+
+  ikr_host_id_table #(
+      .HeadCount(1)
+  ) u_read_ids (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_id    (read_lookup_id),
+      .lookup_issued(read_issued_unused),
+      .lookup_busy  (read_lookup_busy),
+      .lookup_target(read_lookup_target),
+      .issue_valid  (read_issue_valid),
+      .issue_id     (read_lookup_id),
+      .issue_target (read_issue_target),
+      .serve_valid  (read_serve_valid),
+      .serve_id     (axi_resp.r.id),
+      .head_id      ('0),
+      .head_served  (read_served_unused)
+  );
+
+  ikr_host_read_admit #(
+      .Cfg(Cfg)
+  ) u_read_admit (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .admission_timeout     (host_control.admission_timeout),
+      .port_available        (port_available),
+      .request_valid         (ar_request_valid),
+      .request_ready         (ar_request_ready),
+      .request               (ar_request),
+      .lookup_id             (read_lookup_id),
+      .lookup_busy           (read_lookup_busy),
+      .lookup_target         (read_lookup_target),
+      .issue_valid           (read_issue_valid),
+      .issue_target          (read_issue_target),
+      .read_done             (read_done),
+      .read_done_error_only  (read_done_error_only),
+      .read_done_beats       (read_done_beats),
+      .read_valid            (read_valid),
+      .read_ready            (read_ready),
+      .read                  (read),
+      .local_valid           (local_read_valid),
+      .local_ready           (local_read_ready),
+      .local_read            (local_read),
+      .host_admission_timeout(host_admission_timeout)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  logic [RSources-1:0] source_valid;
+  logic [RSources-1:0] source_pop;
+  ikr_host_r_t [RSources-1:0] source;
+  logic [PortCount-1:0] issue_busy;
+  logic [PortCount-1:0] returns_pending;
+  logic [PortCount-1:0][BusyWidth-1:0] writes_busy;
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_port
+    logic order_valid;
+    logic order_ready;
+    ikr_host_return_order_t order;
+    logic granted_valid;
+    logic [ChunkCountWidth-1:0] granted_beats;
+
+    ikr_host_issue u_issue (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .requester_id     (port_control[port].requester_id),
+        .max_read_request (port_control[port].max_read_request),
+        .port_contained   (port_contained[port]),
+        .port_in_reset    (port_in_reset[port]),
+        .read_valid       (read_valid[port]),
+        .read_ready       (read_ready[port]),
+        .read             (read),
+        .cfg_write_valid  (cfg_write_valid[port]),
+        .cfg_write_ready  (cfg_write_ready[port]),
+        .cfg_write        (cfg_write),
+        .tag_request_valid(tag_request_valid[port]),
+        .tag_request_ready(tag_request_ready[port]),
+        .tag_request      (tag_request[port]),
+        .tag_grant        (tag_grant[port]),
+        .host_np_valid    (host_np_valid[port]),
+        .host_np_ready    (host_np_ready[port]),
+        .host_np_hdr      (host_np_hdr[port]),
+        .host_np_data     (host_np_data[port]),
+        .order_valid      (order_valid),
+        .order_ready      (order_ready),
+        .order            (order),
+        .granted_valid    (granted_valid),
+        .granted_beats    (granted_beats),
+        .busy             (issue_busy[port])
+    );
+
+    ikr_host_rebuild #(
+        .Cfg(Cfg)
+    ) u_rebuild (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .port_in_reset       (port_in_reset[port]),
+        .order_valid         (order_valid),
+        .order_ready         (order_ready),
+        .order               (order),
+        .granted_valid       (granted_valid),
+        .granted_beats       (granted_beats),
+        .host_return_valid   (host_return_valid[port]),
+        .host_return_ready   (host_return_ready[port]),
+        .host_return         (host_return[port]),
+        .cfg_b_valid         (cfg_b_valid[port]),
+        .cfg_b_ready         (cfg_b_ready[port]),
+        .cfg_b               (cfg_b[port]),
+        .r_valid             (source_valid[port]),
+        .r_ready             (source_pop[port]),
+        .r                   (source[port]),
+        .read_done           (read_done[port]),
+        .read_done_error_only(read_done_error_only[port]),
+        .read_done_beats     (read_done_beats[port]),
+        .returns_pending     (returns_pending[port])
+    );
+
+    // Writes admitted to the port and not yet finished there
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writes_busy[port] <= '0;
+      end else begin
+        writes_busy[port] <= writes_busy[port]
+            + BusyWidth'(write_issue_valid && write_issue_target == ikr_host_target_e'(port))
+            - BusyWidth'(posted_b_valid[port] && posted_b_ready[port])
+            - BusyWidth'(cfg_b_valid[port] && cfg_b_ready[port]);
+      end
+    end
+
+    assign host_idle[port] = !issue_busy[port] && !returns_pending[port] && writes_busy[port] == '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reads answered by the bridge
+  // ---------------------------------------------------------------------------
+  logic local_head_valid;
+  logic local_head_pop;
+  ikr_host_local_read_t local_head;
+  logic [AxiLenWidth-1:0] local_beat;
+  logic local_output_ready;
+  logic local_emit;
+  logic local_last;
+  logic [$clog2(LocalRequests+1)-1:0] local_read_count_unused;
+  logic [$clog2(LocalOutputDepth+1)-1:0] local_output_count_unused;
+
+  ikr_fifo #(
+      .item_t(ikr_host_local_read_t),
+      .Depth (LocalRequests)
+  ) u_local_reads (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(local_read_valid),
+      .push_ready(local_read_ready),
+      .push_item (local_read),
+      .pop_valid (local_head_valid),
+      .pop_ready (local_head_pop),
+      .pop_item  (local_head),
+      .count     (local_read_count_unused)
+  );
+
+  assign local_emit = local_head_valid && local_output_ready;
+  assign local_last = local_beat == local_head.len;
+  assign local_head_pop = local_emit && local_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_beat <= '0;
+    end else if (local_emit) begin
+      local_beat <= local_last ? '0 : local_beat + 1'b1;
+    end
+  end
+
+  ikr_fifo #(
+      .item_t(ikr_host_r_t),
+      .Depth (LocalOutputDepth)
+  ) u_local_output (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(local_emit),
+      .push_ready(local_output_ready),
+      .push_item ('{id: local_head.id, data: '0, resp: local_head.resp, last: local_last}),
+      .pop_valid (source_valid[LocalRSource]),
+      .pop_ready (source_pop[LocalRSource]),
+      .pop_item  (source[LocalRSource]),
+      .count     (local_output_count_unused)
+  );
+
+  // ---------------------------------------------------------------------------
+  // R merge, beat by beat in turn
+  // ---------------------------------------------------------------------------
+  logic r_load;
+  logic r_valid;
+  ikr_host_r_t r_beat;
+  logic [RSourceWidth-1:0] r_pointer;
+  logic chosen_valid;
+  logic [RSourceWidth-1:0] chosen;
+
+  assign r_load = !r_valid || axi_req.r_ready;
+
+  always_comb begin
+    chosen_valid = 1'b0;
+    chosen = '0;
+    for (int offset = RSources - 1; offset >= 0; offset--) begin
+      logic [RSourceWidth:0] index;
+      index = (RSourceWidth + 1)'(r_pointer) + (RSourceWidth + 1)'(offset);
+      if (index >= (RSourceWidth + 1)'(RSources)) begin
+        index = index - (RSourceWidth + 1)'(RSources);
+      end
+      if (source_valid[RSourceWidth'(index)]) begin
+        chosen_valid = 1'b1;
+        chosen = RSourceWidth'(index);
+      end
+    end
+    source_pop = '0;
+    if (r_load && chosen_valid) begin
+      source_pop[chosen] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid   <= 1'b0;
+      r_pointer <= '0;
+    end else if (r_load) begin
+      r_valid <= chosen_valid;
+      if (chosen_valid) begin
+        r_pointer <= (chosen == RSourceWidth'(RSources - 1)) ? '0 : chosen + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_load && chosen_valid) begin
+      r_beat <= source[chosen];
+    end
+  end
+
+  assign read_serve_valid = r_valid && axi_req.r_ready && r_beat.last;
+
+  // ---------------------------------------------------------------------------
+  // AXI responses
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    axi_resp = '0;
+    axi_resp.aw_ready = aw_ready;
+    axi_resp.w_ready = w_ready;
+    axi_resp.ar_ready = ar_ready;
+    axi_resp.b_valid = b_valid;
+    axi_resp.b.id = b_id;
+    axi_resp.b.resp = b_resp;
+    axi_resp.r_valid = r_valid;
+    axi_resp.r.id = r_beat.id;
+    axi_resp.r.data = r_beat.data;
+    axi_resp.r.resp = r_beat.resp;
+    axi_resp.r.last = r_beat.last;
+  end
+
+`ifndef SYNTHESIS
+  // AXI handshakes
+  r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_resp.r_valid && !axi_req.r_ready |=> axi_resp.r_valid && $stable(
+      axi_resp.r
+  ));
+  b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_resp.b_valid && !axi_req.b_ready |=> axi_resp.b_valid && $stable(
+      axi_resp.b
+  ));
+
+  // Per-ID order across targets
+  for (genvar port = 0; port < PortCount; port++) begin : g_check
+    idle_means_nothing_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        host_idle[port] |-> !tag_request_valid[port] && !host_np_valid[port]
+        && !host_p_hdr_valid[port] && !host_p_beat_valid[port]);
+    writes_busy_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writes_busy[port] <= BusyWidth'(Cfg.host_writes_per_port));
+  end
+  read_same_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue_valid && read_lookup_busy |-> read_lookup_target == read_issue_target);
+  write_same_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_issue_valid && write_lookup_busy |-> write_lookup_target == write_issue_target);
+`endif
 
 endmodule

@@ -1,0 +1,179 @@
+// B release in per-ID order.
+// Finished writes wait in one queue per source (posted and configuration writes of each port, and
+// writes answered by the bridge), each in AW order. A queue head leaves once every earlier write
+// of its ID has had its B, which the ID table shows as an answered count equal to its ticket.
+module ikr_host_b_order
+  import ikr_pkg::*;
+  import ikr_host_pkg::*;
+#(
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic        [PortCount-1:0] posted_valid,
+    output logic        [PortCount-1:0] posted_ready,
+    input  ikr_host_b_t [PortCount-1:0] posted,
+    input  logic        [PortCount-1:0] config_valid,
+    output logic        [PortCount-1:0] config_ready,
+    input  ikr_host_b_t [PortCount-1:0] config_b,
+    input  logic                        local_valid,
+    output logic                        local_ready,
+    input  ikr_host_b_t                 local_b,
+
+    // ID table
+    output logic [ResponseSources-1:0][ AxiIdWidth-1:0] head_id,
+    input  logic [ResponseSources-1:0][TicketWidth-1:0] head_served,
+    output logic                                        serve_valid,
+    output logic [     AxiIdWidth-1:0]                  serve_id,
+
+    output logic             b_done_valid,
+    output ikr_host_target_e b_done_target,
+    output logic             b_done_config,
+
+    output logic                  b_valid,
+    input  logic                  b_ready,
+    output logic [AxiIdWidth-1:0] b_id,
+    output logic [           1:0] b_resp
+);
+
+  localparam int unsigned LocalSource = 2 * PortCount;
+  localparam int unsigned SourceWidth = $clog2(ResponseSources);
+
+  logic [ResponseSources-1:0] head_valid;
+  logic [ResponseSources-1:0] head_pop;
+  ikr_host_b_t [ResponseSources-1:0] head;
+  logic [ResponseSources-1:0] eligible;
+
+  // Queues per source
+  for (genvar port = 0; port < PortCount; port++) begin : g_port
+    logic [$clog2(Cfg.host_writes_per_port+1)-1:0] posted_count_unused;
+    logic [$clog2(CfgWritesPerPort+1)-1:0] config_count_unused;
+
+    ikr_fifo #(
+        .item_t(ikr_host_b_t),
+        .Depth (Cfg.host_writes_per_port)
+    ) u_posted_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (1'b0),
+        .push_valid(posted_valid[port]),
+        .push_ready(posted_ready[port]),
+        .push_item (posted[port]),
+        .pop_valid (head_valid[2*port]),
+        .pop_ready (head_pop[2*port]),
+        .pop_item  (head[2*port]),
+        .count     (posted_count_unused)
+    );
+
+    ikr_fifo #(
+        .item_t(ikr_host_b_t),
+        .Depth (CfgWritesPerPort)
+    ) u_config_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (1'b0),
+        .push_valid(config_valid[port]),
+        .push_ready(config_ready[port]),
+        .push_item (config_b[port]),
+        .pop_valid (head_valid[2*port+1]),
+        .pop_ready (head_pop[2*port+1]),
+        .pop_item  (head[2*port+1]),
+        .count     (config_count_unused)
+    );
+  end
+
+  logic [$clog2(LocalRequests+1)-1:0] local_count_unused;
+
+  ikr_fifo #(
+      .item_t(ikr_host_b_t),
+      .Depth (LocalRequests)
+  ) u_local_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(local_valid),
+      .push_ready(local_ready),
+      .push_item (local_b),
+      .pop_valid (head_valid[LocalSource]),
+      .pop_ready (head_pop[LocalSource]),
+      .pop_item  (head[LocalSource]),
+      .count     (local_count_unused)
+  );
+
+  for (genvar source = 0; source < ResponseSources; source++) begin : g_eligible
+    assign head_id[source]  = head[source].id;
+    assign eligible[source] = head_valid[source] && head_served[source] == head[source].ticket;
+  end
+
+  // Round robin into the B register
+  logic load;
+  logic [SourceWidth-1:0] pointer;
+  logic chosen_valid;
+  logic [SourceWidth-1:0] chosen;
+  logic [SourceWidth-1:0] b_source;
+
+  assign load = !b_valid || b_ready;
+
+  always_comb begin
+    chosen_valid = 1'b0;
+    chosen = '0;
+    for (int offset = ResponseSources - 1; offset >= 0; offset--) begin
+      logic [SourceWidth:0] source;
+      source = (SourceWidth + 1)'(pointer) + (SourceWidth + 1)'(offset);
+      if (source >= (SourceWidth + 1)'(ResponseSources)) begin
+        source = source - (SourceWidth + 1)'(ResponseSources);
+      end
+      if (eligible[SourceWidth'(source)]) begin
+        chosen_valid = 1'b1;
+        chosen = SourceWidth'(source);
+      end
+    end
+    head_pop = '0;
+    if (load && chosen_valid) begin
+      head_pop[chosen] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid  <= 1'b0;
+      pointer  <= '0;
+      b_source <= '0;
+    end else if (load) begin
+      b_valid <= chosen_valid;
+      if (chosen_valid) begin
+        b_source <= chosen;
+        pointer  <= (chosen == SourceWidth'(ResponseSources - 1)) ? '0 : chosen + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load && chosen_valid) begin
+      b_id   <= head[chosen].id;
+      b_resp <= head[chosen].resp;
+    end
+  end
+
+  // Answered count moves at the handshake, so the next write of the ID waits until then
+  assign serve_valid = b_valid && b_ready;
+  assign serve_id = b_id;
+  assign b_done_valid = serve_valid;
+  assign b_done_target = (b_source == SourceWidth'(LocalSource)) ? TargetLocal
+      : ikr_host_target_e'({1'b0, b_source[1]});
+  assign b_done_config = b_source[0] && b_source != SourceWidth'(LocalSource);
+
+`ifndef SYNTHESIS
+  b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid && !b_ready |=> b_valid && $stable(
+      b_id
+  ) && $stable(
+      b_resp
+  ));
+  one_head_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && chosen_valid && b_valid |-> b_id != head[chosen].id || b_ready);
+`endif
+
+endmodule

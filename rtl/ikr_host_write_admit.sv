@@ -1,0 +1,152 @@
+// Admission of decoded host writes.
+// A write is admitted once its ID is not outstanding at another target and its target has room.
+// The admitted count of the ID becomes the write's ticket, which orders its B against earlier
+// writes of the same ID.
+module ikr_host_write_admit
+  import ikr_pkg::*;
+  import ikr_host_pkg::*;
+#(
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [PortCount-1:0] port_available,
+
+    input  logic              request_valid,
+    output logic              request_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ikr_host_request_t request,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ID table
+    output logic             [ AxiIdWidth-1:0] lookup_id,
+    input  logic             [TicketWidth-1:0] lookup_issued,
+    input  logic                               lookup_busy,
+    input  ikr_host_target_e                   lookup_target,
+    output logic                               issue_valid,
+    output ikr_host_target_e                   issue_target,
+
+    // B sent
+    input logic             b_done_valid,
+    input ikr_host_target_e b_done_target,
+    input logic             b_done_config,
+
+    output logic            write_valid,
+    input  logic            write_ready,
+    output ikr_host_write_t write
+);
+
+  localparam int unsigned CountWidth = $clog2(Cfg.host_writes_per_port + 1);
+  localparam int unsigned CfgCountWidth = $clog2(CfgWritesPerPort + 1);
+  localparam int unsigned LocalCountWidth = $clog2(LocalRequests + 1);
+  localparam int unsigned QueueDepth = 4;
+
+  logic [PortCount-1:0][CountWidth-1:0] port_writes;
+  logic [PortCount-1:0][CfgCountWidth-1:0] cfg_writes;
+  logic [LocalCountWidth-1:0] local_writes;
+
+  ikr_host_target_e target;
+  ikr_host_write_t admitted;
+  logic hold;
+  logic room;
+  logic queue_ready;
+  logic accept;
+  logic [$clog2(QueueDepth+1)-1:0] queue_count_unused;
+
+  assign lookup_id = request.ax.id;
+
+  // Target and form
+  always_comb begin
+    target = (request.error || !port_available[request.port]) ? TargetLocal
+        : ikr_host_target_e'({1'b0, request.port});
+    admitted = '0;
+    admitted.port = request.port;
+    admitted.id = request.ax.id;
+    admitted.ticket = lookup_issued;
+    admitted.addr = request.ax.addr;
+    admitted.len = request.ax.len;
+    admitted.size = request.ax.size;
+    admitted.resp = request.error ? request.resp : AxiRespSlverr;
+    if (target == TargetLocal) begin
+      admitted.kind = WriteDrain;
+    end else if (request.configuration) begin
+      admitted.kind = WriteConfig;
+    end else begin
+      admitted.kind = WritePosted;
+    end
+  end
+
+  // Same-ID hold and room
+  always_comb begin
+    hold = lookup_busy && (lookup_target != target);
+    if (target == TargetLocal) begin
+      room = local_writes != LocalCountWidth'(LocalRequests);
+    end else begin
+      room = (port_writes[request.port] != CountWidth'(Cfg.host_writes_per_port))
+          && (!request.configuration
+          || cfg_writes[request.port] != CfgCountWidth'(CfgWritesPerPort));
+    end
+  end
+
+  assign accept = request_valid && !hold && room && queue_ready;
+  assign request_ready = accept;
+  assign issue_valid = accept;
+  assign issue_target = target;
+
+  // Outstanding writes per target
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_writes  <= '0;
+      cfg_writes   <= '0;
+      local_writes <= '0;
+    end else begin
+      for (int port = 0; port < PortCount; port++) begin
+        logic add;
+        logic remove;
+        logic add_config;
+        logic remove_config;
+        add = accept && target == ikr_host_target_e'(port);
+        remove = b_done_valid && b_done_target == ikr_host_target_e'(port);
+        add_config = add && request.configuration;
+        remove_config = remove && b_done_config;
+        port_writes[port] <= port_writes[port] + CountWidth'(add) - CountWidth'(remove);
+        cfg_writes[port] <= cfg_writes[port] + CfgCountWidth'(add_config)
+            - CfgCountWidth'(remove_config);
+      end
+      local_writes <= local_writes + LocalCountWidth'(accept && target == TargetLocal)
+          - LocalCountWidth'(b_done_valid && b_done_target == TargetLocal);
+    end
+  end
+
+  // Admitted writes in AW order
+  ikr_fifo #(
+      .item_t(ikr_host_write_t),
+      .Depth (QueueDepth)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(accept),
+      .push_ready(queue_ready),
+      .push_item (admitted),
+      .pop_valid (write_valid),
+      .pop_ready (write_ready),
+      .pop_item  (write),
+      .count     (queue_count_unused)
+  );
+
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < PortCount; port++) begin : g_check
+    port_writes_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_writes[port] <= CountWidth'(Cfg.host_writes_per_port));
+    cfg_writes_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cfg_writes[port] <= CfgCountWidth'(CfgWritesPerPort));
+  end
+  local_writes_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      local_writes <= LocalCountWidth'(LocalRequests));
+`endif
+
+endmodule
