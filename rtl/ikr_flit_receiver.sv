@@ -1,3 +1,6 @@
+// Receive side of the flit layer: the decoder aligns, corrects and checks flits from PIPE and
+// hands each one to the replay engine, and the unpacker reads accepted flits back from the hold
+// buffer in sequence order and cuts out the TLPs.
 module ikr_flit_receiver
   import ikr_pkg::*;
 #(
@@ -30,20 +33,71 @@ module ikr_flit_receiver
     output ikr_error_report_t report
 );
 
-  assign flit_valid = '0;
-  assign flit_half = '0;
-  assign flit_data = '0;
-  assign flit_control = '0;
-  assign flit_good = '0;
-  assign training_valid = '0;
-  assign training_set = '0;
-  assign hold_read_enable = '0;
-  assign hold_read_half = '0;
-  assign hold_release = '0;
-  assign tlp_hdr_valid = '0;
-  assign tlp_hdr = '0;
-  assign tlp_beat_valid = '0;
-  assign tlp_beat = '0;
-  assign report = '0;
+  logic fec_corrected;
+  logic flit_uncorrectable;
+  logic malformed;
+  logic [HeaderWidth-1:0] malformed_header;
+
+  ikr_flit_decoder #(
+      .Cfg(Cfg)
+  ) u_decoder (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .link_state        (link_state),
+      .pipe_data         (pipe_data),
+      .pipe_data_valid   (pipe_data_valid),
+      .pipe_start_flit   (pipe_start_flit),
+      .flit_valid        (flit_valid),
+      .flit_half         (flit_half),
+      .flit_data         (flit_data),
+      .flit_control      (flit_control),
+      .flit_good         (flit_good),
+      .training_valid    (training_valid),
+      .training_set      (training_set),
+      .fec_corrected     (fec_corrected),
+      .flit_uncorrectable(flit_uncorrectable)
+  );
+
+  ikr_flit_unpacker u_unpacker (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hold_available  (hold_available),
+      .hold_read_enable(hold_read_enable),
+      .hold_read_half  (hold_read_half),
+      .hold_read_data  (hold_read_data),
+      .hold_release    (hold_release),
+      .tlp_hdr_valid   (tlp_hdr_valid),
+      .tlp_hdr_ready   (tlp_hdr_ready),
+      .tlp_hdr         (tlp_hdr),
+      .tlp_beat_valid  (tlp_beat_valid),
+      .tlp_beat_ready  (tlp_beat_ready),
+      .tlp_beat        (tlp_beat),
+      .malformed       (malformed),
+      .malformed_header(malformed_header)
+  );
+
+  always_comb begin
+    report = '0;
+    report.events[ErrFecCorrected] = fec_corrected;
+    report.events[ErrFlitUncorrectable] = flit_uncorrectable;
+    report.events[ErrMalformed] = malformed;
+    report.header_valid = malformed;
+    report.header = malformed_header;
+  end
+
+`ifndef SYNTHESIS
+  header_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tlp_hdr_valid && !tlp_hdr_ready |=> tlp_hdr_valid && $stable(
+      tlp_hdr
+  ));
+  beat_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tlp_beat_valid && !tlp_beat_ready |=> tlp_beat_valid && $stable(
+      tlp_beat
+  ));
+  training_only_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) training_valid |-> flit_valid && flit_good);
+`endif
 
 endmodule

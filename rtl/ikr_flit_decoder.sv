@@ -1,0 +1,243 @@
+// Receive side flit decode. Beats are counted from start_flit, skipping cycles without
+// data_valid, and stored while the syndromes of the three codewords accumulate. One cycle after
+// beat 3 every byte position compares S0 alpha^d with S1 and the matching byte is corrected; the
+// next cycle checks the CRC over the corrected flit, and the flit leaves as a two-cycle burst.
+module ikr_flit_decoder
+  import ikr_pkg::*;
+  import ikr_flit_pkg::*;
+#(
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input ikr_link_state_e                 link_state,
+    input logic            [BeatWidth-1:0] pipe_data,
+    input logic                            pipe_data_valid,
+    input logic                            pipe_start_flit,
+
+    output logic                              flit_valid,
+    output logic                              flit_half,
+    output logic              [WideWidth-1:0] flit_data,
+    output ikr_link_control_t                 flit_control,
+    output logic                              flit_good,
+    output logic                              training_valid,
+    output ikr_training_set_t                 training_set,
+    output logic                              fec_corrected,
+    output logic                              flit_uncorrectable
+);
+
+  localparam int unsigned LastBeat = FlitBeats - 1;
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  logic input_valid;
+  logic input_start;
+  logic [BeatWidth-1:0] input_data;
+  logic receive_enable;
+
+  assign receive_enable = !(link_state inside {LinkDetect, LinkDisabled});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_valid <= 1'b0;
+      input_start <= 1'b0;
+    end else begin
+      input_valid <= pipe_data_valid && receive_enable;
+      input_start <= pipe_start_flit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_data_valid) begin
+      input_data <= lane_destripe(pipe_data);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flit alignment
+  // ---------------------------------------------------------------------------
+  logic in_flit;
+  logic [1:0] expected_beat;
+  logic beat_accept;
+  logic [1:0] beat_index;
+
+  assign beat_accept = input_valid && (input_start || in_flit);
+  assign beat_index  = input_start ? 2'd0 : expected_beat;
+
+  // A start mark inside a flit drops the partial flit and begins a new one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flit       <= 1'b0;
+      expected_beat <= '0;
+    end else if (beat_accept) begin
+      in_flit       <= (beat_index != 2'(LastBeat));
+      expected_beat <= beat_index + 2'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat store and syndromes
+  // ---------------------------------------------------------------------------
+  logic [FlitBeats-1:0][BeatWidth-1:0] flit_store;
+  logic [SyndromeWidth-1:0] syndrome;
+  logic [SyndromeWidth-1:0] beat_syndrome;
+  logic stored;
+
+  always_comb begin
+    unique case (beat_index)
+      2'd0: beat_syndrome = rs_syndrome_part(input_data, 0);
+      2'd1: beat_syndrome = rs_syndrome_part(input_data, BeatBytes);
+      2'd2: beat_syndrome = rs_syndrome_part(input_data, 2 * BeatBytes);
+      default: beat_syndrome = rs_syndrome_part(input_data, LastBeat * BeatBytes);
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored <= 1'b0;
+    end else begin
+      stored <= beat_accept && (beat_index == 2'(LastBeat));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_accept) begin
+      flit_store[beat_index] <= input_data;
+      syndrome <= ((beat_index == '0) ? '0 : syndrome) ^ beat_syndrome;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Locate and correct
+  // ---------------------------------------------------------------------------
+  logic [FlitWidth-1:0] received_flit;
+  logic [FlitWidth-1:0] correction;
+  logic [FlitWidth-1:0] corrected_flit;
+  logic corrected_any;
+  logic corrected;
+
+  assign received_flit = flit_store;
+
+  if (Cfg.fec_enable) begin : g_correct
+    always_comb begin
+      gf_t syndrome_zero;
+      gf_t syndrome_one;
+      for (int position = 0; position < FlitBytes; position++) begin
+        syndrome_zero = syndrome[16*rs_codeword(position)+:8];
+        syndrome_one = syndrome[16*rs_codeword(position)+8+:8];
+        correction[8*position+:8] = '0;
+        if ((syndrome_zero != '0) && (gf_mul(
+                syndrome_zero, RsAlphaTable[position]
+            ) == syndrome_one)) begin
+          correction[8*position+:8] = syndrome_zero;
+        end
+      end
+    end
+  end else begin : g_no_correct
+    assign correction = '0;
+  end
+
+  assign corrected_any = (correction != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected <= 1'b0;
+    end else if (stored) begin
+      corrected <= corrected_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stored) begin
+      corrected_flit <= received_flit ^ correction;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CRC check
+  // ---------------------------------------------------------------------------
+  logic checked;
+  logic crc_good;
+  crc_t crc_computed;
+  crc_t crc_received;
+
+  assign crc_computed = crc64_update(CrcInit, corrected_flit, CrcDataBytes);
+  always_comb begin
+    for (int k = 0; k < FlitCrcBytes; k++) begin
+      crc_received[8*(FlitCrcBytes-1-k)+:8] = corrected_flit[8*(FlitCrcOffset+k)+:8];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checked <= 1'b0;
+    end else begin
+      checked <= stored;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_good <= 1'b0;
+    end else if (checked) begin
+      crc_good <= (crc_computed == crc_received);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Two-cycle burst
+  // ---------------------------------------------------------------------------
+  logic burst_first;
+  logic burst_second;
+  logic [ControlWidth-1:0] control_bytes;
+  logic [$bits(ikr_training_set_t)-1:0] training_bytes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_first  <= 1'b0;
+      burst_second <= 1'b0;
+    end else begin
+      burst_first  <= checked;
+      burst_second <= burst_first;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < FlitControlBytes; k++) begin
+      control_bytes[8*(FlitControlBytes-1-k)+:8] = corrected_flit[8*(FlitControlOffset+k)+:8];
+    end
+    // Training set from byte 0 down, its last four bits padding
+    for (int k = 0; k < $bits(ikr_training_set_t); k++) begin
+      training_bytes[$bits(ikr_training_set_t)-1-k] = corrected_flit[8*(k/8)+7-k%8];
+    end
+  end
+
+  assign flit_valid = burst_first || burst_second;
+  assign flit_half = burst_second;
+  assign flit_data = burst_second ? corrected_flit[FlitWidth-1:WideWidth] :
+      corrected_flit[WideWidth-1:0];
+  assign flit_control = ikr_link_control_t'(control_bytes);
+  assign flit_good = crc_good;
+  assign training_valid = burst_first && crc_good && (flit_control.flit_type == FlitTraining);
+  assign training_set = ikr_training_set_t'(training_bytes);
+  assign fec_corrected = burst_first && crc_good && corrected;
+  assign flit_uncorrectable = burst_first && !crc_good;
+
+`ifndef SYNTHESIS
+  burst_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_valid && !flit_half |=> flit_valid && flit_half);
+  bursts_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_valid && flit_half |=> !flit_valid [* 2]);
+  beat_3_completes_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) stored |-> $past(
+      beat_accept
+  ) && $past(
+      beat_index
+  ) == 2'(LastBeat));
+`endif
+
+endmodule
