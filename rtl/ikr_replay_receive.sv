@@ -283,6 +283,8 @@ module ikr_replay_receive
   ) & ~filled & ~nak_waiting : '0;
   assign keep_mask = range_mask(unread[SlotWidth-1:0], expected - unread);
 
+  // NAK flags survive a go-back, so a sequence NAKed before it is not NAKed again when a NOP
+  // reveals it after E arrives.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filled <= '0;
@@ -290,8 +292,6 @@ module ikr_replay_receive
       nak_waiting <= '0;
     end else if (enter_go_back) begin
       filled <= filled & keep_mask & ~release_mask;
-      nak_pending <= '0;
-      nak_waiting <= '0;
     end else begin
       filled <= (filled | write_mask) & ~release_mask;
       nak_pending <= (nak_pending | missing_mask) & ~write_mask & ~sent_mask;
@@ -401,9 +401,7 @@ module ikr_replay_receive
   nak_states_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       (nak_pending & nak_waiting) == '0 && (nak_pending & filled) == '0);
-  no_selective_in_go_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      go_back |-> nak_pending == '0 && nak_waiting == '0);
+
 `endif
 
 endmodule

@@ -123,17 +123,35 @@ module ikr_replay_transmit
   assign nak_queue = nak_live && !nak_go_back;
   assign nak_accepted = nak_live;
 
-  // NAKed-once flags, cleared when the slot takes a new flit
+  // NAKed-once flags
+  // A go-back from x resends x to S - 1, so their flags are cleared a cycle later, and a NAK
+  // of one of them that was already on its way is taken as a first NAK.
+  typedef logic [ReplayDepth-1:0] slots_t;
+
+  function automatic slots_t slots_from(logic [SlotWidth-1:0] first, seq_t count);
+    slots_t mask;
+    for (int i = 0; i < ReplayDepth; i++) begin
+      mask[i] = (seq_t'(i) < count);
+    end
+    return (mask << first) | (mask >> (ReplayDepth - int'(first)));
+  endfunction
+
+  logic   clear_valid;
+  seq_t   clear_from;
+  slots_t clear_mask;
+  slots_t written_mask;
+  slots_t set_mask;
+
+  assign clear_mask = clear_valid ? slots_from(clear_from[SlotWidth-1:0], next - clear_from) : '0;
+  assign written_mask = (replay_write_valid && replay_write_index == 2'd0) ?
+      slots_t'(1) << replay_write_sequence[SlotWidth-1:0] : '0;
+  assign set_mask = nak_queue ? slots_t'(1) << nak_slot : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       naked <= '0;
     end else begin
-      if (replay_write_valid && replay_write_index == 2'd0) begin
-        naked[replay_write_sequence[SlotWidth-1:0]] <= 1'b0;
-      end
-      if (nak_queue) begin
-        naked[nak_slot] <= 1'b1;
-      end
+      naked <= (naked & ~clear_mask & ~written_mask) | set_mask;
     end
   end
 

@@ -562,7 +562,8 @@ module ikr_replay_tb
     for (int side = 0; side < Sides; side++) begin
       tx_budget[side] = 600;
       tx_load_permille[side] = 850;
-      unpack_stall_permille[side] = 100;
+      // A two-flit hold FIFO overflows at any unpacker stall, which is answered by go-back-N
+      unpack_stall_permille[side] = (Cfg.hold_depth > 2) ? 100 : 0;
     end
     drain(40000);
     for (int side = 0; side < Sides; side++) begin
