@@ -197,7 +197,11 @@ module ikr_credit_manager
 
       // Rotate P, NP, Cpl, one class per flit sent
       if (update_sent) begin
-        rx_sent[update_class] <= update_credit;
+        for (int unsigned class_index = 0; class_index < ClassCount; class_index++) begin
+          if (update_class == ikr_class_e'(class_index)) begin
+            rx_sent[class_index] <= update_credit;
+          end
+        end
         unique case (update_class)
           ClassPosted: update_class <= ClassNonPosted;
           ClassNonPosted: update_class <= ClassCpl;
@@ -209,7 +213,13 @@ module ikr_credit_manager
   end
 
   // Completion credits are infinite and always advertised as zero
-  assign update_credit = (update_class == ClassCpl) ? '0 : rx_limit[update_class];
+  always_comb begin
+    unique case (update_class)
+      ClassPosted: update_credit = rx_limit[ClassPosted];
+      ClassNonPosted: update_credit = rx_limit[ClassNonPosted];
+      default: update_credit = '0;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // Starvation timers

@@ -297,6 +297,7 @@ module ikr_tag_tracker
   logic            [                          2:0] requests;
   source_e                                         first_source;
   source_e                                         winner;
+  logic                                            first_requested;
   logic                                            op_valid;
   tag_op_t                                         op;
   logic                                            event_unexpected;
@@ -315,8 +316,13 @@ module ikr_tag_tracker
 
   // Rotating priority, the last winner goes to the back
   always_comb begin
+    unique case (first_source)
+      SourceCompletion: first_requested = requests[SourceCompletion];
+      SourceGrant: first_requested = requests[SourceGrant];
+      default: first_requested = requests[SourceTimeout];
+    endcase
     winner = first_source;
-    if (!requests[first_source]) begin
+    if (!first_requested) begin
       unique case (first_source)
         SourceCompletion: winner = requests[SourceGrant] ? SourceGrant : SourceTimeout;
         SourceGrant: winner = requests[SourceTimeout] ? SourceTimeout : SourceCompletion;

@@ -629,11 +629,9 @@ module ikr_tag_tracker_tb;
     check(timeout_delay >= TimeoutUs * TickCycles && timeout_delay <= (TimeoutUs + 2) * TickCycles,
           $sformatf("timeout after %0d cycles", timeout_delay));
 
+    completions_won = 0;
+    timeouts_won = 0;
     for (int shift = -6; shift <= 4; shift++) begin
-      if (shift == -6) begin
-        completions_won = 0;
-        timeouts_won = 0;
-      end
       bit timed_out;
       bit dropped;
       while (cycle % TickCycles != 3) @(posedge clk);
