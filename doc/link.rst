@@ -156,8 +156,12 @@ reported once per entry.
 
 * RECOVERY_RUN consecutive flits fail CRC. A good flit of any type ends the run. RECOVERY_RUN of 0
   turns this trigger off.
-* A good training flit arrives with from_detect, disable and hot reset all clear, which means the
-  partner has entered recovery.
+* A good TS1 arrives with from_detect, disable and hot reset all clear, which means the partner has
+  entered recovery.
+
+A TS2 received in L0 is ignored. It is the tail of the partner's own config or recovery, which can
+end a few flits after the port's, and a partner always starts recovery, disable or a new training
+with TS1.
 
 Recovery has two steps. In the lock step the port sends TS1 and waits for 8 consecutive counted
 TS1 or TS2. In the config step it sends TS2 and waits for 8 consecutive counted TS2 and 16 TS2
@@ -174,8 +178,8 @@ Surprise link down (ERROR_STATUS bit 10) is reported, and the link goes to detec
 these in L0 or recovery:
 
 * a received lane shows electrical idle, or loses lock (``valid`` low), for 4 consecutive cycles,
-* a good training flit arrives with from_detect, disable or hot reset set, which means the partner
-  has lost its sequence state or is taking the link down,
+* a good training flit (in L0 a TS1) arrives with from_detect, disable or hot reset set, which
+  means the partner has lost its sequence state or is taking the link down,
 * recovery has not returned to L0 within RECOVERY_TIMEOUT cycles of entering it.
 
 Surprise link down is uncorrectable by default, so the port is contained and the link goes on to

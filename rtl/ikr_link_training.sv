@@ -1,3 +1,8 @@
+// Link state machine of one port: PHY bring-up, TS1/TS2 training, L0, recovery and disable.
+// Received training flits are counted in runs of consecutive good, matching flits; a run of
+// eight moves polling to config and recovery lock to recovery config, and config takes the
+// partner's initial credits. Recovery keeps the replay and sequence state, so a training flit
+// that shows the partner lost its own state is surprise link down, as is a recovery that overruns.
 module ikr_link_training
   import ikr_pkg::*;
 #(
@@ -37,20 +42,435 @@ module ikr_link_training
     output ikr_error_report_t report
 );
 
-  assign partner_credit_valid = '0;
-  assign partner_posted = '0;
-  assign partner_non_posted = '0;
-  assign partner_completion = '0;
-  assign transmit_enable = '0;
-  assign training_enable = '0;
-  assign training_set_tx = '0;
-  assign pipe_elec_idle = '0;
-  assign pipe_power_down = '0;
-  assign pipe_phy_reset_n = '0;
-  assign link_state = LinkDetect;
-  assign link_up = '0;
-  assign link_trained = '0;
-  assign recovery_exit = '0;
-  assign report = '0;
+  localparam int unsigned TimerWidth = 16;
+  localparam int unsigned QuietCycles = 16;
+  localparam int unsigned TrainingTimeout = 16384;
+  localparam int unsigned DisableTimeout = 256;
+  localparam int unsigned RunTarget = 8;  // consecutive training flits received
+  localparam int unsigned SentTarget = 16;  // TS2 sent after the first one received
+  localparam int unsigned DisableFlits = 16;
+  localparam int unsigned LossCycles = 4;
+  localparam int unsigned RunWidth = $clog2(RunTarget + 1);
+  localparam int unsigned SentWidth = $clog2(SentTarget + 1);
+  localparam int unsigned LossWidth = $clog2(LossCycles);
+  localparam int unsigned BadRunWidth = 8;
+
+  typedef enum logic [3:0] {
+    StateQuiet,
+    StatePhyReady,
+    StatePowerUp,
+    StatePolling,
+    StateConfig,
+    StateL0,
+    StateRecoveryLock,
+    StateRecoveryConfig,
+    StateDisableSend,
+    StateDisabled
+  } state_e;
+
+  state_e state_q;
+  state_e state_next;
+
+  // ---------------------------------------------------------------------------
+  // PHY inputs
+  // ---------------------------------------------------------------------------
+  logic lane_loss_q;
+  logic [LossWidth-1:0] loss_count_q;
+  logic lane_down;
+  logic link_active;
+
+  assign link_active = state_q inside {StateL0, StateRecoveryLock, StateRecoveryConfig};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_loss_q  <= 1'b0;
+      loss_count_q <= '0;
+    end else begin
+      lane_loss_q <= (pipe_rx_valid != '1) || (pipe_rx_elec_idle != '0);
+      if (!lane_loss_q || !link_active) begin
+        loss_count_q <= '0;
+      end else if (loss_count_q != '1) begin
+        loss_count_q <= loss_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Fourth consecutive cycle of a lost or idle lane
+  assign lane_down = link_active && lane_loss_q && (loss_count_q == LossWidth'(LossCycles - 1));
+
+  // ---------------------------------------------------------------------------
+  // Received flits
+  // ---------------------------------------------------------------------------
+  logic flit_start;
+  logic flit_bad;
+  logic flit_other;
+  logic rx_ts1;
+  logic rx_ts2;
+  logic rx_shape_ok;
+  logic rx_link_ok;
+  logic rx_partner_lost;
+  logic rx_counted;
+  logic run_break;
+
+  assign flit_start = flit_valid && !flit_half;
+  assign flit_bad = flit_start && !flit_good;
+  assign flit_other = flit_start && flit_good && (flit_control.flit_type != FlitTraining);
+
+  assign rx_ts1 = (training_set_rx.kind == TrainingTs1);
+  assign rx_ts2 = (training_set_rx.kind == TrainingTs2);
+  assign rx_shape_ok = (training_set_rx.lane_count == 8'(LaneCount));
+  assign rx_link_ok = (training_set_rx.link_number == control.link_number);
+  assign rx_partner_lost = training_set_rx.control.from_detect
+      || training_set_rx.control.disable_link || training_set_rx.control.hot_reset;
+
+  always_comb begin
+    rx_counted = 1'b0;
+    unique case (state_q)
+      StatePolling:
+      rx_counted = (rx_ts1 || rx_ts2) && rx_shape_ok && !training_set_rx.control.disable_link
+          && !training_set_rx.control.hot_reset;
+      StateConfig:
+      rx_counted = rx_ts2 && rx_shape_ok && rx_link_ok && !training_set_rx.control.disable_link
+          && !training_set_rx.control.hot_reset;
+      StateRecoveryLock:
+      rx_counted = (rx_ts1 || rx_ts2) && rx_shape_ok && rx_link_ok && !rx_partner_lost;
+      StateRecoveryConfig: rx_counted = rx_ts2 && rx_shape_ok && rx_link_ok && !rx_partner_lost;
+      default: rx_counted = 1'b0;
+    endcase
+    rx_counted = rx_counted && training_valid;
+  end
+
+  // A later bad or non-training flit in the same cycle ends the run
+  assign run_break = flit_bad || flit_other || (training_valid && !rx_counted);
+
+  // ---------------------------------------------------------------------------
+  // Run, sent and state counters
+  // ---------------------------------------------------------------------------
+  logic [RunWidth-1:0] run_q;
+  logic run_done_q;
+  logic run_completes;
+  logic ts2_seen_q;
+  logic [SentWidth-1:0] sent_q;
+  logic sent_done;
+  logic [TimerWidth-1:0] timer_q;
+  logic [BadRunWidth-1:0] bad_run_q;
+  logic bad_run_reached;
+  logic state_change;
+  logic timer_keep;
+
+  assign run_completes = rx_counted && !run_break && (run_q == RunWidth'(RunTarget - 1));
+  assign sent_done = (state_q == StateDisableSend) ? (sent_q == SentWidth'(DisableFlits))
+      : (sent_q == SentWidth'(SentTarget));
+  assign bad_run_reached = flit_bad && (control.recovery_run != '0)
+      && ({1'b0, bad_run_q} + 1'b1 >= {1'b0, control.recovery_run});
+
+  assign state_change = (state_next != state_q);
+
+  // The recovery timer spans both recovery steps
+  assign timer_keep = (state_q == StateRecoveryLock) && (state_next == StateRecoveryConfig);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+      run_done_q <= 1'b0;
+      ts2_seen_q <= 1'b0;
+      sent_q <= '0;
+      timer_q <= '0;
+      bad_run_q <= '0;
+    end else if (state_change) begin
+      run_q <= '0;
+      run_done_q <= 1'b0;
+      ts2_seen_q <= 1'b0;
+      sent_q <= '0;
+      bad_run_q <= '0;
+      if (!timer_keep) begin
+        timer_q <= '0;
+      end else if (timer_q != '1) begin
+        timer_q <= timer_q + 1'b1;
+      end
+    end else begin
+      if (timer_q != '1) begin
+        timer_q <= timer_q + 1'b1;
+      end
+
+      if (run_break) begin
+        run_q <= '0;
+      end else if (rx_counted && !run_done_q) begin
+        run_q <= run_q + 1'b1;
+      end
+      if (run_completes) begin
+        run_done_q <= 1'b1;
+      end
+
+      if (rx_counted && rx_ts2) begin
+        ts2_seen_q <= 1'b1;
+      end
+
+      // TS2 sent after the first TS2 received, or disable flits sent
+      if (training_sent && !sent_done && (ts2_seen_q || state_q == StateDisableSend)) begin
+        sent_q <= sent_q + 1'b1;
+      end
+
+      if (flit_start && flit_good) begin
+        bad_run_q <= '0;
+      end else if (flit_bad && bad_run_q != '1) begin
+        bad_run_q <= bad_run_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  logic go_disable;
+  logic surprise_down;
+  logic enter_recovery;
+  logic recovery_overrun;
+  logic transmitting;
+  logic rx_acts;
+
+  assign go_disable = contained || control.disable_link;
+  assign transmitting = state_q inside {StatePolling, StateConfig, StateL0, StateRecoveryLock,
+                                        StateRecoveryConfig};
+  assign recovery_overrun = (state_q inside {StateRecoveryLock, StateRecoveryConfig})
+      && (timer_q >= control.recovery_timeout);
+
+  // In L0 only a TS1 acts, because a TS2 is the tail of the partner's own config or recovery
+  assign rx_acts = training_valid && (rx_ts1 || state_q != StateL0);
+
+  assign surprise_down = !go_disable && link_active
+      && (lane_down || (rx_acts && rx_partner_lost) || recovery_overrun);
+  assign enter_recovery = !go_disable && !surprise_down && (state_q == StateL0)
+      && (rx_acts || bad_run_reached);
+
+  always_comb begin
+    state_next = state_q;
+    if (go_disable && !(state_q inside {StateDisableSend, StateDisabled})) begin
+      state_next = transmitting ? StateDisableSend : StateDisabled;
+    end else if (surprise_down) begin
+      state_next = StateQuiet;
+    end else begin
+      unique case (state_q)
+        StateQuiet: begin
+          if (control.enable && timer_q >= TimerWidth'(QuietCycles - 1)) begin
+            state_next = StatePhyReady;
+          end
+        end
+        StatePhyReady: begin
+          if (!pipe_phy_status) begin
+            state_next = StatePowerUp;
+          end else if (timer_q >= TimerWidth'(TrainingTimeout - 1)) begin
+            state_next = StateQuiet;
+          end
+        end
+        StatePowerUp: begin
+          if (pipe_phy_status) begin
+            state_next = StatePolling;
+          end else if (timer_q >= TimerWidth'(TrainingTimeout - 1)) begin
+            state_next = StateQuiet;
+          end
+        end
+        StatePolling: begin
+          if (run_completes) begin
+            state_next = StateConfig;
+          end else if (timer_q >= TimerWidth'(TrainingTimeout - 1)) begin
+            state_next = StateQuiet;
+          end
+        end
+        StateConfig: begin
+          if (run_done_q && sent_done) begin
+            state_next = StateL0;
+          end else if (timer_q >= TimerWidth'(TrainingTimeout - 1)) begin
+            state_next = StateQuiet;
+          end
+        end
+        StateL0: begin
+          if (enter_recovery) begin
+            state_next = StateRecoveryLock;
+          end
+        end
+        StateRecoveryLock: begin
+          if (run_completes) begin
+            state_next = StateRecoveryConfig;
+          end
+        end
+        StateRecoveryConfig: begin
+          if (run_done_q && sent_done) begin
+            state_next = StateL0;
+          end
+        end
+        StateDisableSend: begin
+          if (sent_done || timer_q >= TimerWidth'(DisableTimeout - 1)) begin
+            state_next = StateDisabled;
+          end
+        end
+        StateDisabled: begin
+          if (!go_disable) begin
+            state_next = StateQuiet;
+          end
+        end
+        default: state_next = StateQuiet;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= StateQuiet;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Partner credits, trained flag and events
+  // ---------------------------------------------------------------------------
+  logic credits_taken_q;
+  logic credit_valid_q;
+  logic trained_q;
+  logic recovery_exit_q;
+  logic [ErrorCount-1:0] events_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_taken_q <= 1'b0;
+      credit_valid_q <= 1'b0;
+      partner_posted <= '0;
+      partner_non_posted <= '0;
+      partner_completion <= '0;
+      trained_q <= 1'b0;
+      recovery_exit_q <= 1'b0;
+      events_q <= '0;
+    end else begin
+      credit_valid_q <= 1'b0;
+      if (state_q == StateConfig && run_completes && !credits_taken_q) begin
+        credits_taken_q <= 1'b1;
+        credit_valid_q <= 1'b1;
+        partner_posted <= training_set_rx.posted;
+        partner_non_posted <= training_set_rx.non_posted;
+        partner_completion <= training_set_rx.completion;
+      end
+      if (state_q == StateQuiet) begin
+        credits_taken_q <= 1'b0;
+      end
+
+      if (state_next == StateL0) begin
+        trained_q <= 1'b1;
+      end
+      recovery_exit_q <= (state_q == StateRecoveryConfig) && (state_next == StateL0);
+
+      events_q <= '0;
+      events_q[ErrSurpriseDown] <= surprise_down;
+      events_q[ErrRecovery] <= (state_q == StateL0) && (state_next == StateRecoveryLock);
+    end
+  end
+
+  assign partner_credit_valid = credit_valid_q;
+  assign link_trained = trained_q;
+  assign recovery_exit = recovery_exit_q;
+
+  assign report = '{events: events_q, header_valid: 1'b0, header: '0};
+
+  // ---------------------------------------------------------------------------
+  // Outputs to the packer and the PHY
+  // ---------------------------------------------------------------------------
+  assign transmit_enable = (state_q == StateL0);
+  assign training_enable = (transmitting && !transmit_enable) || (state_q == StateDisableSend);
+
+  always_comb begin
+    training_set_tx = '0;
+    training_set_tx.kind = (state_q inside {StateConfig, StateRecoveryConfig}) ? TrainingTs2
+        : TrainingTs1;
+    training_set_tx.link_number = control.link_number;
+    training_set_tx.lane_count = 8'(LaneCount);
+    training_set_tx.control.from_detect = state_q inside {StatePolling, StateConfig};
+    training_set_tx.control.disable_link = (state_q == StateDisableSend);
+    training_set_tx.posted = advertised_posted;
+    training_set_tx.non_posted = advertised_non_posted;
+    training_set_tx.completion = advertised_completion;
+  end
+
+  assign pipe_phy_reset_n = (state_q != StateQuiet);
+  assign pipe_power_down = (state_q inside {StateQuiet, StatePhyReady, StateDisabled}) ?
+      PipePowerOff : PipePowerOn;
+  assign pipe_elec_idle = !(transmitting || state_q == StateDisableSend);
+
+  always_comb begin
+    unique case (state_q)
+      StatePolling: link_state = LinkPolling;
+      StateConfig: link_state = LinkConfig;
+      StateL0: link_state = LinkL0;
+      StateRecoveryLock, StateRecoveryConfig: link_state = LinkRecovery;
+      StateDisableSend, StateDisabled: link_state = LinkDisabled;
+      default: link_state = LinkDetect;
+    endcase
+  end
+
+  assign link_up = (state_q == StateL0);
+
+  // Only a few control fields and the flit type matter here
+  logic unused_inputs;
+  assign unused_inputs = ^{control, flit_control, Cfg.fec_enable};
+
+`ifndef SYNTHESIS
+  // Legal transitions
+  a_from_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateQuiet |=> state_q inside {StateQuiet, StatePhyReady, StateDisabled});
+  a_from_phy_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StatePhyReady |=> state_q inside {StatePhyReady, StatePowerUp, StateQuiet,
+      StateDisabled});
+  a_from_power_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StatePowerUp |=> state_q inside {StatePowerUp, StatePolling, StateQuiet,
+      StateDisabled});
+  a_from_polling :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StatePolling |=> state_q inside {StatePolling, StateConfig, StateQuiet,
+      StateDisableSend});
+  a_from_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateConfig |=> state_q inside {StateConfig, StateL0, StateQuiet,
+      StateDisableSend});
+  a_from_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateL0 |=> state_q inside {StateL0, StateRecoveryLock, StateQuiet,
+      StateDisableSend});
+  a_from_recovery_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateRecoveryLock |=> state_q inside {StateRecoveryLock, StateRecoveryConfig,
+      StateQuiet, StateDisableSend});
+  a_from_recovery_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateRecoveryConfig |=> state_q inside {StateRecoveryConfig, StateL0,
+      StateQuiet, StateDisableSend});
+  a_from_disable_send :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateDisableSend |=> state_q inside {StateDisableSend, StateDisabled});
+  a_from_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateDisabled |=> state_q inside {StateDisabled, StateQuiet});
+
+  // Outputs
+  a_one_sender :
+  assert property (@(posedge clk) disable iff (!rst_n) !(transmit_enable && training_enable));
+  a_trained_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) link_trained |=> link_trained);
+  a_up_is_trained :
+  assert property (@(posedge clk) disable iff (!rst_n) link_up |-> link_trained);
+  a_exit_into_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n) recovery_exit |-> link_up);
+  a_credit_in_config :
+  assert property (@(posedge clk) disable iff (!rst_n) partner_credit_valid |-> $past(
+      state_q == StateConfig
+  ));
+  a_contained_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      contained |-> ##[0:2] (state_q inside {StateDisableSend, StateDisabled}));
+  a_idle_when_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(transmit_enable || training_enable) |-> pipe_elec_idle);
+`endif
 
 endmodule
