@@ -368,6 +368,10 @@ module ikr_replay_receive
     end
   end
 
+  state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {expected, unread, filled, nak_pending, nak_waiting, go_back, held_valid}
+  ));
   slots_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) free_slots + (RunWidth + 1)'($countones(
       filled

@@ -341,6 +341,16 @@ module ikr_replay_transmit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      clear_valid <= 1'b0;
+      clear_from  <= '0;
+    end else begin
+      clear_valid <= restart;
+      clear_from  <= restart_sequence;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       go_back_active  <= 1'b0;
       go_back_pointer <= '0;
     end else if (active_base && pointer_acked) begin
@@ -378,6 +388,10 @@ module ikr_replay_transmit
     end
   end
 
+  state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {oldest, next, naked, go_back_active, go_back_pointer, flit_active, clear_valid}
+  ));
   slots_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_slots + (SeqWidth + 1)'(unacked) == (SeqWidth + 1)'(ReplayDepth));
