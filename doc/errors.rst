@@ -175,8 +175,8 @@ Interrupt
 ---------
 
 A port's ``irq`` is a level that is high while any bit of ERROR_STATUS is set and not masked. It
-goes high two cycles after the error's pulse and low one cycle after the write that clears the
-last such bit, or after the write that masks it.
+goes high two cycles after the error's pulse. It goes low two cycles after the access phase of the
+APB write that clears the last such bit or masks it.
 
 Containment
 -----------
@@ -220,8 +220,8 @@ Software normally clears ERROR_STATUS and the header log and then writes RELEASE
 3. In the cycle after the release acts, ``release_reset`` goes high for four cycles. It holds the
    port datapath (every unit of the port except the error unit) in reset. The port reset is
    released two cycles after ``release_reset`` falls.
-4. ``contained`` falls in the cycle after ``release_reset`` falls, while the port is still in
-   reset, so every unit leaves reset with containment over.
+4. ``contained`` falls in the same cycle as ``release_reset``. The port is still in reset for two
+   more cycles, so every unit leaves reset with containment over.
 5. The link state machine starts in detect. With ENABLE set and DISABLE_LINK clear, the link
    trains from detect, exchanges initial credits and returns to service. The replay and sequence
    state start afresh on both sides, because the port's training flits carry from_detect.
