@@ -798,6 +798,25 @@ module ikr_replay_tb
     finish_test();
   endtask
 
+  // Port reset in the middle of noisy traffic, new traffic from the first cycle after it
+  task automatic test_reset_mid_traffic();
+    test_name = "reset_mid_traffic";
+    reset_all();
+    for (int side = 0; side < Sides; side++) begin
+      tx_budget[side] = 1000;
+      corrupt_permille[side] = 30;
+      unpack_stall_permille[side] = 300;
+    end
+    wait_cycles(700 + int'($urandom_range(3)));
+    reset_all();
+    for (int side = 0; side < Sides; side++) begin
+      tx_budget[side] = 300;
+      corrupt_permille[side] = 10;
+    end
+    drain(40000);
+    finish_test();
+  endtask
+
   // Stale acks and NAKs outside [A, S) are ignored
   task automatic test_stale_control();
     test_name = "stale_control";
@@ -834,6 +853,7 @@ module ikr_replay_tb
     test_ack_timeout_repeated_ack();
     test_recovery();
     test_stale_control();
+    test_reset_mid_traffic();
     test_recovery_during_write();
     test_noisy(3000, 10, 8);
     test_noisy(2000, 10, 25);
