@@ -133,11 +133,10 @@ module ikr_replay_tb
   bit                               stale_control        [Sides];
   bit                               recovery_on_write    [Sides];
   bit                               target_valid         [Sides];
+  logic              [        31:0] loss_pattern         [Sides]                            [256];
+  int                               copies_sent          [Sides]                            [256];
   logic              [SeqWidth-1:0] target_sequence      [Sides];
   int                               target_times         [Sides];
-  int                               target_payload_index [Sides];
-  int                               payload_index        [Sides];
-  int                               delivered_payload    [Sides];
 
   // unpacker
   int                               unpack_stall_permille[Sides];
@@ -298,6 +297,12 @@ module ikr_replay_tb
       entry.control.ack = acked_sequence[1-side] - 8'd2;
       entry.control.nak_kind = (slot % 2 == 0) ? NakSelective : NakGoBackN;
       entry.control.nak_offset = 5'd31;
+    end
+    if (entry.control.flit_type == FlitPayload) begin
+      if (loss_pattern[side][entry.control.sequence_number][copies_sent[side][entry.control.sequence_number]%32]) begin
+        entry.corrupt = 1'b1;
+      end
+      copies_sent[side][entry.control.sequence_number]++;
     end
     if (target_valid[side] && entry.control.flit_type == FlitPayload &&
         entry.control.sequence_number == target_sequence[side] && target_times[side] > 0) begin
@@ -492,6 +497,8 @@ module ikr_replay_tb
       unpack_hold[side] = 1'b0;
       for (int s = 0; s < 256; s++) begin
         selective_naks[side][s] = 0;
+        loss_pattern[side][s] = '0;
+        copies_sent[side][s] = 0;
         resends[side][s] = 0;
       end
       go_back_naks[side] = 0;
@@ -817,6 +824,33 @@ module ikr_replay_tb
     finish_test();
   endtask
 
+  // Flit 8 is lost, resent, dropped by the receiver's go-back for flit 3 and lost again. The
+  // go-back cleared its NAKed flag, so the new NAK of 8 resends 8 alone.
+  task automatic test_nak_after_go_back();
+    test_name = "nak_after_go_back";
+    reset_all();
+    control[0].ack_timeout = 16'd4000;
+    control[1].nak_timeout = 16'd300;
+    tx_budget[0] = 20;
+    loss_pattern[0][3] = 32'b011;
+    loss_pattern[0][8] = 32'b101;
+    drain(20000);
+    if (Cfg.selective_replay) begin
+      if (go_back_naks[1] != 1) begin
+        fail($sformatf("%0d go-back NAKs, expected the one of the NAK timer", go_back_naks[1]));
+      end
+      if (selective_naks[1][8] != 2 || resends[0][8] != 3 || resends[0][9] != 1) begin
+        fail($sformatf(
+             "flit 8 NAKed %0d times and resent %0d times, flit 9 resent %0d times",
+             selective_naks[1][8],
+             resends[0][8],
+             resends[0][9]
+             ));
+      end
+    end
+    finish_test();
+  endtask
+
   // Stale acks and NAKs outside [A, S) are ignored
   task automatic test_stale_control();
     test_name = "stale_control";
@@ -853,6 +887,7 @@ module ikr_replay_tb
     test_ack_timeout_repeated_ack();
     test_recovery();
     test_stale_control();
+    test_nak_after_go_back();
     test_reset_mid_traffic();
     test_recovery_during_write();
     test_noisy(3000, 10, 8);
