@@ -247,7 +247,8 @@ module ikr_replay_receive
   assign select_offset = first_set(rotate_right(nak_pending, expected[SlotWidth-1:0]));
   assign held_live = held_valid && nak_pending[held_sequence[SlotWidth-1:0]];
   assign present_go_back = go_back && go_back_nak_pending;
-  assign present_selective = !go_back && held_live;
+  assign present_selective = !go_back && held_live &&
+      !(take_write && (arrival_slot == held_sequence[SlotWidth-1:0]));
   assign consume_selective = nak_sent && present_selective;
 
   always_ff @(posedge clk or negedge rst_n) begin
