@@ -1,0 +1,3 @@
+rtl/ikr_pkg.sv
+rtl/ikr_link_training.sv
+dv/unit/link/ikr_link_tb.sv

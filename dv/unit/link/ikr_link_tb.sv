@@ -1,0 +1,491 @@
+`timescale 1ns / 10ps
+// Link state machine test against a behavioural partner and PHY written from the link chapter
+module ikr_link_tb;
+  import ikr_pkg::*;
+
+  logic clk = 0;
+  logic rst_n;
+  ikr_port_control_t control;
+  logic contained;
+  ikr_credit_t advertised_posted, advertised_non_posted, advertised_completion;
+  logic partner_credit_valid;
+  ikr_credit_t partner_posted, partner_non_posted, partner_completion;
+  logic transmit_enable, training_enable;
+  ikr_training_set_t training_set_tx;
+  logic training_sent;
+  logic training_valid;
+  ikr_training_set_t training_set_rx;
+  logic flit_valid, flit_half, flit_good;
+  ikr_link_control_t flit_control;
+  logic pipe_elec_idle;
+  logic [1:0] pipe_power_down;
+  logic pipe_phy_reset_n;
+  logic [LaneCount-1:0] pipe_rx_valid, pipe_rx_elec_idle;
+  logic pipe_phy_status;
+  ikr_link_state_e link_state;
+  logic link_up, link_trained, recovery_exit;
+  ikr_error_report_t report;
+  int errors = 0;
+  int checks = 0;
+
+  always #1 clk = ~clk;
+
+  ikr_link_training dut (.*);
+
+  task automatic check(input bit cond, input string what);
+    checks++;
+    if (!cond) begin
+      $error("%s (state %s)", what, link_state.name());
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PHY model: phy_status high in reset, low 10 cycles after, pulse 5 cycles after power change
+  // ---------------------------------------------------------------------------
+  int phy_ready_count;
+  logic [1:0] power_seen;
+  int power_count;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_phy_status <= 1;
+      phy_ready_count <= 0;
+      power_seen <= PipePowerOff;
+      power_count <= 0;
+    end else if (!pipe_phy_reset_n) begin
+      pipe_phy_status <= 1;
+      phy_ready_count <= 0;
+      power_seen <= pipe_power_down;
+      power_count <= 0;
+    end else begin
+      pipe_phy_status <= 0;
+      if (phy_ready_count < 10) begin
+        phy_ready_count <= phy_ready_count + 1;
+        pipe_phy_status <= 1;
+      end else if (pipe_power_down != power_seen) begin
+        power_count <= power_count + 1;
+        if (power_count == 5) begin
+          pipe_phy_status <= 1;
+          power_seen <= pipe_power_down;
+          power_count <= 0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packer model and partner, one flit slot every four cycles
+  // ---------------------------------------------------------------------------
+  typedef enum {
+    PDetect,
+    PPolling,
+    PConfig,
+    PL0,
+    PRecLock,
+    PRecConfig
+  } partner_e;
+  partner_e pstate;
+  int slot;
+  int p_run, p_sent_ts2, p_waited;
+  bit p_ts2_seen, p_run_done;
+  logic [7:0] p_link;
+  bit partner_silent, partner_from_detect_in_recovery, partner_force_recovery;
+  bit partner_send_from_detect;
+  int corrupt_count;
+  int p_sent_target = 16;
+  bit lane_loss;
+  int dut_disable_flits, dut_ts_from_detect_bad, dut_nop_sent;
+  int credit_valid_pulses, recovery_events, surprise_events, recovery_exits;
+  ikr_training_set_t tx_capture;
+  bit tx_is_training, tx_is_nop;
+
+  localparam ikr_credit_t PartnerP = '{header: 8'h40, data: 12'h7C0};
+  localparam ikr_credit_t PartnerNp = '{header: 8'h20, data: 12'h100};
+  localparam ikr_credit_t PartnerCpl = '{header: 8'h00, data: 12'h000};
+
+  function automatic ikr_training_set_t partner_set(bit ts2, bit from_detect);
+    ikr_training_set_t s;
+    s = '0;
+    s.kind = ts2 ? TrainingTs2 : TrainingTs1;
+    s.link_number = p_link;
+    s.lane_count = 8;
+    s.control.from_detect = from_detect;
+    s.posted = PartnerP;
+    s.non_posted = PartnerNp;
+    s.completion = PartnerCpl;
+    return s;
+  endfunction
+
+  // partner receive: what the DUT sent in this slot
+  task automatic partner_receive();
+    bit counted;
+    if (pstate == PDetect) return;
+    if (!tx_is_training) begin
+      if (pstate != PL0) p_run = 0;
+      return;
+    end
+    if (tx_capture.control.disable_link) begin
+      pstate = PDetect;
+      return;
+    end
+    case (pstate)
+      PPolling: begin
+        p_link = tx_capture.link_number;
+        p_run++;
+        if (p_run >= 8) begin
+          pstate = PConfig;
+          p_run = 0;
+          p_ts2_seen = 0;
+          p_sent_ts2 = 0;
+          p_run_done = 0;
+        end
+      end
+      PConfig, PRecConfig: begin
+        counted = tx_capture.kind == TrainingTs2;
+        if (counted) begin
+          p_ts2_seen = 1;
+          p_run++;
+          if (p_run >= 8) p_run_done = 1;
+        end else p_run = 0;
+      end
+      PL0: begin
+        if (tx_capture.kind != TrainingTs1) return;
+        pstate = PRecLock;
+        p_run = 1;
+        p_ts2_seen = 0;
+        p_sent_ts2 = 0;
+        p_run_done = 0;
+      end
+      PRecLock: begin
+        p_run++;
+        if (p_run >= 8) begin
+          pstate = PRecConfig;
+          p_run = 0;
+          p_ts2_seen = 0;
+          p_sent_ts2 = 0;
+          p_run_done = 0;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot <= 0;
+      training_sent <= 0;
+      flit_valid <= 0;
+      flit_half <= 0;
+      flit_good <= 0;
+      flit_control <= '0;
+      training_valid <= 0;
+      training_set_rx <= '0;
+    end else begin
+      slot <= (slot + 1) % 4;
+      training_sent <= 0;
+      flit_valid <= 0;
+      training_valid <= 0;
+
+      // DUT transmit side
+      if (slot == 0) begin
+        tx_is_training = training_enable;
+        tx_is_nop = transmit_enable;
+        tx_capture = training_set_tx;
+        if (training_enable) begin
+          training_sent <= 1;
+          if (training_set_tx.control.disable_link) dut_disable_flits++;
+          if ((link_state == LinkRecovery) && training_set_tx.control.from_detect)
+            dut_ts_from_detect_bad++;
+          if ((link_state inside {LinkPolling, LinkConfig}) && !training_set_tx.control.from_detect)
+            dut_ts_from_detect_bad++;
+        end
+        if (transmit_enable) dut_nop_sent++;
+        if (!pipe_elec_idle) partner_receive();
+
+        // partner transmit toward the DUT
+        if (pstate != PDetect && !partner_silent) begin
+          automatic bit ts = pstate != PL0;
+          automatic bit ts2 = pstate inside {PConfig, PRecConfig};
+          automatic bit fd = (pstate inside {PPolling, PConfig}) || partner_send_from_detect;
+          flit_valid <= 1;
+          flit_half <= 0;
+          flit_good <= corrupt_count == 0;
+          flit_control <= '0;
+          flit_control.flit_type <= ts ? FlitTraining : FlitNop;
+          if (ts && corrupt_count == 0) begin
+            training_set_rx <= partner_set(ts2, fd);
+          end
+          if (ts2 && p_ts2_seen) p_sent_ts2++;
+          if (corrupt_count > 0) corrupt_count--;
+          if (pstate inside {PConfig, PRecConfig} && p_run_done && p_sent_ts2 >= p_sent_target)
+            pstate = PL0;
+        end
+      end
+      if (slot == 1 && flit_valid) begin
+        flit_valid <= 1;
+        flit_half <= 1;
+        training_valid <= flit_good && flit_control.flit_type == FlitTraining;
+      end
+    end
+  end
+
+  // partner leaves detect once the DUT transmits
+  always @(posedge clk) begin
+    if (rst_n && pstate == PDetect && !pipe_elec_idle && !partner_silent) begin
+      pstate = PPolling;
+      p_run  = 0;
+    end
+    if (partner_force_recovery && pstate == PL0) begin
+      pstate = PRecLock;
+      p_run = 0;
+      partner_force_recovery = 0;
+    end
+  end
+
+  assign pipe_rx_valid = lane_loss ? 8'h7F : 8'hFF;
+  assign pipe_rx_elec_idle = '0;
+
+  // monitors
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (partner_credit_valid) credit_valid_pulses++;
+      if (report.events[ErrRecovery]) recovery_events++;
+      if (report.events[ErrSurpriseDown]) surprise_events++;
+      if (recovery_exit) recovery_exits++;
+    end
+  end
+
+  // quiet step holds PHY reset for at least 16 cycles
+  int reset_low;
+  always @(posedge clk) begin
+    if (!pipe_phy_reset_n) reset_low++;
+    else if (reset_low != 0) begin
+      if (reset_low < 16 && rst_n && link_state == LinkDetect) begin
+        $error("PHY reset only %0d cycles", reset_low);
+        errors++;
+      end
+      reset_low = 0;
+    end
+  end
+
+  task automatic restart();
+    rst_n = 0;
+    pstate = PDetect;
+    partner_silent = 0;
+    partner_send_from_detect = 0;
+    partner_force_recovery = 0;
+    corrupt_count = 0;
+    lane_loss = 0;
+    contained = 0;
+    control.disable_link = 0;
+    credit_valid_pulses = 0;
+    recovery_events = 0;
+    surprise_events = 0;
+    recovery_exits = 0;
+    dut_disable_flits = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  task automatic wait_state(ikr_link_state_e s, int limit, string what);
+    int n = 0;
+    while (link_state != s && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    check(link_state == s, what);
+  endtask
+
+  task automatic train(string what);
+    int n = 0;
+    wait_state(LinkL0, 4000, what);
+    while (pstate != PL0 && n < 500) begin
+      @(negedge clk);
+      n++;
+    end
+    repeat (40) @(negedge clk);
+    check(link_up && link_trained && pstate == PL0, {what, ": both sides in L0"});
+  endtask
+
+  initial begin
+    int cycles;
+    control = '0;
+    control.enable = 1;
+    control.link_number = 8'h5A;
+    control.recovery_run = 4;
+    control.recovery_timeout = 16'd4000;
+    advertised_posted = '{header: 8'd64, data: 12'd1856};
+    advertised_non_posted = '{header: 8'd32, data: 12'd0};
+    advertised_completion = '0;
+    restart();
+
+    // detect waits for enable
+    control.enable = 0;
+    repeat (100) @(negedge clk);
+    check(
+        link_state == LinkDetect && !pipe_phy_reset_n && pipe_elec_idle
+          && pipe_power_down == PipePowerOff,
+        "quiet without enable");
+    control.enable = 1;
+
+    // training from detect
+    wait_state(LinkPolling, 200, "reach polling");
+    check(pipe_power_down == PipePowerOn && pipe_phy_reset_n && !pipe_elec_idle,
+          "PHY on in polling");
+    check(
+        training_set_tx.kind == TrainingTs1 && training_set_tx.link_number == 8'h5A
+          && training_set_tx.lane_count == 8 && training_set_tx.posted == advertised_posted,
+        "TS1 content");
+    wait_state(LinkConfig, 200, "reach config");
+    check(training_set_tx.kind == TrainingTs2 && training_set_tx.control.from_detect,
+          "TS2 content");
+    train("first training");
+    check(credit_valid_pulses == 1, "one credit pulse");
+    check(
+        partner_posted == PartnerP && partner_non_posted == PartnerNp
+          && partner_completion == PartnerCpl,
+        "partner credits");
+    check(transmit_enable && !training_enable, "L0 transmit");
+    check(dut_ts_from_detect_bad == 0, "from_detect in sent sets");
+
+    // short run of bad flits does not start recovery
+    corrupt_count = 3;
+    repeat (80) @(negedge clk);
+    check(link_up && recovery_events == 0, "three bad flits");
+
+    // recovery after four consecutive bad flits
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "recovery after bad run");
+    repeat (2) @(negedge clk);
+    check(link_trained, "trained through recovery");
+    check(recovery_events == 1, "recovery event");
+    wait_state(LinkL0, 2000, "back to L0");
+    repeat (40) @(negedge clk);
+    check(recovery_exits == 1 && credit_valid_pulses == 1 && pstate == PL0, "recovery exit");
+    check(dut_ts_from_detect_bad == 0, "recovery TS without from_detect");
+
+    // partner-initiated recovery
+    partner_force_recovery = 1;
+    wait_state(LinkRecovery, 100, "recovery from partner TS1");
+    wait_state(LinkL0, 2000, "back to L0 after partner recovery");
+    repeat (2) @(negedge clk);
+    check(recovery_exits == 2 && recovery_events == 2, "second recovery");
+
+    // recovery_run of zero turns the trigger off
+    control.recovery_run = 0;
+    corrupt_count = 10;
+    repeat (80) @(negedge clk);
+    check(link_up && recovery_events == 2, "recovery run zero");
+    control.recovery_run = 4;
+    repeat (20) @(negedge clk);
+
+    // lane loss for three cycles is filtered, four is surprise link down
+    @(negedge clk);
+    lane_loss = 1;
+    repeat (3) @(negedge clk);
+    lane_loss = 0;
+    repeat (10) @(negedge clk);
+    check(link_up && surprise_events == 0, "short lane loss");
+    lane_loss = 1;
+    repeat (6) @(negedge clk);
+    lane_loss = 0;
+    check(surprise_events == 1 && link_state == LinkDetect, "lane loss surprise down");
+    check(link_trained, "trained kept after surprise down");
+
+    // from_detect during recovery is surprise link down, then containment disables
+    restart();
+    train("training 2");
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "recovery 2");
+    partner_send_from_detect = 1;
+    cycles = 0;
+    while (surprise_events == 0 && cycles < 200) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(surprise_events == 1, "from_detect in recovery");
+    @(negedge clk);
+    contained = 1;
+    repeat (3) @(negedge clk);
+    check(link_state == LinkDisabled && pipe_elec_idle,
+          "contained from detect goes straight to disabled");
+    check(dut_disable_flits == 0, "no disable flits from detect");
+
+    // recovery timeout
+    restart();
+    control.recovery_timeout = 16'd600;
+    train("training 3");
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "recovery 3");
+    partner_silent = 1;
+    cycles = 0;
+    while (surprise_events == 0 && cycles < 800) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(surprise_events == 1 && cycles > 500, $sformatf("recovery timeout after %0d", cycles));
+    control.recovery_timeout = 16'd4000;
+
+    // from_detect training flit in L0
+    restart();
+    train("training 4");
+    partner_send_from_detect = 1;
+    partner_force_recovery = 1;
+    cycles = 0;
+    while (surprise_events == 0 && cycles < 100) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(surprise_events == 1 && recovery_events == 0, "from_detect in L0");
+
+    // containment from L0 sends sixteen disable flits, then idle and power off
+    restart();
+    train("training 5");
+    contained = 1;
+    wait_state(LinkDisabled, 10, "contained to disabled");
+    check(
+        !transmit_enable && training_enable && training_set_tx.control.disable_link
+          && !training_set_tx.control.from_detect,
+        "disable flits");
+    repeat (100) @(negedge clk);
+    check(dut_disable_flits == 16, $sformatf("disable flits %0d", dut_disable_flits));
+    check(pipe_elec_idle && pipe_power_down == PipePowerOff && !training_enable, "disabled idle");
+    check(link_trained && !link_up, "trained after disable");
+
+    // software disable and re-enable trains again
+    restart();
+    train("training 6");
+    control.disable_link = 1;
+    wait_state(LinkDisabled, 10, "software disable");
+    repeat (100) @(negedge clk);
+    control.disable_link = 0;
+    @(negedge clk);
+    @(negedge clk);
+    check(link_state == LinkDetect, "disable cleared to detect");
+    train("retrain after disable");
+
+    // partner finishing config and recovery late: its TS2 tail in L0 is ignored
+    restart();
+    p_sent_target = 40;
+    train("late partner config");
+    check(recovery_events == 0 && surprise_events == 0, "late config tail ignored");
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "recovery with late partner");
+    wait_state(LinkL0, 3000, "L0 before the late partner");
+    check(pstate == PRecConfig, "partner still in recovery config");
+    repeat (200) @(negedge clk);
+    check(link_up && pstate == PL0 && recovery_events == 1 && surprise_events == 0,
+          "late recovery tail ignored");
+    p_sent_target = 16;
+
+    // reset in L0
+    rst_n = 0;
+    @(negedge clk);
+    check(!link_up && !link_trained && link_state == LinkDetect && !pipe_phy_reset_n, "reset");
+    rst_n = 1;
+
+    $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
+    if (errors != 0) $error("%s failed", "ikr_link_tb");
+    $finish;
+  end
+endmodule
