@@ -37,6 +37,9 @@ module ikr_credit_manager
     input logic rx_release_valid,
     input ikr_class_e rx_release_class,
     input logic [DataCreditWidth-1:0] rx_release_data,
+    input logic rx_drop_valid,
+    input ikr_class_e rx_drop_class,
+    input logic [DataCreditWidth-1:0] rx_drop_data,
     output ikr_class_e update_class,
     output ikr_credit_t update_credit,
     input logic update_sent,
@@ -173,6 +176,25 @@ module ikr_credit_manager
     end
   end
 
+  // Credits freed this cycle, by a queue and by a dropped request
+  logic [ClassCount-1:0][1:0] free_headers;
+  logic [ClassCount-1:0][DataCreditWidth-1:0] free_data;
+
+  always_comb begin
+    for (int unsigned class_index = 0; class_index < ClassCount; class_index++) begin
+      free_headers[class_index] = '0;
+      free_data[class_index] = '0;
+      if (rx_release_valid && rx_release_class == ikr_class_e'(class_index)) begin
+        free_headers[class_index] = free_headers[class_index] + 2'd1;
+        free_data[class_index] = free_data[class_index] + rx_release_data;
+      end
+      if (rx_drop_valid && rx_drop_class == ikr_class_e'(class_index)) begin
+        free_headers[class_index] = free_headers[class_index] + 2'd1;
+        free_data[class_index] = free_data[class_index] + rx_drop_data;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_limit <= AdvertisedInitial;
@@ -183,11 +205,13 @@ module ikr_credit_manager
       overflow_seen <= 1'b0;
     end else begin
       for (int unsigned class_index = 0; class_index < ClassCount; class_index++) begin
-        if (rx_release_valid && rx_release_class == ikr_class_e'(class_index)) begin
-          rx_limit[class_index].header <= rx_limit[class_index].header + 1'b1;
-          rx_limit[class_index].data <= rx_limit[class_index].data + rx_release_data;
-          rx_released[class_index].header <= rx_released[class_index].header + 1'b1;
-          rx_released[class_index].data <= rx_released[class_index].data + rx_release_data;
+        if (free_headers[class_index] != '0) begin
+          rx_limit[class_index].header <= rx_limit[class_index].header
+              + HeaderCreditWidth'(free_headers[class_index]);
+          rx_limit[class_index].data <= rx_limit[class_index].data + free_data[class_index];
+          rx_released[class_index].header <= rx_released[class_index].header
+              + HeaderCreditWidth'(free_headers[class_index]);
+          rx_released[class_index].data <= rx_released[class_index].data + free_data[class_index];
         end
         if (rx_consume_valid && rx_consume_class == ikr_class_e'(class_index)) begin
           rx_consumed[class_index].header <= rx_consumed[class_index].header + 1'b1;

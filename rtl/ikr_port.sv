@@ -176,6 +176,9 @@ module ikr_port
   logic rx_consume_valid;
   ikr_class_e rx_consume_class;
   logic [DataCreditWidth-1:0] rx_consume_data;
+  logic rx_drop_valid;
+  ikr_class_e rx_drop_class;
+  logic [DataCreditWidth-1:0] rx_drop_data;
 
   // queues and credit manager
   ikr_credit_t [2:0] tx_credit_room;
@@ -401,6 +404,9 @@ module ikr_port
       .rx_consume_valid(rx_consume_valid),
       .rx_consume_class(rx_consume_class),
       .rx_consume_data (rx_consume_data),
+      .rx_drop_valid   (rx_drop_valid),
+      .rx_drop_class   (rx_drop_class),
+      .rx_drop_data    (rx_drop_data),
       .report          (reports[ReportChecker])
   );
 
@@ -437,6 +443,9 @@ module ikr_port
       .rx_release_valid     (rx_release_valid),
       .rx_release_class     (rx_release_class),
       .rx_release_data      (rx_release_data),
+      .rx_drop_valid        (rx_drop_valid),
+      .rx_drop_class        (rx_drop_class),
+      .rx_drop_data         (rx_drop_data),
       .update_class         (update_class),
       .update_credit        (update_credit),
       .update_sent          (update_sent),

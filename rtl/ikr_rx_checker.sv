@@ -40,6 +40,9 @@ module ikr_rx_checker
     output logic rx_consume_valid,
     output ikr_class_e rx_consume_class,
     output logic [DataCreditWidth-1:0] rx_consume_data,
+    output logic rx_drop_valid,
+    output ikr_class_e rx_drop_class,
+    output logic [DataCreditWidth-1:0] rx_drop_data,
     output ikr_error_report_t report
 );
 
@@ -365,6 +368,9 @@ module ikr_rx_checker
       rx_consume_valid <= 1'b0;
       rx_consume_class <= ClassNone;
       rx_consume_data <= '0;
+      rx_drop_valid <= 1'b0;
+      rx_drop_class <= ClassNone;
+      rx_drop_data <= '0;
       report <= '0;
     end else begin
       if (rx_p_hdr_ready) rx_p_hdr_valid <= 1'b0;
@@ -391,6 +397,12 @@ module ikr_rx_checker
       rx_consume_valid <= decoded_advance;
       rx_consume_class <= decoded.tlp_class;
       rx_consume_data <= decoded.data_units;
+
+      // A dropped request never reaches a queue, so its credits come back at once
+      rx_drop_valid <= decoded_advance && target inside {TargetDrop, TargetUnsupported}
+          && decoded.tlp_class inside {ClassPosted, ClassNonPosted};
+      rx_drop_class <= decoded.tlp_class;
+      rx_drop_data <= decoded.data_units;
 
       report <= '0;
       if (decoded_advance && !contained) begin
