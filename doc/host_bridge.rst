@@ -369,8 +369,12 @@ Latency
    * - Last W beat of a TLP accepted to its header on ``host_p_hdr``
      - 2
    * - Header accepted to first payload beat on ``host_p_beat``
-     - 3
+     - 4
+   * - AW and W accepted together to first payload beat, one-beat write
+     - 10
+   * - AW and W accepted together to first payload beat, 512-byte write
+     - 17
    * - AR accept to first tag request
-     - 5
+     - 6
    * - Return beat to R beat (port source, no contention)
      - 3

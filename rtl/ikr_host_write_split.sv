@@ -362,9 +362,9 @@ module ikr_host_write_split
   assert property (@(posedge clk) disable iff (!rst_n) ring_write_enable |-> ring_room);
   middle_dwords_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step && emit && !close_previous && end_at > begin_at + 1'b1
-      |-> (partial & ~({DwordCount{1'b1}} << end_at) & ({DwordCount{1'b1}} << (begin_at + 1'b1)))
-      == '0);
+      step && emit && !close_previous && {1'b0, end_at} > {1'b0, begin_at} + 1'b1
+      |-> (partial & ~({DwordCount{1'b1}} << end_at) & ({DwordCount{1'b1}} << begin_at)
+      & ~(DwordCount'(1) << begin_at)) == '0);
 `endif
 
 endmodule
