@@ -237,11 +237,13 @@ Signals to the flit packer
    * - Signal
      - High in
    * - ``transmit_enable``
-     - L0, the packer sends payload and NOP flits
+     - polling, config, L0, recovery and while the disable flits are sent, the packer sends a flit
+       in every slot
    * - ``training_enable``
-     - polling, config, recovery and while the disable flits are sent, the packer sends training
-       flits built from ``training_set_tx``
+     - the same states except L0, the flit is a training flit built from ``training_set_tx``
+       instead of a payload or NOP flit
    * - ``training_sent``
      - (from the packer) one pulse per training flit sent
 
-With both low the packer sends nothing and the TX lanes are in electrical idle.
+With ``transmit_enable`` low the packer sends nothing and the TX lanes are in electrical idle. The
+packer switches between training and other flits only at a flit boundary.

@@ -374,8 +374,10 @@ module ikr_link_training
   // ---------------------------------------------------------------------------
   // Outputs to the packer and the PHY
   // ---------------------------------------------------------------------------
-  assign transmit_enable = (state_q == StateL0);
-  assign training_enable = (transmitting && !transmit_enable) || (state_q == StateDisableSend);
+  // The packer fills every slot while transmit_enable is high, with training flits while
+  // training_enable is high too
+  assign transmit_enable = transmitting || (state_q == StateDisableSend);
+  assign training_enable = transmit_enable && (state_q != StateL0);
 
   always_comb begin
     training_set_tx = '0;
@@ -453,8 +455,8 @@ module ikr_link_training
       state_q == StateDisabled |=> state_q inside {StateDisabled, StateQuiet});
 
   // Outputs
-  a_one_sender :
-  assert property (@(posedge clk) disable iff (!rst_n) !(transmit_enable && training_enable));
+  a_training_transmits :
+  assert property (@(posedge clk) disable iff (!rst_n) training_enable |-> transmit_enable);
   a_trained_sticks :
   assert property (@(posedge clk) disable iff (!rst_n) link_trained |=> link_trained);
   a_up_is_trained :
@@ -469,8 +471,7 @@ module ikr_link_training
   assert property (@(posedge clk) disable iff (!rst_n)
       contained |-> ##[0:2] (state_q inside {StateDisableSend, StateDisabled}));
   a_idle_when_silent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(transmit_enable || training_enable) |-> pipe_elec_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) !transmit_enable |-> pipe_elec_idle);
 `endif
 
 endmodule

@@ -189,7 +189,7 @@ module ikr_link_tb;
       // DUT transmit side
       if (slot == 0) begin
         tx_is_training = training_enable;
-        tx_is_nop = transmit_enable;
+        tx_is_nop = transmit_enable && !training_enable;
         tx_capture = training_set_tx;
         if (training_enable) begin
           training_sent <= 1;
@@ -199,7 +199,7 @@ module ikr_link_tb;
           if ((link_state inside {LinkPolling, LinkConfig}) && !training_set_tx.control.from_detect)
             dut_ts_from_detect_bad++;
         end
-        if (transmit_enable) dut_nop_sent++;
+        if (transmit_enable && !training_enable) dut_nop_sent++;
         if (!pipe_elec_idle) partner_receive();
 
         // partner transmit toward the DUT
@@ -444,12 +444,12 @@ module ikr_link_tb;
     contained = 1;
     wait_state(LinkDisabled, 10, "contained to disabled");
     check(
-        !transmit_enable && training_enable && training_set_tx.control.disable_link
+        transmit_enable && training_enable && training_set_tx.control.disable_link
           && !training_set_tx.control.from_detect,
         "disable flits");
     repeat (100) @(negedge clk);
     check(dut_disable_flits == 16, $sformatf("disable flits %0d", dut_disable_flits));
-    check(pipe_elec_idle && pipe_power_down == PipePowerOff && !training_enable, "disabled idle");
+    check(pipe_elec_idle && pipe_power_down == PipePowerOff && !transmit_enable, "disabled idle");
     check(link_trained && !link_up, "trained after disable");
 
     // software disable and re-enable trains again
