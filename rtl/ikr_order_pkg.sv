@@ -39,6 +39,26 @@ package ikr_order_pkg;
     ikr_stamp_t   stamp;
   } ikr_rx_np_entry_t;
 
+  // One inbound read between AR issue and its last completion header
+  localparam int unsigned ReadDwordsWidth = 8;  // at most 128 DW
+  localparam int unsigned ReadBytesWidth = 10;  // at most 512 bytes
+
+  typedef struct packed {
+    logic [IdWidth-1:0]         requester_id;
+    logic [TagWidth-1:0]        tag;
+    logic                       ro;
+    logic                       ido;
+    logic                       ns;
+    logic [4:0]                 address_dword;  // address bits 6:2
+    logic [1:0]                 lead;           // disabled bytes ahead of the first enabled one
+    logic [ReadDwordsWidth-1:0] length;
+    logic [ReadDwordsWidth-1:0] first_dwords;   // DW in the first completion
+    logic [ReadDwordsWidth-1:0] max_dwords;     // maximum payload in DW
+    logic [SlotBeatsWidth-1:0]  read_beats;     // R beats
+    logic [SlotBeatsWidth-1:0]  payload_beats;  // completion buffer slots
+    logic [ReadBytesWidth-1:0]  end_offset;     // one past the last enabled byte
+  } ikr_dma_read_t;
+
   // Payload beats of a TLP of the given length in DW
   function automatic logic [SlotBeatsWidth-1:0] ikr_payload_beats(logic [LengthWidth-1:0] length);
     logic [LengthWidth:0] rounded;
