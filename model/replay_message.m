@@ -50,6 +50,7 @@ var
   rx_nak: array [slot_t] of nak_state_t;
   rx_go_back: boolean;
   rx_go_back_nak: nak_state_t;
+  rx_naked_since_write: array [slot_t] of boolean;
 
   -- channels
   forward: array [channel_index_t] of data_flit_t;
@@ -143,8 +144,17 @@ end;
 
 -- transmitter
 
+-- A go-back resends x..S-1, so their NAK flags and requests are cleared. A
+-- NOP that was in flight before the go-back can then NAK one of them again
+-- without forcing a second go-back.
 procedure tx_go_back(seq: seq_t);
 begin
+  for offset: count_t do
+    if offset >= tx_offset(seq) & offset < tx_unacked() then
+      tx_naked[seq_of(id_add(tx_oldest, offset))] := false;
+      tx_request[seq_of(id_add(tx_oldest, offset))] := false;
+    endif;
+  endfor;
   tx_resend := id_add(tx_oldest, tx_offset(seq));
 end;
 
@@ -192,12 +202,13 @@ end;
 
 -- receiver
 
+-- Held flits are dropped. NAK flags stay, so a sequence NAKed before the
+-- go-back is not NAKed again when a NOP reveals it after E arrives.
 procedure rx_enter_go_back();
 begin
   for offset: count_t do
     if offset < rx_window() then
       undefine rx_slot[slot_of_offset(offset)];
-      rx_nak[slot_of_offset(offset)] := NAK_IDLE;
     endif;
   endfor;
   rx_go_back := true;
@@ -245,6 +256,7 @@ begin
       if rx_window() > 0 then
         rx_slot[slot] := data;
         rx_nak[slot] := NAK_IDLE;
+        rx_naked_since_write[slot] := false;
         rx_go_back := false;
         undefine rx_go_back_nak;
         rx_advance();
@@ -268,6 +280,7 @@ begin
   endif;
   rx_slot[slot] := data;
   rx_nak[slot] := NAK_IDLE;
+  rx_naked_since_write[slot] := false;
   rx_mark_missing(ahead);
   rx_advance();
 end;
@@ -286,6 +299,61 @@ begin
   endif;
 end;
 
+-- Every rule ends by rotating all numbers so that A is 0. The protocol is
+-- invariant under that rotation, and it divides the states by 16.
+procedure normalize();
+var
+  shift: id_t;
+  naked: array [seq_t] of boolean;
+  request: array [seq_t] of boolean;
+  slot: array [slot_t] of id_t;
+  nak: array [slot_t] of nak_state_t;
+  naked_since_write: array [slot_t] of boolean;
+begin
+  shift := tx_oldest;
+  if shift != 0 then
+    tx_oldest := 0;
+    tx_next := id_distance(shift, tx_next);
+    if !isundefined(tx_resend) then
+      tx_resend := id_distance(shift, tx_resend);
+    endif;
+    for seq: seq_t do
+      naked[seq_distance(seq_of(shift), seq)] := tx_naked[seq];
+      request[seq_distance(seq_of(shift), seq)] := tx_request[seq];
+    endfor;
+    tx_naked := naked;
+    tx_request := request;
+
+    rx_expected := id_distance(shift, rx_expected);
+    rx_unread := id_distance(shift, rx_unread);
+    undefine slot;
+    for index: slot_t do
+      if !isundefined(rx_slot[index]) then
+        slot[(index + HOLD_DEPTH - shift % HOLD_DEPTH) % HOLD_DEPTH] :=
+          id_distance(shift, rx_slot[index]);
+      endif;
+      nak[(index + HOLD_DEPTH - shift % HOLD_DEPTH) % HOLD_DEPTH] := rx_nak[index];
+      naked_since_write[(index + HOLD_DEPTH - shift % HOLD_DEPTH) % HOLD_DEPTH] :=
+        rx_naked_since_write[index];
+    endfor;
+    rx_slot := slot;
+    rx_nak := nak;
+    rx_naked_since_write := naked_since_write;
+
+    for i: channel_index_t do
+      if i < forward_count then
+        forward[i].seq := seq_distance(seq_of(shift), forward[i].seq);
+        if forward[i].kind = PAYLOAD then
+          forward[i].data := id_distance(shift, forward[i].data);
+        endif;
+      endif;
+      if i < backward_count then
+        backward[i].ack := seq_distance(seq_of(shift), backward[i].ack);
+      endif;
+    endfor;
+  endif;
+end;
+
 startstate
 begin
   tx_oldest := 0;
@@ -301,6 +369,7 @@ begin
   undefine rx_slot;
   for slot: slot_t do
     rx_nak[slot] := NAK_IDLE;
+    rx_naked_since_write[slot] := false;
   endfor;
   rx_go_back := false;
   undefine rx_go_back_nak;
@@ -332,6 +401,7 @@ begin
       endif;
     endif;
   endfor;
+  normalize();
 end;
 
 rule "tx go-back resend"
@@ -343,6 +413,7 @@ begin
   if tx_resend = tx_next then
     undefine tx_resend;
   endif;
+  normalize();
 end;
 
 rule "tx new flit"
@@ -352,6 +423,7 @@ rule "tx new flit"
 begin
   forward_push(PAYLOAD, seq_of(tx_next), tx_next);
   tx_next := id_add(tx_next, 1);
+  normalize();
 end;
 
 rule "tx NOP"
@@ -359,13 +431,15 @@ rule "tx NOP"
 ==>
 begin
   forward_push(NOP, seq_of(tx_next), 0);
+  normalize();
 end;
 
 rule "tx ack timer"
   tx_unacked() > 0
 ==>
 begin
-  tx_resend := tx_oldest;
+  tx_go_back(seq_of(tx_oldest));
+  normalize();
 end;
 
 -- channels deliver or lose
@@ -383,6 +457,7 @@ begin
   else
     rx_take_nop(flit.seq);
   endif;
+  normalize();
 end;
 
 rule "forward lose"
@@ -390,6 +465,7 @@ rule "forward lose"
 ==>
 begin
   forward_pop();
+  normalize();
 end;
 
 rule "backward deliver"
@@ -401,6 +477,7 @@ begin
   flit := backward[0];
   backward_pop();
   tx_take_control(flit);
+  normalize();
 end;
 
 rule "backward lose"
@@ -408,6 +485,7 @@ rule "backward lose"
 ==>
 begin
   backward_pop();
+  normalize();
 end;
 
 -- receiver sends ack and at most one NAK
@@ -436,6 +514,8 @@ begin
           flit.nak := NAK_SELECTIVE;
           flit.offset := offset;
           rx_nak[slot_of_offset(offset)] := NAK_SENT;
+          assert !rx_naked_since_write[slot_of_offset(offset)] "missing flit NAKed twice";
+          rx_naked_since_write[slot_of_offset(offset)] := true;
           found := true;
         endif;
       endif;
@@ -443,6 +523,7 @@ begin
   endif;
   backward[backward_count] := flit;
   backward_count := backward_count + 1;
+  normalize();
 end;
 
 rule "rx NAK timer"
@@ -455,6 +536,7 @@ begin
   else
     rx_enter_go_back();
   endif;
+  normalize();
 end;
 
 -- unpacker reads in order
@@ -470,6 +552,7 @@ begin
   assert rx_slot[slot] = rx_unread "delivered out of order";
   undefine rx_slot[slot];
   rx_unread := id_add(rx_unread, 1);
+  normalize();
 end;
 
 -- properties

@@ -1,0 +1,40 @@
+# Replay protocol models, checked with rumur
+
+MODELS := replay_message replay_pipeline
+BUILD ?= $(CURDIR)/../build/model
+RUMUR ?= rumur
+CC ?= cc
+CFLAGS := -O2 -mcx16
+LDLIBS := -lpthread
+TIME_LIMIT ?= 300
+
+.PHONY: all model clean
+.SECONDARY:
+all model: $(MODELS:%=$(BUILD)/%.log)
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.c: %.m | $(BUILD)
+	$(RUMUR) --output $@ $<
+
+$(BUILD)/%: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
+
+# A model fails on any error, on a run past the time limit and when it
+# does not print its clean summary.
+$(BUILD)/%.log: $(BUILD)/%
+	@rm -f $@
+	@start=$$(date +%s); \
+	timeout $(TIME_LIMIT) $< > $@.tmp 2>&1; status=$$?; \
+	end=$$(date +%s); \
+	grep -E "states, .* rules fired" $@.tmp; \
+	echo "$*: exit $$status after $$((end - start)) s"; \
+	if [ $$status -ne 0 ] || ! grep -q "No error found" $@.tmp; then \
+	  grep -A3 "error trace for" $@.tmp; \
+	  echo "$*: FAILED, trace in $@.tmp"; exit 1; \
+	fi; \
+	mv $@.tmp $@
+
+clean:
+	rm -rf $(BUILD)
