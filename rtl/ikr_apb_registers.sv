@@ -31,6 +31,7 @@ module ikr_apb_registers
   localparam int unsigned RegBuild = 'h01;
   localparam int unsigned RegMmio = 'h04;  // four words per port
   localparam int unsigned MmioWords = 4;
+  localparam int unsigned PortIndexWidth = (PortCount > 1) ? $clog2(PortCount) : 1;
   localparam int unsigned RegConfigBaseLow = RegMmio + MmioWords * PortCount;
   localparam int unsigned RegConfigBaseHigh = RegConfigBaseLow + 1;
   localparam int unsigned RegAdmission = RegConfigBaseHigh + 1;
@@ -94,10 +95,14 @@ module ikr_apb_registers
   logic [ApbDataWidth-1:0] global_value;
   logic global_hit;
   logic [ApbDataWidth-1:0] global_merged;
+  logic [PortIndexWidth-1:0] mmio_port;
 
   assign build_value = {
     16'(Cfg.replay_depth), 6'd0, Cfg.selective_replay, Cfg.fec_enable, 4'd0, 4'(PortCount)
   };
+
+  // Four words per port from RegMmio on
+  assign mmio_port = PortIndexWidth'(offset[OffsetWidth-1:2] - 1'b1);
 
   always_comb begin
     global_value = '0;
@@ -109,10 +114,10 @@ module ikr_apb_registers
     end else if (int'(offset) >= RegMmio && int'(offset) < RegConfigBaseLow) begin
       // Base low, base high, limit low, limit high
       unique case (offset[1:0])
-        2'd0: global_value = host_q.mmio_base[offset[OffsetWidth-1:2]-1][31:0];
-        2'd1: global_value = host_q.mmio_base[offset[OffsetWidth-1:2]-1][63:32];
-        2'd2: global_value = host_q.mmio_limit[offset[OffsetWidth-1:2]-1][31:0];
-        default: global_value = host_q.mmio_limit[offset[OffsetWidth-1:2]-1][63:32];
+        2'd0: global_value = host_q.mmio_base[mmio_port][31:0];
+        2'd1: global_value = host_q.mmio_base[mmio_port][63:32];
+        2'd2: global_value = host_q.mmio_limit[mmio_port][31:0];
+        default: global_value = host_q.mmio_limit[mmio_port][63:32];
       endcase
     end else if (int'(offset) == RegConfigBaseLow) begin
       global_value = host_q.config_base[31:0];
@@ -135,10 +140,10 @@ module ikr_apb_registers
     end else if (write_valid && block == '0) begin
       if (int'(offset) >= RegMmio && int'(offset) < RegConfigBaseLow) begin
         unique case (offset[1:0])
-          2'd0: host_q.mmio_base[offset[OffsetWidth-1:2]-1][31:0] <= global_merged;
-          2'd1: host_q.mmio_base[offset[OffsetWidth-1:2]-1][63:32] <= global_merged;
-          2'd2: host_q.mmio_limit[offset[OffsetWidth-1:2]-1][31:0] <= global_merged;
-          default: host_q.mmio_limit[offset[OffsetWidth-1:2]-1][63:32] <= global_merged;
+          2'd0: host_q.mmio_base[mmio_port][31:0] <= global_merged;
+          2'd1: host_q.mmio_base[mmio_port][63:32] <= global_merged;
+          2'd2: host_q.mmio_limit[mmio_port][31:0] <= global_merged;
+          default: host_q.mmio_limit[mmio_port][63:32] <= global_merged;
         endcase
       end else if (int'(offset) == RegConfigBaseLow) begin
         host_q.config_base[31:0] <= {global_merged[31:ConfigWindowBits], ConfigWindowBits'(0)};

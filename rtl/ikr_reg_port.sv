@@ -49,6 +49,7 @@ module ikr_reg_port
   localparam int unsigned RegHeaderLog = 'h1C;
   localparam int unsigned HeaderLogWords = HeaderWidth / ApbDataWidth;
   localparam int unsigned RegErrorCount = 'h20;
+  localparam int unsigned CounterIndexWidth = $clog2(ErrorCount);
 
   // Field limits
   localparam logic [2:0] SizeCodeMax = 3'd2;
@@ -171,9 +172,14 @@ module ikr_reg_port
       default: begin
         // Header log words in wire order, then the error counters
         if (int'(word) >= RegErrorCount && int'(word) < RegErrorCount + ErrorCount) begin
-          value[15:0] = stat.error_counters[int'(word)-RegErrorCount];
+          value[15:0] = stat.error_counters[CounterIndexWidth'(word)];
         end else if (int'(word) >= RegHeaderLog && int'(word) < RegHeaderLog + HeaderLogWords) begin
-          value = stat.header_log[HeaderWidth-1-ApbDataWidth*(int'(word)-RegHeaderLog)-:32];
+          unique case (word[1:0])
+            2'd0: value = stat.header_log[127:96];
+            2'd1: value = stat.header_log[95:64];
+            2'd2: value = stat.header_log[63:32];
+            default: value = stat.header_log[31:0];
+          endcase
         end
       end
     endcase
