@@ -1,8 +1,7 @@
-// Link state machine of one port: PHY bring-up, TS1/TS2 training, L0, recovery and disable.
-// Received training flits are counted in runs of consecutive good, matching flits; a run of
-// eight moves polling to config and recovery lock to recovery config, and config takes the
-// partner's initial credits. Recovery keeps the replay and sequence state, so a training flit
-// that shows the partner lost its own state is surprise link down, as is a recovery that overruns.
+// Link state machine of one port. It brings the PHY out of reset, trains the link with TS1 and
+// TS2 training flits, takes the partner's initial credits in config and lets the packer send
+// payload in L0. Recovery retrains without touching the replay and sequence state, so a training
+// flit from a partner that lost its own state, or a recovery that overruns, is surprise link down.
 module ikr_link_training
   import ikr_pkg::*;
 #(
