@@ -38,7 +38,7 @@ module ikr_error_tb;
   int   contained_fall_count;
   logic contained_d;
   always @(posedge clk) begin
-    if (release_reset) release_cycles++;
+    if (release_reset && rst_n) release_cycles++;
     contained_d <= contained;
     if (contained_d && !contained) contained_fall_count++;
   end

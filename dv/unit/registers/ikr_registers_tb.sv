@@ -26,6 +26,7 @@ module ikr_registers_tb;
   logic [15:0] clear_seen[2];
   always @(posedge clk)
     for (int p = 0; p < 2; p++) begin
+      if (!presetn) continue;
       if (port_control[p].release_port) release_pulses[p]++;
       if (port_control[p].header_log_clear) log_clear_pulses[p]++;
       if (port_control[p].error_clear != 0) clear_seen[p] = port_control[p].error_clear;
