@@ -1,0 +1,374 @@
+Replay
+======
+
+Each port recovers lost flits at flit granularity. The transmitter keeps every
+payload flit it has sent in the replay buffer until the partner acks it. The
+receiver writes every good payload flit into the hold buffer at the slot given by
+its sequence number, so a flit that fails CRC leaves a hole while later good
+flits wait behind it. The receiver NAKs the hole by sequence number and the
+transmitter resends only that flit. When selective replay cannot finish the job,
+because the resend was lost as well or the hold buffer is full, both sides fall
+back to go-back-N.
+
+A flit that fails CRC is discarded whole, including its ack, NAK and credit
+fields. Loss and corruption are therefore the same event for replay.
+
+Sizes and fields
+----------------
+
+Sequence numbers are 8 bits and all sequence arithmetic is modulo 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Default build
+     - Lite build
+   * - Replay buffer
+     - 128 flits, 1R1W, one flit per access
+     - 128 flits
+   * - Unacked flits at most
+     - 128
+     - 128
+   * - Receive hold buffer
+     - 32 flits, written at slot sequence mod 32
+     - two-flit FIFO in flops
+   * - Selective replay
+     - yes
+     - no, go-back-N only
+
+The replay rules use these link control fields of every good flit. NOP flits
+carry them as well as payload flits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning for replay
+   * - flit type
+     - NOP, payload or training
+   * - sequence
+     - payload flit: its own sequence number. NOP flit: S, the next sequence number the sender will use
+   * - ack
+     - E - 1, the last sequence received in order
+   * - NAK kind
+     - none, selective or go-back-N
+   * - NAK offset
+     - selective: NAKed sequence minus (ack + 1). Go-back-N: zero, the NAK is for E
+
+A flit carries at most one NAK. Because the offset is taken from the ack of the
+same flit, the NAKed sequence x is (ack + 1 + offset) mod 256, which always lies
+in the receive window [E, E + 32).
+
+Transmitter
+-----------
+
+The transmitter keeps A, the oldest unacked sequence, and S, the next new
+sequence. The flits [A, S) are in the replay buffer. Per replay slot it also
+keeps a NAKed flag and a resend request bit, both cleared when the slot is
+acked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Rule
+   * - Ack a received
+     - Taken only if d = (a - (A - 1)) mod 256 lies in [1, S - A]. Then A moves forward by d and the NAKed flags and requests of the retired slots are cleared. With d = 0 the ack repeats the last one and is ignored. Any other value is stale and is ignored.
+   * - NAK received
+     - Processed after the ack of the same flit. Taken only if x lies in [A, S), otherwise ignored.
+   * - Selective NAK of x, first
+     - Set the NAKed flag and the resend request of x.
+   * - Selective NAK of x whose NAKed flag is set, or go-back-N NAK of x
+     - Go back from x. The resend pointer is set to x, and the NAKed flags and requests of x to S - 1 are cleared.
+   * - Ack timer expires
+     - Go back from A, as above.
+   * - Ack moves A past the resend pointer
+     - The pointer moves to A, or stops when A = S.
+   * - Flit boundary
+     - Send, in this order of priority: the oldest requested slot in [A, S), the flit at the resend pointer, a new flit if S - A < 128, a NOP carrying S.
+
+The ack window must be checked exactly as written. A full window of 128 flits
+gives an ack step of exactly 128, which this rule takes and a compare against
+half the sequence space would reject.
+
+Resend requests are a bit per replay slot, searched from A by a priority
+encoder, rather than a FIFO of sequence numbers. A NAKed flit can be acked
+before its resend leaves, and a FIFO entry for it then holds a place that a later
+NAK needs (case M1 below). A bit is simply cleared with its slot.
+
+Receiver
+--------
+
+The receiver keeps E, the next sequence expected in order, and U, the oldest
+sequence the unpacker has not read. The receive window is [E, U + 32). A hold
+slot is free only after the unpacker has read it. Per hold slot the receiver
+keeps a valid bit and a NAK state of idle, pending or sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Good flit received
+     - Rule
+   * - Payload x, (x - E) mod 256 of 128 or more
+     - Older than E. A duplicate, dropped.
+   * - Payload x in the window, slot already valid
+     - A duplicate of a held flit, dropped.
+   * - Payload x in the window, slot free
+     - Written at slot x mod 32, NAK state set to idle. Each free slot in [E, x) whose NAK state is idle becomes pending. E then moves past every valid slot.
+   * - Payload x ahead of E but beyond the window, E itself included when the unpacker lags by 32 flits
+     - Dropped without an ack. The receiver enters go-back-N.
+   * - NOP with next sequence N
+     - Every free slot in [E, N) that lies in the window and whose NAK state is idle becomes pending. (N - E) mod 256 lies in [0, 128], and 128 means a whole window was lost, so the value 128 counts as ahead.
+
+At each flit boundary of its own transmitter the receiver sends ack E - 1 and at
+most one NAK, chosen from the NAK table as the oldest pending sequence in the
+window. The chosen sequence turns from pending to sent. A pending NAK is sent
+once. A sent NAK returns to idle only when its flit arrives, so one loss of a
+flit gives one selective NAK, however many NOPs reveal the hole afterwards.
+
+Timers
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Timer
+     - Runs while
+     - On expiry
+   * - Ack timer (transmitter)
+     - S differs from A and A has not moved
+     - go back from A
+   * - NAK timer (receiver)
+     - a NAK is in state sent, or a go-back-N NAK was sent, and E has not moved
+     - in normal mode enter go-back-N. In go-back-N repeat the go-back-N NAK.
+
+The second NAK of a sequence comes only from the NAK timer, and it is always a
+go-back-N NAK. The NAK timer must be longer than the NAK round trip, or every
+selective NAK turns into go-back-N. Both timers are correctness-neutral, since
+the models let them expire at any time their condition holds.
+
+Go-back-N fall-back
+-------------------
+
+The receiver enters go-back-N when the NAK timer expires or a payload flit
+arrives beyond the window. It clears the valid bits of every held slot in
+[E, U + 32), keeps the flits in [U, E) for the unpacker, sets a go-back-N NAK
+for E pending and keeps its NAK table. While in go-back-N it sends no selective
+NAK, ignores NOP reveals and accepts only flit E. Flit E arriving without a free
+slot sets the go-back-N NAK pending again. Flit E arriving with a free slot is
+accepted and ends go-back-N.
+
+Keeping the NAK table across the fall-back is a decision the message model
+forced (case M2). A NOP that was sent before the transmitter went back reveals
+the same holes again after E arrives, and without the table it would NAK them a
+second time.
+
+A held flit that was dropped by the fall-back and whose resend is then lost is a
+new loss, and it is NAKed selectively once more. The transmitter may still hold
+the NAKed flag of that flit from the first loss, in which case the NAK counts as
+a second NAK and the transmitter goes back from that flit (case M3). This costs
+throughput only and is accepted.
+
+Recovery and the lite build
+---------------------------
+
+Recovery keeps A, S, E, U, the replay buffer and the hold buffer contents in
+[U, E). It clears the held flits, the NAK table, both timers and the go-back-N
+state, since the link may have lost anything in flight. After recovery the
+transmitter goes back from A. To the replay rules a recovery is a loss of every
+flit in flight, which the models cover.
+
+The lite build has no hold buffer and never sends a selective NAK. Its two-flit
+FIFO in front of the unpacker follows the free-slot rule, so the receive window
+is [E, U + 2). Any payload flit other than E that is ahead of E, and flit E when
+the FIFO is full, put the receiver into go-back-N.
+
+Receive pipeline
+----------------
+
+The replay engine sees a checked flit as a two-cycle burst of 1024-bit beats.
+Every register below is read at the start of a cycle and written at its end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Reads
+     - Writes
+   * - C0
+     - sequence check, first beat
+     - E, U, go-back state, valid bits, NAK table
+     - valid bit and NAK state of the slot, first half of the slot, E, pending NAKs, go-back state
+   * - C1
+     - second beat
+     - nothing
+     - second half of the slot
+   * - any
+     - unpacker
+     - E, U
+     - reads the first half when U differs from E, the second half one cycle later, then clears the valid bit and increments U
+   * - boundary - 1
+     - NAK select
+     - E, U, NAK table
+     - the selected sequence register
+   * - boundary
+     - NAK sample
+     - E, U, NAK table, selected sequence
+     - ack E - 1 and the NAK into the outgoing link control, NAK state to sent
+
+There is no stall and no bypass. E and U are registered, so the check stage uses
+the U of the previous cycle and may see a window one slot short, which is safe.
+A variant of the pipeline model that bypasses the increment of U into the window
+also passes. It is not used.
+
+The model forced two rules on the NAK sample. At the boundary the packer drops
+the selected NAK when the selected sequence is no longer in [E, U + 32) or no
+longer pending (case P2). It also drops it when the check stage writes that
+sequence in the same cycle, and the write of the NAK state to idle wins (case
+P1).
+
+A fall-back in the cycle between the two beats of a held flit clears its valid
+bit. The second beat is then written into a free slot, which is harmless because
+the next owner of the slot writes both halves before the unpacker can read it.
+
+Model checking
+--------------
+
+Two Murphi models are checked with rumur by ``make model``. Both use 3-bit
+sequence numbers. A full transmit window of 4 keeps the ratio of the real design,
+half the sequence space, so the ack step of exactly half the space is reached.
+The message model holds 2 flits, the smallest receive window that can hold a flit
+behind a hole, and 4 + 2 stays within the 8 sequence numbers as 128 + 32 stays
+within 256. The pipeline model holds 4 flits, so that several holes, NAKs and
+writes meet in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Contents
+     - States
+     - Run time
+   * - replay_message.m
+     - transmitter, receiver with unpacker, two channels of two flits each that deliver in order or lose any flit, both timers free to expire
+     - 833,445
+     - 35 to 45 s on 8 threads including the liveness proof, about 1 min with the build
+   * - replay_pipeline.m
+     - receive pipeline cycle by cycle with hold valid bits and halves, NAK table, go-back-N, unpacker and the packer's NAK select and sample. The partner may start a payload flit 2 behind to 3 ahead of E or a NOP 0 to 4 ahead in any cycle after a burst ends.
+     - 2,171
+     - under 1 s
+
+Both models check that nothing is lost, duplicated or delivered out of order.
+For that check each flit carries its number modulo 16, which the unpacker
+compares with its own count. They also check that every hold slot and half has one owner and is never written
+while unread, that a missing flit is NAKed at most once per loss, and that a
+valid slot has no NAK state. The message model also treats an ack other than a
+repeat or a forward step, a NAK outside [A, S), a NOP more than a window ahead
+and a payload flit whose number aliases as errors. Deadlock and livelock are
+checked with a liveness property. From every reachable state of the message
+model a state must be reachable in which everything sent has been acked and
+read. From every reachable state of the pipeline model a state must be reachable
+in which the pipeline has drained and go-back-N has ended. Each model rotates all numbers after every step so
+that A or U is zero, which divides the states by 16.
+
+The models leave out the following. Data flows in one direction and the reverse
+channel carries only acks and NAKs. Credits, training flits and retraining are
+not modeled. The channels hold two flits each, so a round trip is short. The
+pipeline model does not contain the transmit side (replay buffer reads and
+writes, resend requests and A), which the message model covers at message level,
+and lets flits arrive back to back, which is faster than the link rate. The lite
+build is not modeled.
+
+Counterexamples
+---------------
+
+Each case was found by a run of one of the models, either of the rules as first
+written or of a variant with the faulty rule put back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Model
+     - Failing sequence
+     - Resolution
+   * - M1
+     - message
+     - Flit 0 is revealed missing and NAKed, but its resend was already under way and it arrives. The NAK of 0 reaches a resend FIFO of hold depth, the ack passes 0 before the entry leaves, and two more NAKs overflow the FIFO.
+     - resend requests are a bit per replay slot
+   * - M2
+     - message
+     - Flit 1 is lost and NAKed. The NAK timer expires before the resend leaves, the receiver falls back and clears its NAK table, E arrives, and a NOP sent earlier reveals 1 again. The receiver NAKs 1 a second time and the transmitter goes back.
+     - the NAK table survives the fall-back
+   * - M3
+     - message
+     - Flit 1 is NAKed and then arrives and is held. The NAK timer drops it, its resend is lost and it is NAKed again. This is a correct second NAK, so an assertion that the transmitter never sees one was removed.
+     - accepted, the transmitter goes back from 1
+   * - M4
+     - message
+     - Review finding on the ack step. With the ack window as a half-range compare, an ack of a full window of 4 is reported as an unexpected ack.
+     - the [1, S - A] rule
+   * - M5
+     - message
+     - Review finding on NOPs. With a NOP reveal that also marks sent NAKs, a lost flit before idle is NAKed again by the next NOP.
+     - reveal marks only idle slots
+   * - P1
+     - pipeline
+     - A NOP reveals 1 to 3 missing. The packer selects 1, and in the boundary cycle flit 1 arrives. Flit 1 is held with its NAK state set to sent, so its slot would later start with a NAK that was never needed.
+     - arrival wins, the NAK is dropped
+   * - P2
+     - pipeline
+     - The packer selects x, then E passes x before the boundary. The NAK offset x - E is negative.
+     - recheck at the boundary
+
+Directed tests
+--------------
+
+These top-level tests come from the cases above and from the review findings.
+Each runs under the scoreboard, which must see every TLP exactly once and in an
+allowed order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Stimulus
+     - Expected
+   * - replay_lost_tail
+     - lose the last payload flit before the link goes idle, then send NOPs for twice the NAK timeout minus one round trip
+     - exactly one selective NAK, one resend, no go-back-N
+   * - replay_ack_half_space
+     - fill 128 unacked flits, lose every ack across a forced recovery, then deliver an ack of A + 127
+     - A moves by 128, no resend after the ack
+   * - replay_nop_full_window
+     - lose 128 flits in flight, then deliver NOPs carrying S = E + 128
+     - the revealed holes in the window are NAKed once each, no flit is taken as old
+   * - replay_nak_after_resend
+     - NAK flit x while its resend is already under way, deliver the ack past x, then NAK two later flits
+     - x is not resent again, both later flits are resent once, no go-back-N
+   * - replay_nak_timer_race
+     - lose flit x, hold the partner's resend, let the NAK timer expire, then deliver E and a NOP sent before the go-back
+     - one go-back-N NAK, no second selective NAK of x
+   * - replay_held_relost
+     - hold flit y behind a hole, force the fall-back, lose the resend of y
+     - y is NAKed once more, the transmitter goes back from y, every TLP arrives once
+   * - replay_nak_sample_collision
+     - deliver flit x in the cycle in which the packer samples the NAK of x
+     - no NAK of x on the wire, the slot of x is free of NAK state when reused
+   * - replay_nak_select_stale
+     - advance E past x between the NAK select and the flit boundary
+     - the NAK is dropped, every NAK offset on the wire lies in [0, 32)
+   * - replay_fallback_between_beats
+     - expire the NAK timer in the cycle between the two beats of a held flit
+     - the slot is freed, the next owner of the slot is delivered intact
+   * - replay_beyond_window
+     - stall the unpacker for 32 flits, then deliver flit E
+     - E is dropped without an ack, one go-back-N NAK, E is accepted after the unpacker resumes
+   * - replay_stale_ack_nak
+     - deliver a repeat of the last ack and a NAK of a sequence below A
+     - both are ignored, no resend
+   * - replay_lite_gap
+     - lite build, lose one payload flit in back-to-back traffic
+     - a go-back-N NAK for E, the two-flit FIFO is never written while unread
