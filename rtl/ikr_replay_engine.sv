@@ -91,6 +91,7 @@ module ikr_replay_engine
       .rst_n             (rst_n),
       .nak_timeout       (control.nak_timeout),
       .link_up           (link_up),
+      .recovery_exit     (recovery_exit),
       .flit_valid        (flit_valid),
       .flit_half         (flit_half),
       .flit_data         (flit_data),

@@ -1,9 +1,9 @@
 // Receive half of the replay engine: expected sequence E, hold buffer, receive window and NAKs.
 // A good payload flit inside the window [E, U + depth) is written to the hold buffer at slot
-// sequence mod depth, and E then steps over every consecutive filled slot. Gaps that a held
-// flit or a NOP reveals are NAKed selectively once, and a NAK that times out, or a flit beyond
-// the window, drops the held flits and falls back to go-back-N for E. The decision is taken in
-// the cycle after the first half arrives, so the second half is written straight from the input.
+// sequence mod depth, and E steps over every consecutive valid slot in the same cycle. Holes
+// that a held flit or a NOP reveals are NAKed selectively once, and a NAK that times out, or a
+// flit beyond the window, drops the held flits and falls back to go-back-N for E. The check
+// runs on the first beat of the burst, which is written at once, and the second beat follows.
 module ikr_replay_receive
   import ikr_pkg::*;
 #(
@@ -13,6 +13,7 @@ module ikr_replay_receive
     input logic rst_n,
     input logic [15:0] nak_timeout,
     input logic link_up,
+    input logic recovery_exit,
 
     input logic flit_valid,
     input logic flit_half,
@@ -93,34 +94,9 @@ module ikr_replay_receive
   assign expected_sequence = expected;
   assign hold_available = (unread != expected);
 
-  // Arrival capture
-  logic arrival_valid;
-  logic arrival_payload;
-  seq_t arrival_sequence;
-  logic [WideWidth-1:0] first_half;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrival_valid <= 1'b0;
-      arrival_payload <= 1'b0;
-      arrival_sequence <= '0;
-    end else begin
-      arrival_valid <= flit_valid && !flit_half && flit_good &&
-          (flit_type inside {FlitNop, FlitPayload});
-      if (flit_valid && !flit_half) begin
-        arrival_payload  <= (flit_type == FlitPayload);
-        arrival_sequence <= flit_sequence;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flit_valid && !flit_half) begin
-      first_half <= flit_data;
-    end
-  end
-
-  // Window decision
+  // Sequence check on the first beat
+  logic  arrival;
+  logic  arrival_payload;
   seq_t  ahead;
   slot_t arrival_slot;
   logic  in_window;
@@ -130,8 +106,11 @@ module ikr_replay_receive
   logic  take_renak;
   seq_t  mark_count;
 
-  assign ahead = arrival_sequence - expected;
-  assign arrival_slot = arrival_sequence[SlotWidth-1:0];
+  assign arrival = flit_valid && !flit_half && flit_good &&
+      (flit_type inside {FlitNop, FlitPayload});
+  assign arrival_payload = (flit_type == FlitPayload);
+  assign ahead = flit_sequence - expected;
+  assign arrival_slot = flit_sequence[SlotWidth-1:0];
   assign in_window = (ahead < room);
 
   always_comb begin
@@ -140,7 +119,7 @@ module ikr_replay_receive
     take_go_back = 1'b0;
     take_renak = 1'b0;
     mark_count = '0;
-    if (arrival_valid && arrival_payload && !ahead[SeqWidth-1]) begin
+    if (arrival && arrival_payload && !ahead[SeqWidth-1]) begin
       if (go_back) begin
         if (ahead == '0) begin
           take_write = in_window;
@@ -154,7 +133,7 @@ module ikr_replay_receive
         take_expected = (ahead == '0);
         mark_count = ahead;
       end
-    end else if (arrival_valid && !arrival_payload && !go_back && (ahead != '0) &&
+    end else if (arrival && !arrival_payload && !go_back && (ahead != '0) &&
                  (ahead <= seq_t'(128))) begin
       if (SelectiveReplay) begin
         mark_count = (ahead < room) ? ahead : room;
@@ -164,68 +143,68 @@ module ikr_replay_receive
     end
   end
 
-  // Hold buffer writes, second half first
-  logic row0_pending;
-  slot_t row0_slot;
+  // Hold buffer writes, first beat at once, second beat next cycle
+  logic second_pending;
+  slot_t second_slot;
   logic ram_write_enable;
   logic [RowAddressWidth-1:0] ram_write_address;
-  logic [WideWidth-1:0] ram_write_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row0_pending <= 1'b0;
-      row0_slot <= '0;
+      second_pending <= 1'b0;
+      second_slot <= '0;
     end else begin
-      row0_pending <= take_write;
-      row0_slot <= arrival_slot;
+      second_pending <= take_write;
+      second_slot <= arrival_slot;
     end
   end
 
-  assign ram_write_enable = take_write || row0_pending;
-  assign ram_write_address = take_write ? {arrival_slot, 1'b1} : {row0_slot, 1'b0};
-  assign ram_write_data = take_write ? flit_data : first_half;
+  assign ram_write_enable  = take_write || second_pending;
+  assign ram_write_address = take_write ? {arrival_slot, 1'b0} : {second_slot, 1'b1};
 
-  // Advance E over consecutive filled slots
-  logic advance_pending;
-  logic step_valid;
-  seq_t step;
-  seq_t run;
-  seq_t advance_step;
+  // E steps over the accepted flit and every valid slot behind it
+  slot_t after_expected;
+  seq_t  held_run;
+  seq_t  advance;
 
-  assign run = seq_t'(first_set(~rotate_right(filled, expected[SlotWidth-1:0])));
-  assign advance_step = (run < room) ? run : room;
+  assign after_expected = expected[SlotWidth-1:0] + 1'b1;
+  assign held_run = seq_t'(first_set(~rotate_right(filled, after_expected)));
+  assign advance = (held_run < room - 1'b1) ? held_run + 1'b1 : room;
+
+  // Fall-backs wait for a cycle without a sequence check
+  logic recovery_request;
+  logic recovery_pending;
+  logic recovery_apply;
+
+  assign recovery_request = recovery_exit || recovery_pending;
+  assign recovery_apply   = recovery_request && !arrival;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      advance_pending <= 1'b0;
-      step_valid <= 1'b0;
-      step <= '0;
+      recovery_pending <= 1'b0;
     end else begin
-      advance_pending <= take_expected;
-      step_valid <= advance_pending;
-      step <= advance_step;
+      recovery_pending <= recovery_request && arrival;
     end
   end
 
   // NAK timer
   logic nak_outstanding;
-  logic pipeline_busy;
   logic [15:0] nak_timer;
   logic nak_timer_due;
   logic timer_go_back;
   logic timer_renak;
 
-  assign nak_outstanding = go_back ? go_back_nak_waiting : (|nak_waiting);
-  assign pipeline_busy = arrival_valid || advance_pending || step_valid;
+  assign nak_outstanding = (|nak_waiting) || go_back_nak_waiting;
   assign nak_timer_due = link_up && nak_outstanding && (nak_timeout != '0) &&
       (nak_timer >= nak_timeout);
-  assign timer_renak = nak_timer_due && go_back;
-  assign timer_go_back = nak_timer_due && !go_back && !pipeline_busy;
+  assign timer_renak = nak_timer_due && go_back && !recovery_request;
+  assign timer_go_back = nak_timer_due && !go_back && !arrival && !recovery_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_timer <= '0;
-    end else if (!nak_outstanding || step_valid || timer_renak || timer_go_back) begin
+    end else if (!nak_outstanding || take_expected || timer_renak || timer_go_back ||
+                 recovery_apply) begin
       nak_timer <= '0;
     end else if (link_up && !nak_timer_due) begin
       nak_timer <= nak_timer + 1'b1;
@@ -248,6 +227,7 @@ module ikr_replay_receive
   assign held_live = held_valid && nak_pending[held_sequence[SlotWidth-1:0]];
   assign present_go_back = go_back && go_back_nak_pending;
   assign present_selective = !go_back && held_live &&
+      ((held_sequence - expected) < room) &&
       !(take_write && (arrival_slot == held_sequence[SlotWidth-1:0]));
   assign consume_selective = nak_sent && present_selective;
 
@@ -285,14 +265,20 @@ module ikr_replay_receive
   assign keep_mask = range_mask(unread[SlotWidth-1:0], expected - unread);
 
   // NAK flags survive a go-back, so a sequence NAKed before it is not NAKed again when a NOP
-  // reveals it after E arrives.
+  // reveals it after E arrives. Recovery clears them, since anything in flight may be lost.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filled <= '0;
       nak_pending <= '0;
       nak_waiting <= '0;
+    end else if (recovery_apply) begin
+      filled <= filled & keep_mask & ~release_mask;
+      nak_pending <= '0;
+      nak_waiting <= '0;
     end else if (enter_go_back) begin
       filled <= filled & keep_mask & ~release_mask;
+      nak_pending <= nak_pending & ~sent_mask;
+      nak_waiting <= nak_waiting | sent_mask;
     end else begin
       filled <= (filled | write_mask) & ~release_mask;
       nak_pending <= (nak_pending | missing_mask) & ~write_mask & ~sent_mask;
@@ -303,6 +289,10 @@ module ikr_replay_receive
   // Go-back-N state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      go_back <= 1'b0;
+      go_back_nak_pending <= 1'b0;
+      go_back_nak_waiting <= 1'b0;
+    end else if (recovery_apply) begin
       go_back <= 1'b0;
       go_back_nak_pending <= 1'b0;
       go_back_nak_waiting <= 1'b0;
@@ -329,8 +319,8 @@ module ikr_replay_receive
       expected <= '0;
       unread   <= '0;
     end else begin
-      if (step_valid) begin
-        expected <= expected + step;
+      if (take_expected) begin
+        expected <= expected + advance;
       end
       if (hold_release) begin
         unread <= unread + 1'b1;
@@ -345,7 +335,7 @@ module ikr_replay_receive
       .clk          (clk),
       .write_enable (ram_write_enable),
       .write_address(ram_write_address),
-      .write_data   (ram_write_data),
+      .write_data   (flit_data),
       .read_enable  (hold_read_enable),
       .read_address ({unread[SlotWidth-1:0], hold_read_half}),
       .read_data    (hold_read_data)
@@ -356,7 +346,7 @@ module ikr_replay_receive
   logic [RunWidth:0] free_slots;
   logic [RunWidth:0] dropped;
 
-  assign dropped = enter_go_back ? (RunWidth + 1)'($countones(
+  assign dropped = (enter_go_back || recovery_apply) ? (RunWidth + 1)'($countones(
       filled & ~keep_mask & ~release_mask
   )) : '0;
 
@@ -381,21 +371,26 @@ module ikr_replay_receive
   assert property (@(posedge clk) disable iff (!rst_n) take_write |-> !filled[arrival_slot]);
   write_inside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_write |-> (arrival_sequence - unread) < seq_t'(HoldDepth));
+      take_write |-> (flit_sequence - unread) < seq_t'(HoldDepth));
   accepted_slots_filled :
   assert property (@(posedge clk) disable iff (!rst_n) (filled & keep_mask) == keep_mask);
   unread_behind_expected :
   assert property (@(posedge clk) disable iff (!rst_n) (expected - unread) <= seq_t'(HoldDepth));
   one_write_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_write && row0_pending));
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_write && second_pending));
   second_half_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       flit_valid && !flit_half |=> flit_valid && flit_half);
   bursts_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       flit_valid && flit_half |=> !flit_valid ##1 !flit_valid);
+  write_with_first_half :
+  assert property (@(posedge clk) disable iff (!rst_n) take_write |-> flit_valid && !flit_half);
   write_with_second_half :
-  assert property (@(posedge clk) disable iff (!rst_n) take_write |-> flit_valid && flit_half);
+  assert property (@(posedge clk) disable iff (!rst_n) second_pending |-> flit_valid && flit_half);
+  one_fall_back_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(take_go_back && timer_go_back) && !(recovery_apply && (enter_go_back || take_write)));
   read_only_available :
   assert property (@(posedge clk) disable iff (!rst_n) hold_read_enable |-> hold_available);
   release_only_available :
