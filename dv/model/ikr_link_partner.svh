@@ -38,6 +38,7 @@ class ikr_link_partner;
   int unsigned l0_entries;
   int unsigned recovery_entries;
   int unsigned disabled_seen;
+  bit l0_heard;
 
   // Transmit side
   ikr_tlp tx_queue[ClassCount][$];
@@ -417,7 +418,9 @@ class ikr_link_partner;
       return;
     end
     break_runs();
+    if (state inside {PartnerConfig, PartnerRecoveryConfig} && ts2_reached) enter_l0(now);
     if (state != PartnerL0) return;
+    l0_heard = 1;
     if (control.flit_type == FlitReserved) begin
       error("reserved flit type");
       return;
@@ -443,6 +446,11 @@ class ikr_link_partner;
     set = ikr_training_set_t'(value[8*TrainingBytes-1:4]);
     if (!(set.kind inside {TrainingTs1, TrainingTs2}))
       error($sformatf("training set of kind %02h", set.kind));
+
+    // Training flits still in flight when L0 was entered are ignored until the other side is heard
+    // in L0. Without this two sides under the same exit rule take the link down or back into
+    // recovery, because the slower side sends TS2 for one more link latency.
+    if (state == PartnerL0 && !l0_heard && !set.control.disable_link) return;
 
     // Disable takes the link down; from detect in L0 means the design lost its sequence state
     if (set.control.disable_link) begin
@@ -500,6 +508,7 @@ class ikr_link_partner;
     bit from_detect;
     from_detect = state == PartnerConfig;
     state = PartnerL0;
+    l0_heard = 0;
     l0_entries++;
     trained_once = 1;
     ack_progress = now;
@@ -523,7 +532,7 @@ class ikr_link_partner;
     bit [SeqWidth-1:0] naked;
     step = control.ack - (seq_acked - 1);
     if (step >= 1 && step <= SeqWidth'(seq_next - seq_acked)) begin
-      for (bit [SeqWidth-1:0] s = seq_acked; s != control.ack + 1; s++) begin
+      for (bit [SeqWidth-1:0] s = seq_acked; s != SeqWidth'(control.ack + 1); s++) begin
         replay.delete(int'(s));
         naked_before[s] = 0;
       end

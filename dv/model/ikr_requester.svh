@@ -30,8 +30,11 @@ class ikr_requester;
     return {bus, 5'd0, 3'(function_number % functions)};
   endfunction
 
-  static function void set_enables(ikr_tlp tlp, bit [AddrWidth-1:0] address, int unsigned bytes);
+  // A request spans at most the maximum payload in DWs, so a misaligned one is cut short
+  static function void set_enables(ikr_tlp tlp, bit [AddrWidth-1:0] address,
+                                   ref int unsigned bytes);
     bit [AddrWidth-1:0] last;
+    if (bytes + int'(address[1:0]) > MaxPayloadBytes) bytes = MaxPayloadBytes - int'(address[1:0]);
     last = address + AddrWidth'(bytes) - 1;
     tlp.address = address & ~AddrWidth'(3);
     tlp.length = LengthWidth'((last[AddrWidth-1:2] - address[AddrWidth-1:2]) + 1);
@@ -60,9 +63,10 @@ class ikr_requester;
 
   function ikr_tlp msi(int unsigned vector, int unsigned function_number);
     ikr_tlp tlp = new();
+    int unsigned bytes = 4;
     tlp.kind = KindMemWrite;
     tlp.requester_id = function_id(function_number);
-    set_enables(tlp, msi_address, 4);
+    set_enables(tlp, msi_address, bytes);
     tlp.fill_payload();
     tlp.payload[0] = 8'(vector);
     outbound.push_back(tlp);

@@ -10,6 +10,8 @@ class ikr_axi_transfer;
   bit done;
   longint unsigned issued;
   longint unsigned finished;
+  bit [2:0] size = 3'd6;  // narrow only for single-beat transfers
+  bit [BeatBytes-1:0] strobe_mask[$];  // per beat, no mask where empty
 
   // Beats of 64 bytes covering [address, address + bytes)
   function int unsigned beats();
@@ -67,7 +69,7 @@ class ikr_axi_host;
     ax.id = transfer.id;
     ax.addr = transfer.address;
     ax.len = AxiLenWidth'(transfer.beats() - 1);
-    ax.size = 3'd6;
+    ax.size = transfer.size;
     ax.burst = AxiBurstIncr;
     return ax;
   endfunction
@@ -87,6 +89,7 @@ class ikr_axi_host;
         w.strb[k] = 1'b1;
       end
     end
+    if (beat < transfer.strobe_mask.size()) w.strb &= transfer.strobe_mask[beat];
     w.last = beat == transfer.beats() - 1;
     return w;
   endfunction

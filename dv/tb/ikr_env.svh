@@ -72,6 +72,15 @@ class ikr_env;
           new($sformatf("partner%0d", p), p, knobs[p], downstream[p], completer[p], requester[p]);
       partner[p].fec_enable = cfg.fec_enable;
       phy[p] = new($sformatf("phy%0d", p), pipe_vif[p], downstream[p], upstream[p], partner[p]);
+
+      // Channel and PHY knobs from the command line
+      if ($test$plusargs("noisy")) begin
+        downstream[p].set_noisy();
+        upstream[p].set_noisy();
+      end
+      if ($value$plusargs("latency=%d", upstream[p].latency_flits))
+        downstream[p].latency_flits = upstream[p].latency_flits;
+      void'($value$plusargs("gaps=%d", phy[p].gap_rate));
     end
   endfunction
 

@@ -17,6 +17,12 @@ module ikr_tb;
   logic rst_n;
   logic presetn;
   logic [PortCount-1:0] irq;
+  logic dut_rst_n;
+  logic dut_presetn;
+
+  // Resets the reset tests hold on their own
+  assign dut_rst_n   = rst_n & ~ikr_hold_rst_n;
+  assign dut_presetn = presetn & ~ikr_hold_presetn;
 
   ikr_apb_if apb_if (.clk(clk));
   ikr_axi_if host_if (.clk(clk));
@@ -39,8 +45,8 @@ module ikr_tb;
       .Cfg(Cfg)
   ) dut (
       .clk(clk),
-      .rst_n(rst_n),
-      .presetn(presetn),
+      .rst_n(dut_rst_n),
+      .presetn(dut_presetn),
       .psel(apb_if.psel),
       .penable(apb_if.penable),
       .pwrite(apb_if.pwrite),
@@ -59,6 +65,29 @@ module ikr_tb;
       .pipe_rx(pipe_rx),
       .irq(irq)
   );
+
+  // AXI protocol checkers
+  ikr_axi_checker #(
+      .Name("host"),
+      .DesignIsMaster(1'b0)
+  ) host_checker (
+      .clk(clk),
+      .rst_n(dut_rst_n),
+      .req(host_if.req),
+      .resp(host_if.resp)
+  );
+
+  for (genvar p = 0; p < PortCount; p++) begin : g_dma_checker
+    ikr_axi_checker #(
+        .Name(p == 0 ? "dma0" : "dma1"),
+        .DesignIsMaster(1'b1)
+    ) dma_checker (
+        .clk(clk),
+        .rst_n(dut_rst_n),
+        .req(dma_req[p]),
+        .resp(dma_resp[p])
+    );
+  end
 
   // Clock
   initial begin
@@ -90,6 +119,8 @@ module ikr_tb;
   initial begin
     ikr_env env;
     ikr_tests tests;
+    ikr_tests_perf more_tests;
+    bit found;
     int unsigned reset_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_up";
     rst_n = 1'b0;
@@ -103,7 +134,9 @@ module ikr_tb;
     presetn <= 1'b1;
     repeat (4) @(posedge clk);
 
-    tests.run(test_name);
+    more_tests = new(env);
+    more_tests.dispatch(test_name, found);
+    if (!found) tests.run(test_name);
     env.report();
     finish(test_name,
            env.errors + ikr_model_errors + env.host.protocol_errors + env.memory[0].protocol_errors +

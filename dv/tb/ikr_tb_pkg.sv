@@ -8,4 +8,8 @@ package ikr_tb_pkg;
   `include "ikr_axi_memory.svh"
   `include "ikr_env.svh"
   `include "ikr_tests.svh"
+  `include "ikr_scoreboard.svh"
+  `include "ikr_tests_traffic.svh"
+  `include "ikr_tests_errors.svh"
+  `include "ikr_tests_perf.svh"
 endpackage

@@ -260,13 +260,135 @@ class ikr_tests;
     end
   endtask
 
+  // Two model partners back to back over noisy channels, no design
+  task model_loopback();
+    ikr_partner_knobs knobs[2];
+    ikr_channel channel[2];
+    ikr_completer completer[2];
+    ikr_requester requester[2];
+    ikr_link_partner partner[2];
+    int unsigned count;
+    longint unsigned now;
+    bit clean;
+    if (!$value$plusargs("count=%d", count)) count = 200;
+    clean = $test$plusargs("clean");
+    for (int side = 0; side < 2; side++) begin
+      knobs[side] = new();
+      knobs[side].selective = env.cfg.selective_replay;
+      knobs[side].own_credit[ClassPosted] = '{header: 8'd64, data: 12'h700};
+      knobs[side].own_credit[ClassNonPosted] = '{header: 8'd32, data: 12'h010};
+      channel[side] = new($sformatf("loop%0d", side));
+      channel[side].fec_enable = env.cfg.fec_enable;
+      if (!clean) channel[side].set_noisy();
+      completer[side] = new($sformatf("loop_completer%0d", side), knobs[side]);
+      requester[side] = new($sformatf("loop_requester%0d", side));
+    end
+    for (int side = 0; side < 2; side++) begin
+      partner[side] = new(
+          $sformatf(
+              "loop%0d", side
+          ),
+          side,
+          knobs[side],
+          channel[1-side],
+          completer[side],
+          requester[side]
+      );
+      partner[side].fec_enable = env.cfg.fec_enable;
+      partner[side].design_activity(1);
+    end
+
+    // Writes both ways, reads from side 0
+    for (int unsigned i = 0; i < count; i++)
+      for (int side = 0; side < 2; side++) begin
+        int unsigned bytes = $urandom_range(512, 1);
+        bit [AddrWidth-1:0] address = 64'h1000_0000 + AddrWidth'(4096 * i) + AddrWidth'($urandom_range(
+            4096 - bytes
+        ));
+        if (side == 0 && i % 2 == 1) void'(requester[side].read(address, bytes, i));
+        else void'(requester[side].write(address, bytes, i));
+      end
+
+    for (now = 1; now < 400000; now++) begin
+      @(posedge env.pipe_vif[0].clk);
+      if (now % FlitBeats == 0)
+        for (int side = 0; side < 2; side++) channel[side].push(partner[side].build_flit(now), now);
+      for (int side = 0; side < 2; side++) partner[side].receive_due(now);
+      if (now > 1000 && partner[0].idle() && partner[1].idle() && requester[0].reads_outstanding() == 0 &&
+          completer[0].pending.size() == 0 && completer[1].pending.size() == 0)
+        break;
+    end
+
+    // Writes arrive once and in order, reads return memory
+    for (int side = 0; side < 2; side++) begin
+      ikr_tlp sent[$] = requester[side].writes;
+      ikr_tlp got [$] = completer[1-side].writes;
+      if (got.size() != sent.size())
+        error($sformatf("side %0d sent %0d writes, %0d arrived", side, sent.size(), got.size()));
+      foreach (sent[i]) begin
+        if (i >= got.size()) break;
+        if (got[i].address != sent[i].address || got[i].payload != sent[i].payload) begin
+          error($sformatf(
+                "side %0d write %0d arrived as %s, sent %s",
+                side,
+                i,
+                got[i].describe(),
+                sent[i].describe()
+                ));
+          break;
+        end
+      end
+    end
+    foreach (requester[0].finished[i]) begin
+      ikr_tlp request = requester[0].finished[i].request;
+      int unsigned first;
+      int unsigned bytes;
+      ikr_completer::read_span(request, first, bytes);
+      if (requester[0].finished[i].failed) continue;
+      foreach (requester[0].finished[i].data[k])
+      if (requester[0].finished[i].data[k] != completer[1].read_byte(
+              request.address + AddrWidth'(first + k)
+          )) begin
+        error($sformatf("read %s byte %0d differs", request.describe(), k));
+        break;
+      end
+    end
+    if (requester[0].finished.size() != count / 2)
+      error($sformatf("%0d of %0d reads finished", requester[0].finished.size(), count / 2));
+    for (int side = 0; side < 2; side++)
+      $display(
+          "loop%0d: %0d cycles, state %s, %0d payload flits sent, %0d resent, %0d received, %0d uncorrectable, %0d corrected, NAKs %0d sent, %0d received, recovery %0d",
+          side,
+          now,
+          partner[side].state.name(),
+          partner[side].payload_flits_sent,
+          partner[side].resent_flits,
+          partner[side].payload_flits_received,
+          partner[side].uncorrectable_flits,
+          partner[side].corrected_flits,
+          partner[side].naks_sent,
+          partner[side].naks_received,
+          partner[side].recovery_entries
+      );
+  endtask
+
+  // A name ending in _noisy runs the same test over noisy channels with receive gaps
   task run(string name);
+    if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_noisy") begin
+      for (int p = 0; p < PortCount; p++) begin
+        env.downstream[p].set_noisy();
+        env.upstream[p].set_noisy();
+        env.phy[p].gap_rate = 100;
+      end
+      name = name.substr(0, name.len() - 7);
+    end
     case (name)
       "codec_vectors": codec_vectors();
       "link_up": link_up();
       "host_posted_write": host_posted_write();
       "dma_write": dma_write();
       "host_read": host_read();
+      "model_loopback": model_loopback();
       default: error({"unknown test ", name});
     endcase
   endtask

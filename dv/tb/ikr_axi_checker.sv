@@ -1,0 +1,208 @@
+// AXI4 protocol checker on one request and response struct pair
+module ikr_axi_checker
+  import ikr_pkg::*;
+#(
+    parameter string Name = "axi",
+    // The design drives the request side (a DMA master), else the response side
+    parameter bit DesignIsMaster = 1'b0
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input ikr_axi_req_t  req,
+    input ikr_axi_resp_t resp
+);
+  localparam int unsigned IdCount = 2 ** AxiIdWidth;
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned MasterMaxLen = 8;
+  localparam logic [3:0] MasterCache = 4'b0010;
+
+  int unsigned aw_len[$];
+  int unsigned aw_id[$];
+  int unsigned w_bursts[$];
+  int unsigned w_beat;
+  int unsigned writes_ready[IdCount];
+  int unsigned r_len[IdCount][$];
+  int unsigned r_beat[IdCount];
+  int unsigned checked_bursts;
+
+  function automatic void fail(string what);
+    ikr_model_pkg::ikr_model_error($sformatf("%s AXI checker: %s", Name, what));
+  endfunction
+
+  function automatic void clear();
+    aw_len.delete();
+    aw_id.delete();
+    w_bursts.delete();
+    w_beat = 0;
+    for (int id = 0; id < int'(IdCount); id++) begin
+      writes_ready[id] = 0;
+      r_len[id].delete();
+      r_beat[id] = 0;
+    end
+  endfunction
+
+  // Burst form of an address beat the design issues
+  function automatic void check_master_burst(string channel, ikr_axi_ax_t ax);
+    longint unsigned first;
+    longint unsigned last;
+    if (ax.id != '0) fail($sformatf("%s ID %02h, the master uses ID 0", channel, ax.id));
+    if (ax.burst != AxiBurstIncr) fail($sformatf("%s burst type %0d", channel, ax.burst));
+    if (ax.size != 3'd6) fail($sformatf("%s SIZE %0d, expected 64 bytes", channel, ax.size));
+    if (int'(ax.len) > MasterMaxLen)
+      fail($sformatf("%s LEN %0d above %0d", channel, ax.len, MasterMaxLen));
+    if (ax.cache != MasterCache) fail($sformatf("%s CACHE %b", channel, ax.cache));
+    if (ax.lock != 1'b0 || ax.qos != '0 || ax.region != '0 || ax.prot[0] || ax.prot[2])
+      fail($sformatf("%s LOCK, QOS, REGION or PROT bits set", channel));
+    first = longint'(ax.addr) & ~longint'(63);
+    last  = first + 64 * (longint'(ax.len) + 1) - 1;
+    if (first / PageBytes != last / PageBytes)
+      fail($sformatf("%s at %016h LEN %0d crosses 4 KB", channel, ax.addr, ax.len));
+    if (ax.addr[1:0] != 2'b00) fail($sformatf("%s address %016h not DW aligned", channel, ax.addr));
+  endfunction
+
+  // Pair address and data bursts in order
+  function automatic void match_writes();
+    while (aw_len.size() != 0 && w_bursts.size() != 0) begin
+      int unsigned len = aw_len.pop_front();
+      int unsigned id = aw_id.pop_front();
+      int unsigned beats = w_bursts.pop_front();
+      if (beats != len + 1)
+        fail($sformatf("write ID %02h has %0d W beats for LEN %0d", id, beats, len));
+      writes_ready[id]++;
+      checked_bursts++;
+    end
+  endfunction
+
+  // Transfers of this edge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear();
+    else begin
+      if (req.aw_valid && resp.aw_ready) begin
+        if (DesignIsMaster) check_master_burst("AW", req.aw);
+        aw_len.push_back(int'(req.aw.len));
+        aw_id.push_back(int'(req.aw.id));
+      end
+
+      if (req.w_valid && resp.w_ready) begin
+        if (DesignIsMaster && aw_len.size() == 0 && !(req.aw_valid && resp.aw_ready))
+          fail("W beat before its AW was accepted");
+        w_beat++;
+        if (req.w.last) begin
+          w_bursts.push_back(w_beat);
+          w_beat = 0;
+        end
+      end
+      match_writes();
+
+      if (req.ar_valid && resp.ar_ready) begin
+        if (DesignIsMaster) check_master_burst("AR", req.ar);
+        r_len[int'(req.ar.id)].push_back(int'(req.ar.len));
+      end
+
+      if (resp.b_valid && req.b_ready) begin
+        if (writes_ready[int'(resp.b.id)] == 0)
+          fail($sformatf("B for ID %02h with no write whose AW and last W were accepted", resp.b.id
+               ));
+        else writes_ready[int'(resp.b.id)]--;
+      end
+
+      if (resp.r_valid && req.r_ready) begin
+        automatic int id = int'(resp.r.id);
+        if (r_len[id].size() == 0) fail($sformatf("R for ID %02h with no read outstanding", id));
+        else begin
+          automatic bit last_expected = r_beat[id] == r_len[id][0];
+          if (resp.r.last != last_expected)
+            fail($sformatf(
+                 "R ID %02h beat %0d of LEN %0d has RLAST %0d",
+                 id,
+                 r_beat[id],
+                 r_len[id][0],
+                 resp.r.last
+                 ));
+          if (resp.r.last || last_expected) begin
+            void'(r_len[id].pop_front());
+            r_beat[id] = 0;
+          end else r_beat[id]++;
+        end
+      end
+    end
+  end
+
+  // Nothing accepted or offered by the design in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (DesignIsMaster) begin
+        if (req.aw_valid || req.w_valid || req.ar_valid)
+          fail("valid driven by the master while in reset");
+      end else if (resp.aw_ready || resp.w_ready || resp.ar_ready || resp.b_valid || resp.r_valid)
+        fail("ready or valid driven by the slave while in reset");
+    end
+  end
+
+  // Handshake stability
+`ifndef SYNTHESIS
+  property p_hold(logic valid, logic ready, logic [$bits(
+ikr_axi_ax_t
+)-1:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  property p_hold_w(logic valid, logic ready, logic [$bits(
+ikr_axi_w_t
+)-1:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  property p_hold_b(logic valid, logic ready, logic [$bits(
+ikr_axi_b_t
+)-1:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  property p_hold_r(logic valid, logic ready, logic [$bits(
+ikr_axi_r_t
+)-1:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  a_aw_hold :
+  assert property (p_hold(req.aw_valid, resp.aw_ready, req.aw))
+  else fail("AW valid dropped or AW changed before AWREADY");
+  a_w_hold :
+  assert property (p_hold_w(req.w_valid, resp.w_ready, req.w))
+  else fail("W valid dropped or W changed before WREADY");
+  a_ar_hold :
+  assert property (p_hold(req.ar_valid, resp.ar_ready, req.ar))
+  else fail("AR valid dropped or AR changed before ARREADY");
+  a_b_hold :
+  assert property (p_hold_b(resp.b_valid, req.b_ready, resp.b))
+  else fail("B valid dropped or B changed before BREADY");
+  a_r_hold :
+  assert property (p_hold_r(resp.r_valid, req.r_ready, resp.r))
+  else fail("R valid dropped or R changed before RREADY");
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        req.aw_valid,
+        req.w_valid,
+        req.ar_valid,
+        req.b_ready,
+        req.r_ready,
+        resp.aw_ready,
+        resp.w_ready,
+        resp.ar_ready,
+        resp.b_valid,
+        resp.r_valid
+      }
+  ))
+  else fail("handshake signal unknown");
+`endif
+endmodule

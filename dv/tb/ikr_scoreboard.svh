@@ -1,0 +1,826 @@
+// Scoreboard of the top-level tests: delivery, data, ordering and invariants
+
+// One host MMIO or configuration request as the tests issued it
+class ikr_host_request;
+  int port;
+  bit config_space;
+  ikr_axi_transfer transfer;
+  bit [BeatBytes-1:0] strobe[$];  // per beat, after masking to the burst's bytes
+  ikr_tlp expected[$];  // TLPs the host bridge chapter gives for it
+  int unsigned tlp_end;  // MWr count of the port up to and including this write
+  int unsigned mwr_needed;  // MWr of the port that must precede this read
+  bit ar_seen;
+endclass
+
+class ikr_scoreboard;
+  localparam int unsigned IdCount = 2 ** AxiIdWidth;
+
+  ikr_env env;
+  int unsigned max_payload[PortCount];
+  int unsigned max_read[PortCount];
+  bit write_fence[PortCount];
+
+  // Host requests in channel order
+  ikr_host_request host_writes[PortCount][$];
+  ikr_host_request host_reads[PortCount][$];
+  ikr_host_request config_writes[PortCount][$];
+  ikr_host_request config_reads[PortCount][$];
+  ikr_host_request ar_order[$];
+  int unsigned mwr_total[PortCount];
+
+  // Partner requests and their AXI side
+  ikr_tlp dma_reads[PortCount][$];
+  int unsigned write_base[PortCount];  // index of the epoch's first partner write
+  int unsigned read_base[PortCount];
+  int unsigned aw_count[PortCount];
+  int unsigned w_beat[PortCount];
+  int unsigned w_burst[PortCount];
+  int unsigned b_count[PortCount];
+  int unsigned b_bucket[PortCount][BucketCount];
+  int unsigned ar_count[PortCount];
+  longint unsigned b_cycle[PortCount][$];
+  longint unsigned aw_cycle[PortCount][$];
+
+  // Partner-side invariants
+  int unsigned received_seen[PortCount];
+  int unsigned requests_seen[PortCount];
+  int unsigned header_used[PortCount][3];
+  int unsigned data_used[PortCount][3];
+  int unsigned completer_base[PortCount];
+  int unsigned requests_base[PortCount];
+  int unsigned received_start[PortCount];
+  int unsigned owed[PortCount][256];
+  int owed_order[PortCount][$];
+  int unsigned completions_seen[PortCount];
+  int unsigned completions_left[PortCount];
+
+  // Throughput counters
+  longint unsigned tx_payload_bytes[PortCount];  // MWr payload the partner received
+  longint unsigned rx_payload_bytes[PortCount];  // DMA write bytes taken on AXI
+  longint unsigned cycle;
+  int unsigned errors;
+  bit stopped;
+
+  function new(ikr_env env);
+    this.env = env;
+    for (int p = 0; p < PortCount; p++) begin
+      max_payload[p] = 512;
+      max_read[p] = 512;
+    end
+  endfunction
+
+  function void error(string what);
+    errors++;
+    env.error({"scoreboard: ", what});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Host bridge reference
+  // ---------------------------------------------------------------------------
+  // Bytes a burst covers, from its address to the end of its last beat
+  static function void burst_range(ikr_axi_transfer transfer, output longint unsigned first,
+                                   output longint unsigned last);
+    longint unsigned size_bytes = longint'(1) << transfer.size;
+    first = longint'(transfer.address);
+    last  = (first & ~(size_bytes - 1)) + longint'(transfer.beats()) * size_bytes - 1;
+    if (transfer.size != 3'd6) last = (first & ~(size_bytes - 1)) + size_bytes - 1;
+  endfunction
+
+  // Strobe of each byte the host drives, as the host agent builds its beats
+  static function bit byte_strobe(ikr_axi_transfer transfer, longint unsigned address);
+    int beat;
+    longint unsigned offset;
+    if (address < longint'(transfer.address) ||
+        address >= longint'(transfer.address) + longint'(transfer.bytes))
+      return 1'b0;
+    beat = int'((address >> 6) - (longint'(transfer.address) >> 6));
+    if (beat < transfer.strobe_mask.size()) return transfer.strobe_mask[beat][address%64];
+    offset = address - longint'(transfer.address);
+    return offset < longint'(transfer.bytes);
+  endfunction
+
+  // MWr TLPs of one MMIO write (Host AXI4 slave, MMIO writes)
+  static function void split_write(ikr_axi_transfer transfer, int unsigned max_payload,
+                                   ref ikr_tlp tlps[$]);
+    longint unsigned first;
+    longint unsigned last;
+    ikr_tlp tlp;
+    tlp = null;
+    burst_range(transfer, first, last);
+    for (longint unsigned dword = first & ~longint'(3); dword <= last; dword += 4) begin
+      bit [3:0] enables;
+      for (int k = 0; k < 4; k++) enables[k] = byte_strobe(transfer, dword + k);
+
+      // Ends before this DW
+      if (tlp != null && (enables == 4'h0 || dword % max_payload == 0)) begin
+        tlps.push_back(tlp);
+        tlp = null;
+      end
+      if (enables == 4'h0) continue;
+
+      if (tlp == null) begin
+        tlp = new();
+        tlp.kind = KindMemWrite;
+        tlp.address = AddrWidth'(dword);
+        tlp.length = 0;
+        tlp.first_be = enables;
+        tlp.last_be = 4'h0;
+      end else tlp.last_be = enables;
+      tlp.length++;
+      for (int k = 0; k < 4; k++) begin
+        longint index = longint'(dword + k) - longint'(transfer.address);
+        tlp.payload.push_back(enables[k] ? transfer.data[int'(index)] : 8'h00);
+      end
+
+      // A partial DW after the first ends the TLP
+      if (tlp.length > 1 && enables != 4'hF) begin
+        tlps.push_back(tlp);
+        tlp = null;
+      end
+    end
+    if (tlp != null) tlps.push_back(tlp);
+  endfunction
+
+  // MRd TLPs of one MMIO read (Host AXI4 slave, Reads)
+  static function void split_read(ikr_axi_transfer transfer, int unsigned max_read,
+                                  ref ikr_tlp tlps[$]);
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned start;
+    burst_range(transfer, first, last);
+    start = first;
+    while (start <= last) begin
+      longint unsigned stop;
+      ikr_tlp tlp = new();
+      stop = ((start / max_read) + 1) * max_read - 1;
+      if (stop > last) stop = last;
+      tlp.kind = KindMemRead;
+      tlp.address = AddrWidth'(start & ~longint'(3));
+      tlp.length = LengthWidth'(((stop >> 2) - (start >> 2)) + 1);
+      tlp.first_be = 4'hF << start[1:0];
+      tlp.last_be = 4'hF >> (3 - stop[1:0]);
+      if (tlp.length == 1) begin
+        tlp.first_be &= tlp.last_be;
+        tlp.last_be = 4'h0;
+      end
+      tlps.push_back(tlp);
+      start = stop + 1;
+    end
+  endfunction
+
+  // Byte enable rules of the TLP headers chapter
+  static function bit enables_legal(ikr_tlp tlp);
+    if (tlp.length == 1) return tlp.last_be == 4'h0;
+    if (tlp.first_be == 4'h0 || tlp.last_be == 4'h0) return 1'b0;
+    if (tlp.length == 2) return 1'b1;
+    return tlp.first_be inside {4'hF, 4'hE, 4'hC, 4'h8} && tlp.last_be inside {4'h1, 4'h3, 4'h7, 4'hF};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus wrappers that record what was issued
+  // ---------------------------------------------------------------------------
+  function ikr_host_request host_write(int port, bit [AddrWidth-1:0] address, ikr_bytes_t data,
+                                       bit [AxiIdWidth-1:0] id, bit [BeatBytes-1:0] strobe[$] = {});
+    ikr_host_request request = new();
+    request.port = port;
+    request.transfer = env.host.write(address, data, id);
+    request.transfer.strobe_mask = strobe;
+    split_write(request.transfer, max_payload[port], request.expected);
+    mwr_total[port] += request.expected.size();
+    request.tlp_end = mwr_total[port];
+    host_writes[port].push_back(request);
+    return request;
+  endfunction
+
+  function ikr_host_request host_read(int port, bit [AddrWidth-1:0] address, int unsigned bytes,
+                                      bit [AxiIdWidth-1:0] id);
+    ikr_host_request request = new();
+    request.port = port;
+    request.transfer = env.host.read(address, bytes, id);
+    split_read(request.transfer, max_read[port], request.expected);
+    host_reads[port].push_back(request);
+    ar_order.push_back(request);
+    return request;
+  endfunction
+
+  // One DW of configuration space; lanes of the DW at offset
+  function ikr_host_request config_write(int port, bit [27:0] offset, bit [31:0] value,
+                                         bit [3:0] enables, bit [AxiIdWidth-1:0] id);
+    ikr_host_request request = new();
+    ikr_bytes_t data;
+    bit [BeatBytes-1:0] mask;
+    ikr_tlp tlp = new();
+    for (int k = 0; k < 4; k++) data.push_back(value[8*k+:8]);
+    mask = BeatBytes'(enables) << (4 * offset[5:2]);
+    request.port = port;
+    request.config_space = 1;
+    request.transfer =
+        env.host.write(ikr_env::ConfigBase + AddrWidth'({port[0], offset[27:2], 2'b00}), data, id);
+    request.transfer.size = 3'd2;
+    request.transfer.strobe_mask.push_back(mask);
+    tlp.kind = KindCfgWrite;
+    tlp.address = AddrWidth'({offset[27:2], 2'b00});
+    tlp.length = 1;
+    tlp.first_be = enables;
+    tlp.last_be = 4'h0;
+    tlp.payload = data;
+    request.expected.push_back(tlp);
+    config_writes[port].push_back(request);
+    return request;
+  endfunction
+
+  function ikr_host_request config_read(int port, bit [27:0] offset, bit [AxiIdWidth-1:0] id);
+    ikr_host_request request = new();
+    ikr_tlp tlp = new();
+    request.port = port;
+    request.config_space = 1;
+    request.transfer =
+        env.host.read(ikr_env::ConfigBase + AddrWidth'({port[0], offset[27:2], 2'b00}), 4, id);
+    request.transfer.size = 3'd2;
+    tlp.kind = KindCfgRead;
+    tlp.address = AddrWidth'({offset[27:2], 2'b00});
+    tlp.length = 1;
+    tlp.first_be = 4'hF;
+    tlp.last_be = 4'h0;
+    request.expected.push_back(tlp);
+    config_reads[port].push_back(request);
+    ar_order.push_back(request);
+    return request;
+  endfunction
+
+  function ikr_tlp dma_read(int port, bit [AddrWidth-1:0] address, int unsigned bytes,
+                            int unsigned function_number, bit ro = 0, bit ido = 0);
+    ikr_tlp tlp = env.requester[port].read(address, bytes, function_number, ro, ido);
+    dma_reads[port].push_back(tlp);
+    return tlp;
+  endfunction
+
+  function ikr_tlp dma_write(int port, bit [AddrWidth-1:0] address, int unsigned bytes,
+                             int unsigned function_number, bit ro = 0, bit ido = 0);
+    return env.requester[port].write(address, bytes, function_number, ro, ido);
+  endfunction
+
+  // Start a new epoch on a port after a reset or a release: old traffic is forgotten
+  function void restart(int port);
+    host_writes[port].delete();
+    host_reads[port].delete();
+    config_writes[port].delete();
+    config_reads[port].delete();
+    mwr_total[port] = 0;
+    dma_reads[port].delete();
+    write_base[port] = env.requester[port].writes.size();
+    aw_count[port] = 0;
+    w_beat[port] = 0;
+    w_burst[port] = 0;
+    b_count[port] = 0;
+    for (int b = 0; b < BucketCount; b++) b_bucket[port][b] = 0;
+    ar_count[port] = 0;
+    b_cycle[port].delete();
+    aw_cycle[port].delete();
+    received_seen[port]  = env.partner[port].received.size();
+    requests_seen[port]  = env.completer[port].requests.size();
+    completer_base[port] = env.completer[port].writes.size();
+    for (int c = 0; c < 3; c++) begin
+      header_used[port][c] = 0;
+      data_used[port][c]   = 0;
+    end
+    mark(port);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle monitor
+  // ---------------------------------------------------------------------------
+  function bit in_msi_window(bit [AddrWidth-1:0] address);
+    return address >= ikr_env::MsiBase && address <= ikr_env::MsiLimit;
+  endfunction
+
+  // Partner write that the k-th AXI write of the epoch carries
+  function ikr_tlp partner_write(int port, int unsigned index);
+    int unsigned at = write_base[port] + index;
+    if (at >= env.requester[port].writes.size()) return null;
+    return env.requester[port].writes[at];
+  endfunction
+
+  // Posted writes of the partner sent ahead of a TLP, in total or in its bucket
+  function int unsigned posted_before(int port, ikr_tlp tlp, bit bucket_only);
+    int unsigned count;
+    for (int unsigned i = write_base[port]; i < env.requester[port].writes.size(); i++) begin
+      ikr_tlp write = env.requester[port].writes[i];
+      if (write.serial >= tlp.serial) break;
+      if (!bucket_only || write.requester_id[2:0] == tlp.requester_id[2:0]) count++;
+    end
+    return count;
+  endfunction
+
+  function void monitor_dma(int port);
+    ikr_axi_req_t req = env.memory[port].vif.req;
+    ikr_axi_resp_t resp = env.memory[port].vif.resp;
+    ikr_tlp write;
+
+    if (resp.b_valid && req.b_ready) begin
+      write = partner_write(port, b_count[port]);
+      b_count[port]++;
+      b_cycle[port].push_back(cycle);
+      if (write != null) b_bucket[port][write.requester_id[2:0]]++;
+    end
+
+    // Writes in arrival order, MSI and fenced writes after every earlier B
+    if (req.aw_valid && resp.aw_ready) begin
+      write = partner_write(port, aw_count[port]);
+      if (write == null)
+        error($sformatf("port %0d AXI write %016h with no partner write", port, req.aw.addr));
+      else begin
+        if (req.aw.addr != write.address)
+          error($sformatf(
+                "port %0d AXI write %0d at %016h, partner write %0d is %s",
+                port,
+                aw_count[port],
+                req.aw.addr,
+                aw_count[port],
+                write.describe()
+                ));
+        if (int'(req.aw.len) != ((int'(write.address[5:0]) + 4 * int'(write.length) - 1) >> 6))
+          error($sformatf("port %0d AW LEN %0d for %s", port, req.aw.len, write.describe()));
+        if (req.aw.prot[1] != write.ns)
+          error($sformatf("port %0d AW PROT[1] differs from NS", port));
+        if ((in_msi_window(
+                write.address
+            ) || (write_fence[port] && !write.ro)) && b_count[port] != aw_count[port])
+          error($sformatf(
+                "port %0d write %s issued with %0d earlier writes still without B",
+                port,
+                write.describe(),
+                aw_count[port] - b_count[port]
+                ));
+      end
+      aw_cycle[port].push_back(cycle);
+      aw_count[port]++;
+    end
+
+    // Data and strobes of every beat
+    if (req.w_valid && resp.w_ready) begin
+      write = partner_write(port, w_burst[port]);
+      if (write != null) begin
+        longint unsigned base = (longint'(write.address) & ~longint'(63)) + 64 * w_beat[port];
+        for (int k = 0; k < 64; k++) begin
+          longint unsigned address = base + k;
+          int index = int'(address - longint'(write.address));
+          bit expected = index >= 0 && index < write.payload.size() && ikr_completer::byte_enabled(
+              write, index
+          );
+          if (req.w.strb[k] != expected) begin
+            error($sformatf(
+                  "port %0d W beat %0d of %s: strobe of byte %016h is %0d",
+                  port,
+                  w_beat[port],
+                  write.describe(),
+                  address,
+                  req.w.strb[k]
+                  ));
+            break;
+          end
+          if (expected && req.w.data[8*k+:8] != write.payload[index]) begin
+            error($sformatf(
+                  "port %0d W byte %016h is %02h, partner wrote %02h",
+                  port,
+                  address,
+                  req.w.data[8*k+:8],
+                  write.payload[index]
+                  ));
+            break;
+          end
+          if (expected) rx_payload_bytes[port]++;
+        end
+      end
+      w_beat[port]++;
+      if (req.w.last) begin
+        w_beat[port] = 0;
+        w_burst[port]++;
+      end
+    end
+
+    // Reads wait for the B of every earlier write, IDO for those of its bucket
+    if (req.ar_valid && resp.ar_ready) begin
+      if (ar_count[port] >= dma_reads[port].size())
+        error($sformatf("port %0d AXI read %016h with no partner read", port, req.ar.addr));
+      else begin
+        ikr_tlp read = dma_reads[port][ar_count[port]];
+        int unsigned needed = posted_before(port, read, read.ido);
+        int unsigned seen = read.ido ? b_bucket[port][read.requester_id[2:0]] : b_count[port];
+        if (req.ar.addr != read.address)
+          error($sformatf(
+                "port %0d AXI read at %016h, partner read is %s", port, req.ar.addr, read.describe()
+                ));
+        if (seen < needed)
+          error($sformatf(
+                "port %0d read %s issued after %0d of the %0d earlier writes had B",
+                port,
+                read.describe(),
+                seen,
+                needed
+                ));
+      end
+      ar_count[port]++;
+    end
+  endfunction
+
+  // Partner credits and tags as the partner sees the design
+  function void monitor_partner(int port);
+    ikr_link_partner partner = env.partner[port];
+    ikr_completer completer = env.completer[port];
+    int unsigned popped;
+    int unsigned queued;
+
+    // Training from detect starts the credit count again
+    if (partner.state inside {PartnerDetect, PartnerPolling}) begin
+      for (int c = 0; c < 3; c++) begin
+        header_used[port][c] = 0;
+        data_used[port][c] = 0;
+      end
+      received_seen[port] = partner.received.size();
+    end
+
+    while (received_seen[port] < partner.received.size()) begin
+      ikr_tlp tlp = partner.received[received_seen[port]];
+      int c = int'(tlp.tlp_class());
+      received_seen[port]++;
+      header_used[port][c]++;
+      data_used[port][c] += tlp.data_units();
+      if (tlp.kind == KindMemWrite) begin
+        tx_payload_bytes[port] += 4 * tlp.length;
+        if (!enables_legal(tlp))
+          error($sformatf(
+                "port %0d sent %s, byte enables break the TLP header rules", port, tlp.describe()));
+      end
+    end
+
+    // Sent within the credit the partner gave: room never exceeds the initial credit
+    for (int c = 0; c < 3; c++) begin
+      bit [HeaderCreditWidth-1:0] header_room;
+      bit [DataCreditWidth-1:0] data_room;
+      header_room = partner.own_header_limit[c] - HeaderCreditWidth'(header_used[port][c]);
+      data_room = partner.own_data_limit[c] - DataCreditWidth'(data_used[port][c]);
+      if (partner.knobs.own_credit[c].header != 0 && header_room > partner.knobs.own_credit[c].header)
+        error($sformatf("port %0d sent class %0d past the partner's header credit (limit %0d, used %0d)",
+                        port, c, partner.own_header_limit[c], header_used[port][c]));
+      if (partner.knobs.own_credit[c].data != 0 && data_room > partner.knobs.own_credit[c].data)
+        error($sformatf("port %0d sent class %0d past the partner's data credit (limit %0d, used %0d)",
+                        port, c, partner.own_data_limit[c], data_used[port][c]));
+    end
+
+    // Mirror of the completions the partner still owes, by tag, in its send order
+    if (completer.completions_sent < completions_seen[port] ||
+        completer.pending.size() < owed_order[port].size() - owed_left(port))
+      resync_owed(port);
+    popped = (completer.completions_sent - completer.pending.size()) - completions_left[port];
+    queued = completer.completions_sent - completions_seen[port];
+
+    // A tag belongs to one request until its last completion has left the partner
+    while (requests_seen[port] < completer.requests.size()) begin
+      ikr_tlp request = completer.requests[requests_seen[port]];
+      requests_seen[port]++;
+      if (request.requester_id == design_id(port) && owed[port][request.tag] != 0)
+        error($sformatf("port %0d reused tag %02h for %s while the partner still owes a completion",
+                        port, request.tag, request.describe()));
+      owed[port][request.tag] += 0;
+    end
+    for (int unsigned i = 0; i < popped && owed_order[port].size() != 0; i++) begin
+      int tag = owed_order[port].pop_front();
+      if (tag >= 0) owed[port][tag]--;
+      completions_left[port]++;
+    end
+    for (int unsigned i = 0; i < queued; i++) begin
+      int at = int'(completer.pending.size()) - int'(queued) + int'(i);
+      int tag = -1;
+      if (at >= 0 && completer.pending[at].tlp.requester_id == design_id(port)) begin
+        tag = int'(completer.pending[at].tlp.tag);
+        owed[port][tag]++;
+      end
+      owed_order[port].push_back(tag);
+    end
+    completions_seen[port] = completer.completions_sent;
+  endfunction
+
+  function bit [IdWidth-1:0] design_id(int port);
+    return 16'h0000;
+  endfunction
+
+  function int unsigned owed_left(int port);
+    return 0;
+  endfunction
+
+  // Start the mirror again from the partner's queue as it stands
+  function void resync_owed(int port);
+    ikr_completer completer = env.completer[port];
+    owed_order[port].delete();
+    for (int t = 0; t < 256; t++) owed[port][t] = 0;
+    foreach (completer.pending[i]) begin
+      int tag = -1;
+      if (completer.pending[i].tlp.requester_id == design_id(port)) begin
+        tag = int'(completer.pending[i].tlp.tag);
+        owed[port][tag]++;
+      end
+      owed_order[port].push_back(tag);
+    end
+    completions_seen[port] = completer.completions_sent;
+    completions_left[port] = completer.completions_sent - completer.pending.size();
+  endfunction
+
+  // Host reads: record the MWr that must precede each read's first MRd
+  function void monitor_host();
+    ikr_axi_req_t  req = env.host.vif.req;
+    ikr_axi_resp_t resp = env.host.vif.resp;
+    if (req.ar_valid && resp.ar_ready) begin
+      foreach (ar_order[i])
+      if (!ar_order[i].ar_seen) begin
+        ikr_host_request read = ar_order[i];
+        read.ar_seen = 1;
+        read.mwr_needed = 0;
+        if (!read.config_space)
+          for (int j = 0; j < host_writes[read.port].size(); j++) begin
+            ikr_axi_transfer write = host_writes[read.port][j].transfer;
+            if (write.done && write.resp == AxiRespOkay && host_writes[read.port][j].tlp_end > read.mwr_needed)
+              read.mwr_needed = host_writes[read.port][j].tlp_end;
+          end
+        break;
+      end
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge env.pipe_vif[0].clk);
+      cycle++;
+      if (stopped) continue;
+      for (int p = 0; p < PortCount; p++) begin
+        monitor_dma(p);
+        monitor_partner(p);
+      end
+      monitor_host();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End-of-test checks
+  // ---------------------------------------------------------------------------
+  function bit same_tlp(ikr_tlp want, ikr_tlp got);
+    if (got.kind != want.kind || got.address != want.address || got.length != want.length ||
+        got.first_be != want.first_be || got.last_be != want.last_be)
+      return 1'b0;
+    if (want.kind inside {KindMemWrite, KindCfgWrite})
+      for (int k = 0; k < 4 * int'(want.length); k++)
+      if (ikr_completer::byte_enabled(want, k) && got.payload[k] != want.payload[k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Match received TLPs of one kind against the expected list in order. With drops allowed an
+  // expected TLP may be missing (containment), but nothing arrives twice, unasked or out of order.
+  function void match_in_order(int port, string what, ref ikr_tlp want[$], ref ikr_tlp got[$],
+                               input bit allow_drops);
+    int unsigned next;
+    int unsigned dropped;
+    foreach (got[j]) begin
+      int unsigned search = next;
+      while (search < want.size() && !same_tlp(want[search], got[j])) search++;
+      if (search >= want.size()) begin
+        error($sformatf(
+              "port %0d %s %0d is %s, expected %s",
+              port,
+              what,
+              j,
+              got[j].describe(),
+              next < want.size() ? want[next].describe() : "nothing more"
+              ));
+        return;
+      end
+      if (search != next && !allow_drops) begin
+        error(
+            $sformatf(
+            "port %0d %s %s missing before %s", port, what, want[next].describe(), got[j].describe()
+            ));
+        return;
+      end
+      dropped += search - next;
+      next = search + 1;
+    end
+    if (next < want.size() && !allow_drops)
+      error($sformatf(
+            "port %0d %0d of %0d %s never arrived, first %s",
+            port,
+            want.size() - next,
+            want.size(),
+            what,
+            want[next].describe()
+            ));
+    if (allow_drops)
+      $display(
+          "scoreboard: port %0d %s %0d expected, %0d arrived, %0d dropped",
+          port,
+          what,
+          want.size(),
+          got.size(),
+          dropped + want.size() - next
+      );
+  endfunction
+
+  // Every host write and request reached the partner once, in order, with its bytes
+  function void check_host_requests(int port, bit allow_drops = 0);
+    ikr_tlp want[$];
+    ikr_tlp got[$];
+    int unsigned mwr_seen;
+
+    // MWr in AW order; writes refused by the bridge send nothing
+    for (int i = 0; i < host_writes[port].size(); i++) begin
+      ikr_axi_transfer transfer = host_writes[port][i].transfer;
+      if (!transfer.done)
+        error($sformatf("port %0d write to %016h has no B", port, transfer.address));
+      if (transfer.done && transfer.resp == AxiRespDecerr) continue;
+      if (transfer.done && transfer.resp == AxiRespSlverr) begin
+        if (!allow_drops)
+          error($sformatf("port %0d write to %016h answered SLVERR", port, transfer.address));
+        continue;
+      end
+      for (int k = 0; k < host_writes[port][i].expected.size(); k++) want.push_back(host_writes[port][i].expected[k]);
+    end
+    for (int unsigned i = completer_base[port]; i < env.completer[port].writes.size(); i++)
+    got.push_back(env.completer[port].writes[i]);
+    match_in_order(port, "MWr", want, got, allow_drops);
+
+    // MRd in AR order
+    want.delete();
+    got.delete();
+    for (int i = 0; i < host_reads[port].size(); i++) begin
+      ikr_axi_transfer transfer = host_reads[port][i].transfer;
+      if (!transfer.done)
+        error($sformatf("port %0d read of %016h has no R", port, transfer.address));
+      for (int k = 0; k < host_reads[port][i].expected.size(); k++) want.push_back(host_reads[port][i].expected[k]);
+    end
+    for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
+    if (env.completer[port].requests[i].kind == KindMemRead)
+      got.push_back(env.completer[port].requests[i]);
+    match_in_order(port, "MRd", want, got, allow_drops);
+
+    // Configuration requests
+    want.delete();
+    got.delete();
+    for (int i = 0; i < config_writes[port].size(); i++) want.push_back(config_writes[port][i].expected[0]);
+    for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
+    if (env.completer[port].requests[i].kind == KindCfgWrite)
+      got.push_back(env.completer[port].requests[i]);
+    match_in_order(port, "CfgWr", want, got, allow_drops);
+    want.delete();
+    got.delete();
+    for (int i = 0; i < config_reads[port].size(); i++) want.push_back(config_reads[port][i].expected[0]);
+    for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
+    if (env.completer[port].requests[i].kind == KindCfgRead)
+      got.push_back(env.completer[port].requests[i]);
+    match_in_order(port, "CfgRd", want, got, allow_drops);
+
+    // A read issued after a write's B is sent after that write's MWr
+    if (allow_drops) return;
+    begin
+      int unsigned first_mrd  [$];
+      int unsigned mrd_count;
+      int unsigned read_index;
+      for (int r = 0; r < host_reads[port].size(); r++) begin
+        first_mrd.push_back(mrd_count);
+        mrd_count += host_reads[port][r].expected.size();
+      end
+      mrd_count = 0;
+      for (int unsigned i = received_base(port); i < env.partner[port].received.size(); i++) begin
+        ikr_tlp tlp = env.partner[port].received[i];
+        if (tlp.kind == KindMemWrite) mwr_seen++;
+        if (tlp.kind != KindMemRead) continue;
+        while (read_index < first_mrd.size() && first_mrd[read_index] < mrd_count) read_index++;
+        if (read_index < first_mrd.size() && first_mrd[read_index] == mrd_count &&
+            mwr_seen < host_reads[port][read_index].mwr_needed)
+          error($sformatf(
+                "port %0d MRd %s passed %0d MWr whose B came before its AR",
+                port,
+                tlp.describe(),
+                host_reads[port][read_index].mwr_needed - mwr_seen
+                ));
+        mrd_count++;
+      end
+    end
+  endfunction
+
+  function int unsigned requests_seen_base(int port);
+    return requests_base[port];
+  endfunction
+
+  function int unsigned received_base(int port);
+    return received_start[port];
+  endfunction
+
+  // Mark the epoch's first request and received TLP, for the end-of-test checks
+  function void mark(int port);
+    requests_base[port]  = env.completer[port].requests.size();
+    received_start[port] = env.partner[port].received.size();
+    completer_base[port] = env.completer[port].writes.size();
+  endfunction
+
+  // Host read data against the partner's memory; false for an error response
+  function void check_host_read(ikr_host_request request, bit allow_error = 0);
+    ikr_axi_transfer transfer = request.transfer;
+    if (!transfer.done) begin
+      error($sformatf("read of %016h has no response", transfer.address));
+      return;
+    end
+    if (transfer.resp != AxiRespOkay) begin
+      if (!allow_error)
+        error($sformatf("read of %016h answered %0d", transfer.address, transfer.resp));
+      return;
+    end
+    if (transfer.data.size() != transfer.bytes) begin
+      error($sformatf(
+            "read of %016h returned %0d of %0d bytes",
+            transfer.address,
+            transfer.data.size(),
+            transfer.bytes
+            ));
+      return;
+    end
+    foreach (transfer.data[k]) begin
+      bit [7:0] want;
+      if (request.config_space) begin
+        bit [31:0] value = env.completer[request.port].read_config(
+            request.expected[0].address[27:0]
+        );
+        want = value[8*k+:8];
+      end else want = env.completer[request.port].read_byte(transfer.address + AddrWidth'(k));
+      if (transfer.data[k] != want) begin
+        error($sformatf(
+              "read of %016h byte %0d is %02h, partner memory holds %02h",
+              transfer.address,
+              k,
+              transfer.data[k],
+              want
+              ));
+        return;
+      end
+    end
+  endfunction
+
+  // Partner reads against AXI memory, replaying the partner's earlier writes over the fill
+  function void check_dma_reads(int port, bit allow_missing = 0);
+    int unsigned finished;
+    for (int i = 0; i < env.requester[port].finished.size(); i++) begin
+      ikr_tlp request = env.requester[port].finished[i].request;
+      int unsigned first;
+      int unsigned count;
+      bit tracked = 0;
+      for (int j = 0; j < dma_reads[port].size(); j++) if (dma_reads[port][j] == request) tracked = 1;
+      if (!tracked) continue;
+      finished++;
+      if (env.requester[port].finished[i].failed) begin
+        error($sformatf("port %0d DMA read %s failed", port, request.describe()));
+        continue;
+      end
+      ikr_completer::read_span(request, first, count);
+      for (int unsigned k = 0; k < count; k++) begin
+        bit [AddrWidth-1:0] address = request.address + AddrWidth'(first + k);
+        bit [7:0] want = ikr_axi_memory::fill_byte(address);
+        for (int unsigned w = 0; w < env.requester[port].writes.size(); w++) begin
+          ikr_tlp write = env.requester[port].writes[w];
+          int index = int'(address - write.address);
+          if (write.serial >= request.serial) break;
+          if (index >= 0 && index < write.payload.size() && ikr_completer::byte_enabled(
+                  write, index
+              ))
+            want = write.payload[index];
+        end
+        if (env.requester[port].finished[i].data[k] != want) begin
+          error($sformatf(
+                "port %0d DMA read %s byte %0d is %02h, memory model gives %02h",
+                port,
+                request.describe(),
+                k,
+                env.requester[port].finished[i].data[k],
+                want
+                ));
+          break;
+        end
+      end
+    end
+    if (!allow_missing && finished != dma_reads[port].size())
+      error($sformatf(
+            "port %0d %0d of %0d DMA reads finished", port, finished, dma_reads[port].size()));
+  endfunction
+
+  // Every partner write reached AXI exactly once (order and data were checked per beat)
+  function void check_dma_writes(int port, bit allow_drops = 0);
+    int unsigned sent = env.requester[port].writes.size() - write_base[port];
+    if (aw_count[port] > sent)
+      error($sformatf("port %0d %0d AXI writes for %0d partner writes", port, aw_count[port], sent
+            ));
+    else if (!allow_drops && (aw_count[port] != sent || b_count[port] != sent))
+      error($sformatf(
+            "port %0d %0d partner writes, %0d AW and %0d B on AXI",
+            port,
+            sent,
+            aw_count[port],
+            b_count[port]
+            ));
+  endfunction
+endclass
