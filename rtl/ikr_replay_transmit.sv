@@ -1,9 +1,8 @@
 // Transmit half of the replay engine: replay buffer, ack and NAK processing, resend scheduling.
 // Every new payload flit is kept in a 1R1W RAM as two 1024-bit rows until an ack passes it.
 // Acks and NAKs from good received flits pass a live-window check one stage apart, so the NAK
-// check sees the updated A. Resends come from a queue of selectively NAKed sequences first and
-// then from the go-back-N pointer, and are read a row ahead so the packer gets four beats back to
-// back.
+// check sees the updated A. Resends come from the oldest selectively NAKed slot first, then from
+// the go-back-N pointer, and are read a row ahead so the packer gets four beats back to back.
 module ikr_replay_transmit
   import ikr_pkg::*;
 #(
@@ -46,10 +45,36 @@ module ikr_replay_transmit
   localparam int unsigned ReplayDepth = Cfg.replay_depth;
   localparam int unsigned SlotWidth = $clog2(ReplayDepth);
   localparam int unsigned RowAddressWidth = SlotWidth + 1;
-  localparam int unsigned SelectiveQueueDepth = 32;
   localparam bit SelectiveReplay = Cfg.selective_replay;
 
   typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [ReplayDepth-1:0] slots_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  // Slot vector helpers
+  function automatic slots_t rotate_right(slots_t value, slot_t amount);
+    return (value >> amount) | (value << (ReplayDepth - int'(amount)));
+  endfunction
+
+  // Slots of the sequences [first, first + count), count at most the depth
+  function automatic slots_t slots_from(slot_t first, seq_t count);
+    slots_t mask;
+    for (int i = 0; i < ReplayDepth; i++) begin
+      mask[i] = (seq_t'(i) < count);
+    end
+    return (mask << first) | (mask >> (ReplayDepth - int'(first)));
+  endfunction
+
+  function automatic logic [SlotWidth:0] first_set(slots_t value);
+    logic [SlotWidth:0] index;
+    index = (SlotWidth + 1)'(ReplayDepth);
+    for (int i = ReplayDepth - 1; i >= 0; i--) begin
+      if (value[i]) begin
+        index = (SlotWidth + 1)'(i);
+      end
+    end
+    return index;
+  endfunction
 
   // Sequence state
   seq_t oldest;  // A
@@ -100,9 +125,9 @@ module ikr_replay_transmit
   logic nak_live;
   logic nak_go_back;
   logic nak_queue;
-  logic [ReplayDepth-1:0] naked;
-  logic [SlotWidth-1:0] nak_slot;
-  logic queue_push_ready;
+  slots_t naked;
+  slots_t requested;
+  slot_t nak_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,39 +144,36 @@ module ikr_replay_transmit
   assign nak_slot = nak_sequence[SlotWidth-1:0];
   assign nak_live = nak_valid && ((nak_sequence - oldest) < unacked);
   assign nak_go_back = nak_live &&
-      ((nak_kind == NakGoBackN) || !SelectiveReplay || naked[nak_slot] || !queue_push_ready);
+      ((nak_kind == NakGoBackN) || !SelectiveReplay || naked[nak_slot]);
   assign nak_queue = nak_live && !nak_go_back;
   assign nak_accepted = nak_live;
 
-  // NAKed-once flags
-  // A go-back from x resends x to S - 1, so their flags are cleared a cycle later, and a NAK
-  // of one of them that was already on its way is taken as a first NAK.
-  typedef logic [ReplayDepth-1:0] slots_t;
-
-  function automatic slots_t slots_from(logic [SlotWidth-1:0] first, seq_t count);
-    slots_t mask;
-    for (int i = 0; i < ReplayDepth; i++) begin
-      mask[i] = (seq_t'(i) < count);
-    end
-    return (mask << first) | (mask >> (ReplayDepth - int'(first)));
-  endfunction
-
+  // NAKed flags and resend requests
+  // A go-back from x resends x to S - 1, so their flags and requests are cleared a cycle later,
+  // and a NAK of one of them that was already on its way is taken as a first NAK. A slot's
+  // flags are cleared when it takes a new flit, which for a NAK inside [A, S) is the same as
+  // clearing them when the slot is acked.
   logic   clear_valid;
   seq_t   clear_from;
   slots_t clear_mask;
   slots_t written_mask;
   slots_t set_mask;
+  slots_t resent_mask;
+  logic   resend_from_request;
 
   assign clear_mask = clear_valid ? slots_from(clear_from[SlotWidth-1:0], next - clear_from) : '0;
   assign written_mask = (replay_write_valid && replay_write_index == 2'd0) ?
       slots_t'(1) << replay_write_sequence[SlotWidth-1:0] : '0;
   assign set_mask = nak_queue ? slots_t'(1) << nak_slot : '0;
+  assign resent_mask = resend_from_request ? slots_t'(1) << pick[SlotWidth-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       naked <= '0;
+      requested <= '0;
     end else begin
       naked <= (naked & ~clear_mask & ~written_mask) | set_mask;
+      requested <= (requested & ~clear_mask & ~written_mask & ~resent_mask) | set_mask;
     end
   end
 
@@ -200,66 +222,36 @@ module ikr_replay_transmit
   assign ram_write_address = {replay_write_sequence[SlotWidth-1:0], replay_write_index[1]};
   assign ram_write_data = {replay_write_data, write_stage};
 
-  // Selective resend queue
-  logic queue_push;
-  logic queue_pop;
-  logic queue_out_valid;
-  seq_t queue_out;
-  logic queue_head_valid;
-  seq_t queue_head;
-  logic head_consume;
-  // The occupancy count is not needed, because push_ready tells a full queue.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(SelectiveQueueDepth+1)-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Oldest resend request from A, found a cycle ahead and checked again when used
+  logic [SlotWidth:0] request_offset;
+  logic request_found;
+  logic pick_valid;
+  seq_t pick;
+  logic pick_live;
+  logic go_back_active;
+  seq_t go_back_pointer;
+  logic candidate_valid;
+  logic candidate_from_request;
+  seq_t candidate;
 
-  assign queue_push = nak_queue;
-
-  ikr_fifo #(
-      .item_t(seq_t),
-      .Depth (SelectiveQueueDepth)
-  ) u_selective_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .push_valid(queue_push),
-      .push_ready(queue_push_ready),
-      .push_item (nak_sequence),
-      .pop_valid (queue_out_valid),
-      .pop_ready (queue_pop),
-      .pop_item  (queue_out),
-      .count     (queue_count)
-  );
-
-  // Registered queue head, to keep the queue's read mux off the RAM address path
-  assign queue_pop = queue_out_valid && (!queue_head_valid || head_consume);
+  assign request_offset = first_set(rotate_right(requested, oldest[SlotWidth-1:0]));
+  assign request_found  = (seq_t'(request_offset) < unacked);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_head_valid <= 1'b0;
-      queue_head <= '0;
-    end else if (queue_pop) begin
-      queue_head_valid <= 1'b1;
-      queue_head <= queue_out;
-    end else if (head_consume) begin
-      queue_head_valid <= 1'b0;
+      pick_valid <= 1'b0;
+      pick <= '0;
+    end else begin
+      pick_valid <= request_found;
+      pick <= oldest + seq_t'(request_offset);
     end
   end
 
-  // Resend candidates
-  logic go_back_active;
-  seq_t go_back_pointer;
-  logic head_live;
-  logic head_stale;
-  logic candidate_valid;
-  logic candidate_from_queue;
-  seq_t candidate;
-
-  assign head_live = queue_head_valid && ((queue_head - oldest) < unacked);
-  assign head_stale = queue_head_valid && !head_live;
-  assign candidate_from_queue = head_live;
-  assign candidate = head_live ? queue_head : go_back_pointer;
-  assign candidate_valid = head_live || go_back_active;
+  assign pick_live = pick_valid && !clear_valid && requested[pick[SlotWidth-1:0]] &&
+      ((pick - oldest) < unacked);
+  assign candidate_from_request = pick_live;
+  assign candidate = pick_live ? pick : go_back_pointer;
+  assign candidate_valid = pick_live || go_back_active;
 
   // Resend reader
   logic flit_active;
@@ -278,7 +270,7 @@ module ikr_replay_transmit
   assign row_done = resend_accept && beat_high && !row_high;
   assign flit_done = resend_accept && beat_high && row_high;
   assign resend_start = candidate_valid && (!flit_active || flit_done);
-  assign head_consume = head_stale || (resend_start && candidate_from_queue);
+  assign resend_from_request = resend_start && candidate_from_request;
 
   assign ram_read_enable = resend_start || row_done;
   assign ram_read_address = resend_start ? {candidate[SlotWidth-1:0], 1'b0} :
@@ -323,7 +315,7 @@ module ikr_replay_transmit
 
   assign restart = nak_go_back || ack_timer_expired || (recovery_exit && (unacked != '0));
   assign restart_sequence = nak_go_back ? nak_sequence : oldest;
-  assign pointer_step = resend_start && !candidate_from_queue;
+  assign pointer_step = resend_start && !candidate_from_request;
 
   always_comb begin
     pointer_base = go_back_pointer;
@@ -390,7 +382,7 @@ module ikr_replay_transmit
 
   state_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {oldest, next, naked, go_back_active, go_back_pointer, flit_active, clear_valid}
+      {oldest, next, naked, requested, go_back_active, go_back_pointer, flit_active, clear_valid}
   ));
   slots_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,4 @@
 ../../../rtl/ikr_pkg.sv
-../../../rtl/common/ikr_fifo.sv
 ../../../rtl/common/ikr_ram_1r1w.sv
 ../../../rtl/ikr_replay_transmit.sv
 ../../../rtl/ikr_replay_receive.sv
