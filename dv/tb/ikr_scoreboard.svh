@@ -203,6 +203,13 @@ class ikr_scoreboard;
     return request;
   endfunction
 
+  // Bits 27:0 of configuration DW2 as the TLP headers chapter lays it out, which is the form the
+  // partner model keeps as the address of a configuration request
+  static function bit [27:0] config_wire(bit [27:0] offset);
+    bit [31:0] dword = {offset[27:20], offset[19:15], offset[14:12], 4'd0, offset[11:2], 2'b00};
+    return dword[27:0];
+  endfunction
+
   // One DW of configuration space; lanes of the DW at offset
   function ikr_host_request config_write(int port, bit [27:0] offset, bit [31:0] value,
                                          bit [3:0] enables, bit [AxiIdWidth-1:0] id);
@@ -219,7 +226,7 @@ class ikr_scoreboard;
     request.transfer.size = 3'd2;
     request.transfer.strobe_mask.push_back(mask);
     tlp.kind = KindCfgWrite;
-    tlp.address = AddrWidth'({offset[27:2], 2'b00});
+    tlp.address = AddrWidth'(config_wire(offset));
     tlp.length = 1;
     tlp.first_be = enables;
     tlp.last_be = 4'h0;
@@ -238,7 +245,7 @@ class ikr_scoreboard;
         env.host.read(ikr_env::ConfigBase + AddrWidth'({port[0], offset[27:2], 2'b00}), 4, id);
     request.transfer.size = 3'd2;
     tlp.kind = KindCfgRead;
-    tlp.address = AddrWidth'({offset[27:2], 2'b00});
+    tlp.address = AddrWidth'(config_wire(offset));
     tlp.length = 1;
     tlp.first_be = 4'hF;
     tlp.last_be = 4'h0;
@@ -435,7 +442,7 @@ class ikr_scoreboard;
     if (partner.state inside {PartnerDetect, PartnerPolling}) begin
       for (int c = 0; c < 3; c++) begin
         header_used[port][c] = 0;
-        data_used[port][c] = 0;
+        data_used[port][c]   = 0;
       end
       received_seen[port] = partner.received.size();
     end
@@ -457,21 +464,28 @@ class ikr_scoreboard;
     // Sent within the credit the partner gave: room never exceeds the initial credit
     for (int c = 0; c < 3; c++) begin
       bit [HeaderCreditWidth-1:0] header_room;
-      bit [DataCreditWidth-1:0] data_room;
+      bit [  DataCreditWidth-1:0] data_room;
       header_room = partner.own_header_limit[c] - HeaderCreditWidth'(header_used[port][c]);
-      data_room = partner.own_data_limit[c] - DataCreditWidth'(data_used[port][c]);
+      data_room   = partner.own_data_limit[c] - DataCreditWidth'(data_used[port][c]);
       if (partner.knobs.own_credit[c].header != 0 && header_room > partner.knobs.own_credit[c].header)
-        error($sformatf("port %0d sent class %0d past the partner's header credit (limit %0d, used %0d)",
-                        port, c, partner.own_header_limit[c], header_used[port][c]));
+        error($sformatf(
+              "port %0d sent class %0d past the partner's header credit (limit %0d, used %0d)",
+              port,
+              c,
+              partner.own_header_limit[c],
+              header_used[port][c]
+              ));
       if (partner.knobs.own_credit[c].data != 0 && data_room > partner.knobs.own_credit[c].data)
-        error($sformatf("port %0d sent class %0d past the partner's data credit (limit %0d, used %0d)",
-                        port, c, partner.own_data_limit[c], data_used[port][c]));
+        error($sformatf(
+              "port %0d sent class %0d past the partner's data credit (limit %0d, used %0d)",
+              port,
+              c,
+              partner.own_data_limit[c],
+              data_used[port][c]
+              ));
     end
 
     // Mirror of the completions the partner still owes, by tag, in its send order
-    if (completer.completions_sent < completions_seen[port] ||
-        completer.pending.size() < owed_order[port].size() - owed_left(port))
-      resync_owed(port);
     popped = (completer.completions_sent - completer.pending.size()) - completions_left[port];
     queued = completer.completions_sent - completions_seen[port];
 
@@ -480,9 +494,12 @@ class ikr_scoreboard;
       ikr_tlp request = completer.requests[requests_seen[port]];
       requests_seen[port]++;
       if (request.requester_id == design_id(port) && owed[port][request.tag] != 0)
-        error($sformatf("port %0d reused tag %02h for %s while the partner still owes a completion",
-                        port, request.tag, request.describe()));
-      owed[port][request.tag] += 0;
+        error($sformatf(
+              "port %0d reused tag %02h for %s while the partner still owes a completion",
+              port,
+              request.tag,
+              request.describe()
+              ));
     end
     for (int unsigned i = 0; i < popped && owed_order[port].size() != 0; i++) begin
       int tag = owed_order[port].pop_front();
@@ -501,12 +518,9 @@ class ikr_scoreboard;
     completions_seen[port] = completer.completions_sent;
   endfunction
 
+  // Requester ID the tests give both ports
   function bit [IdWidth-1:0] design_id(int port);
     return 16'h0000;
-  endfunction
-
-  function int unsigned owed_left(int port);
-    return 0;
   endfunction
 
   // Start the mirror again from the partner's queue as it stands
@@ -640,7 +654,8 @@ class ikr_scoreboard;
           error($sformatf("port %0d write to %016h answered SLVERR", port, transfer.address));
         continue;
       end
-      for (int k = 0; k < host_writes[port][i].expected.size(); k++) want.push_back(host_writes[port][i].expected[k]);
+      for (int k = 0; k < host_writes[port][i].expected.size(); k++)
+      want.push_back(host_writes[port][i].expected[k]);
     end
     for (int unsigned i = completer_base[port]; i < env.completer[port].writes.size(); i++)
     got.push_back(env.completer[port].writes[i]);
@@ -653,7 +668,8 @@ class ikr_scoreboard;
       ikr_axi_transfer transfer = host_reads[port][i].transfer;
       if (!transfer.done)
         error($sformatf("port %0d read of %016h has no R", port, transfer.address));
-      for (int k = 0; k < host_reads[port][i].expected.size(); k++) want.push_back(host_reads[port][i].expected[k]);
+      for (int k = 0; k < host_reads[port][i].expected.size(); k++)
+      want.push_back(host_reads[port][i].expected[k]);
     end
     for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
     if (env.completer[port].requests[i].kind == KindMemRead)
@@ -663,14 +679,16 @@ class ikr_scoreboard;
     // Configuration requests
     want.delete();
     got.delete();
-    for (int i = 0; i < config_writes[port].size(); i++) want.push_back(config_writes[port][i].expected[0]);
+    for (int i = 0; i < config_writes[port].size(); i++)
+    want.push_back(config_writes[port][i].expected[0]);
     for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
     if (env.completer[port].requests[i].kind == KindCfgWrite)
       got.push_back(env.completer[port].requests[i]);
     match_in_order(port, "CfgWr", want, got, allow_drops);
     want.delete();
     got.delete();
-    for (int i = 0; i < config_reads[port].size(); i++) want.push_back(config_reads[port][i].expected[0]);
+    for (int i = 0; i < config_reads[port].size(); i++)
+    want.push_back(config_reads[port][i].expected[0]);
     for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
     if (env.completer[port].requests[i].kind == KindCfgRead)
       got.push_back(env.completer[port].requests[i]);
@@ -770,7 +788,8 @@ class ikr_scoreboard;
       int unsigned first;
       int unsigned count;
       bit tracked = 0;
-      for (int j = 0; j < dma_reads[port].size(); j++) if (dma_reads[port][j] == request) tracked = 1;
+      for (int j = 0; j < dma_reads[port].size(); j++)
+      if (dma_reads[port][j] == request) tracked = 1;
       if (!tracked) continue;
       finished++;
       if (env.requester[port].finished[i].failed) begin

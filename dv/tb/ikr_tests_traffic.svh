@@ -44,7 +44,7 @@ class ikr_tests_traffic;
   int unsigned write_bytes_max = 2048;
   int unsigned read_bytes_max = 2048;
   int unsigned fixed_write_bytes;  // nonzero: every host and DMA write is this size and aligned
-  bit [27:0] config_offsets[PortCount][$];
+  ikr_host_request config_written[PortCount][$];
   int unsigned check_sequence[PortCount];
   ikr_host_request check_writes[PortCount][$];
   ikr_host_request check_reads[PortCount][$];
@@ -103,7 +103,7 @@ class ikr_tests_traffic;
                              int unsigned memory_latency = 40);
     env.host.ready_rate = host_ready;
     for (int p = 0; p < PortCount; p++) begin
-      env.memory[p].ready_rate = memory_ready;
+      env.memory[p].ready_rate  = memory_ready;
       env.memory[p].latency_max = memory_latency;
     end
   endfunction
@@ -168,7 +168,9 @@ class ikr_tests_traffic;
     bit [BeatBytes-1:0] strobe[$];
     if (fixed_write_bytes != 0)
       address = ikr_env::MmioBase[port] + WriteRegion +
-          AddrWidth'(fixed_write_bytes * $urandom_range(RegionPages - 1));
+          AddrWidth'(fixed_write_bytes * $urandom_range(
+          RegionPages - 1
+      ));
     else address = random_address(ikr_env::MmioBase[port] + WriteRegion, bytes);
     if (fixed_write_bytes == 0 && $urandom_range(999) < sparse_rate)
       sparse_strobes(address, bytes, strobe);
@@ -177,20 +179,27 @@ class ikr_tests_traffic;
 
   function ikr_host_request random_host_read(int port);
     int unsigned bytes = random_size(read_bytes_max);
-    return sb.host_read(port, random_address(ikr_env::MmioBase[port] + ReadRegion, bytes), bytes,
-                        port_id(port));
+    return sb.host_read(
+        port, random_address(ikr_env::MmioBase[port] + ReadRegion, bytes), bytes, port_id(port)
+    );
   endfunction
 
-  // Configuration write of a fresh register, or a read of one already written
+  // Configuration write of a fresh register, or a read of one whose write has its B
   function ikr_host_request random_config(int port);
     bit [27:0] offset;
-    if (config_offsets[port].size() != 0 && $urandom_range(1)) begin
-      offset = config_offsets[port][$urandom_range(config_offsets[port].size() - 1)];
+    ikr_host_request written[$];
+    for (int i = 0; i < config_written[port].size(); i++)
+    if (config_written[port][i].transfer.done) written.push_back(config_written[port][i]);
+    if (written.size() != 0 && $urandom_range(1)) begin
+      ikr_host_request write = written[$urandom_range(written.size()-1)];
+      offset = write.transfer.address[27:0];
       return sb.config_read(port, offset, port_id(port));
     end
     offset = {8'($urandom_range(3, 1)), 5'($urandom), 3'($urandom), 10'($urandom), 2'b00};
-    config_offsets[port].push_back(offset);
-    return sb.config_write(port, offset, $urandom, 4'($urandom), port_id(port));
+    written.delete();
+    config_written[port].push_back(sb.config_write(
+                                   port, offset, $urandom, 4'($urandom), port_id(port)));
+    return config_written[port][$];
   endfunction
 
   function void random_dma_write(int port);
@@ -202,19 +211,46 @@ class ikr_tests_traffic;
     end
     bytes = fixed_write_bytes != 0 ? fixed_write_bytes : $urandom_range(512, 1);
     if (fixed_write_bytes != 0)
-      address = ikr_env::DmaBase + WriteRegion + AddrWidth'(fixed_write_bytes * $urandom_range(RegionPages - 1));
+      address = ikr_env::DmaBase + WriteRegion + AddrWidth'(fixed_write_bytes * $urandom_range(
+          RegionPages - 1
+      ));
     else address = random_address(ikr_env::DmaBase + WriteRegion, bytes);
-    void'(sb.dma_write(port, address, bytes, $urandom_range(7), $urandom_range(999) < ro_rate,
-                       $urandom_range(999) < ido_rate));
+    void'(sb.dma_write(
+        port,
+        address,
+        bytes,
+        $urandom_range(
+            7
+        ),
+        $urandom_range(
+            999
+        ) < ro_rate,
+        $urandom_range(
+            999) < ido_rate
+    ));
   endfunction
 
   // Reads of written and unwritten memory; IDO only where no write lands
   function void random_dma_read(int port);
     int unsigned bytes = $urandom_range(512, 1);
     bit ido = $urandom_range(999) < ido_rate;
-    bit [AddrWidth-1:0] base = ikr_env::DmaBase + ((ido || $urandom_range(1)) ? ReadRegion : WriteRegion);
-    void'(sb.dma_read(port, random_address(base, bytes), bytes, $urandom_range(7),
-                      $urandom_range(999) < ro_rate, ido));
+    bit [AddrWidth-1:0] base = ikr_env::DmaBase + ((ido || $urandom_range(
+        1
+    )) ? ReadRegion : WriteRegion);
+    void'(sb.dma_read(
+        port,
+        random_address(
+            base, bytes
+        ),
+        bytes,
+        $urandom_range(
+            7
+        ),
+        $urandom_range(
+            999
+        ) < ro_rate,
+        ido
+    ));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -223,11 +259,15 @@ class ikr_tests_traffic;
   function int unsigned host_pending(int port, bit write);
     int unsigned count;
     if (write) begin
-      for (int i = 0; i < sb.host_writes[port].size(); i++) if (!sb.host_writes[port][i].transfer.done) count++;
-      for (int i = 0; i < sb.config_writes[port].size(); i++) if (!sb.config_writes[port][i].transfer.done) count++;
+      for (int i = 0; i < sb.host_writes[port].size(); i++)
+      if (!sb.host_writes[port][i].transfer.done) count++;
+      for (int i = 0; i < sb.config_writes[port].size(); i++)
+      if (!sb.config_writes[port][i].transfer.done) count++;
     end else begin
-      for (int i = 0; i < sb.host_reads[port].size(); i++) if (!sb.host_reads[port][i].transfer.done) count++;
-      for (int i = 0; i < sb.config_reads[port].size(); i++) if (!sb.config_reads[port][i].transfer.done) count++;
+      for (int i = 0; i < sb.host_reads[port].size(); i++)
+      if (!sb.host_reads[port][i].transfer.done) count++;
+      for (int i = 0; i < sb.config_reads[port].size(); i++)
+      if (!sb.config_reads[port][i].transfer.done) count++;
     end
     return count;
   endfunction
@@ -272,9 +312,13 @@ class ikr_tests_traffic;
     end
     if (check_writes[port].size() < 2) begin
       int unsigned bytes = $urandom_range(256, 1);
-      bit [AddrWidth-1:0] address = ikr_env::MmioBase[port] + CheckRegion +
-          AddrWidth'(PageBytes * check_sequence[port]++) + AddrWidth'($urandom_range(PageBytes - bytes));
-      check_writes[port].push_back(sb.host_write(port, address, random_bytes(bytes), port_id(port)));
+      bit [AddrWidth-1:0] address = ikr_env::MmioBase[port] + CheckRegion + AddrWidth'(PageBytes *
+      check_sequence[port]++
+      ) + AddrWidth'($urandom_range(
+          PageBytes - bytes
+      ));
+      check_writes[port].push_back(sb.host_write(port, address, random_bytes(bytes), port_id(port)
+                                   ));
     end
   endfunction
 
@@ -296,7 +340,9 @@ class ikr_tests_traffic;
       bit quiet = env.host.outstanding == 0;
       for (int p = 0; p < PortCount; p++)
       quiet &= env.partner[p].idle() && env.requester[p].reads_outstanding() == 0 &&
-          env.completer[p].pending.size() == 0 && dma_writes_pending(p) == 0;
+          env.completer[p].pending.size() == 0 && dma_writes_pending(
+          p
+      ) == 0;
       if (quiet) begin
         ok = 1;
         break;
@@ -304,12 +350,21 @@ class ikr_tests_traffic;
       @(posedge env.pipe_vif[0].clk);
     end
     if (!ok) begin
-      error($sformatf("traffic did not drain within %0d cycles: %0d host responses missing",
-                      max_cycles, env.host.outstanding));
+      error($sformatf(
+            "traffic did not drain within %0d cycles: %0d host responses missing",
+            max_cycles,
+            env.host.outstanding
+            ));
       for (int p = 0; p < PortCount; p++)
-        $display("port %0d: %0d DMA reads outstanding, %0d DMA writes without B, %0d completions queued",
-                 p, env.requester[p].reads_outstanding(), dma_writes_pending(p),
-                 env.completer[p].pending.size());
+      $display(
+          "port %0d: %0d DMA reads outstanding, %0d DMA writes without B, %0d completions queued",
+          p,
+          env.requester[p].reads_outstanding(),
+          dma_writes_pending(
+              p
+          ),
+          env.completer[p].pending.size()
+      );
     end
     env.wait_cycles(200);
   endtask
@@ -319,8 +374,10 @@ class ikr_tests_traffic;
   task check_all(bit allow_drops = 0, bit allow_decerr = 0);
     for (int p = 0; p < PortCount; p++) begin
       sb.check_host_requests(p, allow_drops);
-      for (int i = 0; i < sb.host_reads[p].size(); i++) check_read(sb.host_reads[p][i], allow_drops, allow_decerr);
-      for (int i = 0; i < sb.config_reads[p].size(); i++) check_read(sb.config_reads[p][i], allow_drops, allow_decerr);
+      for (int i = 0; i < sb.host_reads[p].size(); i++)
+      check_read(sb.host_reads[p][i], allow_drops, allow_decerr);
+      for (int i = 0; i < sb.config_reads[p].size(); i++)
+      check_read(sb.config_reads[p][i], allow_drops, allow_decerr);
       for (int i = 0; i < sb.config_writes[p].size(); i++) begin
         bit [1:0] resp = sb.config_writes[p][i].transfer.resp;
         if (!(resp == AxiRespOkay || (allow_drops && resp == AxiRespSlverr) ||
@@ -330,11 +387,12 @@ class ikr_tests_traffic;
       sb.check_dma_writes(p, allow_drops);
       sb.check_dma_reads(p, allow_drops);
     end
-    $display("scoreboard: host %0d/%0d writes, %0d/%0d reads, %0d/%0d config; DMA %0d/%0d writes, %0d/%0d reads",
-             sb.host_writes[0].size(), sb.host_writes[1].size(), sb.host_reads[0].size(),
-             sb.host_reads[1].size(), sb.config_writes[0].size() + sb.config_reads[0].size(),
-             sb.config_writes[1].size() + sb.config_reads[1].size(), sb.b_count[0], sb.b_count[1],
-             sb.dma_reads[0].size(), sb.dma_reads[1].size());
+    $display(
+        "scoreboard: host %0d/%0d writes, %0d/%0d reads, %0d/%0d config; DMA %0d/%0d writes, %0d/%0d reads",
+        sb.host_writes[0].size(), sb.host_writes[1].size(), sb.host_reads[0].size(),
+        sb.host_reads[1].size(), sb.config_writes[0].size() + sb.config_reads[0].size(),
+        sb.config_writes[1].size() + sb.config_reads[1].size(), sb.b_count[0], sb.b_count[1],
+        sb.dma_reads[0].size(), sb.dma_reads[1].size());
   endtask
 
   function void check_read(ikr_host_request read, bit allow_slverr, bit allow_decerr);
@@ -368,7 +426,7 @@ class ikr_tests_traffic;
     backpressure();
     for (int p = 0; p < PortCount; p++) begin
       dma_write_window[p] = 0;
-      dma_read_window[p]  = 0;
+      dma_read_window[p] = 0;
       config_rate = 60;
     end
     traffic_run(30000);
@@ -465,13 +523,19 @@ class ikr_tests_traffic;
     for (int round = 0; round < 3; round++) begin
       for (int r = 0; r < 32; r++)
       for (int p = 0; p < PortCount; p++)
-      void'(sb.host_read(p, ikr_env::MmioBase[p] + ReadRegion + AddrWidth'(PageBytes * (32 * round + r)),
-                         1024, port_id(p)));
+      void'(sb.host_read(
+          p,
+          ikr_env::MmioBase[p] + ReadRegion + AddrWidth'(PageBytes * (32 * round + r)),
+          1024,
+          port_id(
+              p)
+      ));
       for (int unsigned i = 0; i < 4000; i++) begin
         for (int p = 0; p < PortCount; p++) begin
           int unsigned owed = 0;
           bit [255:0] tags = '0;
-          for (int k = 0; k < env.completer[p].pending.size(); k++) tags[env.completer[p].pending[k].tlp.tag] = 1'b1;
+          for (int k = 0; k < env.completer[p].pending.size(); k++)
+          tags[env.completer[p].pending[k].tlp.tag] = 1'b1;
           owed = $countones(tags);
           if (owed > most[p]) most[p] = owed;
         end
@@ -482,7 +546,8 @@ class ikr_tests_traffic;
     check_all();
     for (int p = 0; p < PortCount; p++) begin
       $display("MEASURE tags_outstanding_port%0d %0d tags 256", p, most[p]);
-      if (most[p] != 256) error($sformatf("port %0d had at most %0d tags outstanding, expected 256", p, most[p]));
+      if (most[p] != 256)
+        error($sformatf("port %0d had at most %0d tags outstanding, expected 256", p, most[p]));
     end
   endtask
 
@@ -500,14 +565,20 @@ class ikr_tests_traffic;
       env.completer[p].latency_min = 300;
       env.completer[p].latency_max = 300;
       read = sb.host_read(p, ikr_env::MmioBase[p] + ReadRegion, 64, port_id(p));
-      while (env.completer[p].requests.size() == sb.requests_base[p]) @(posedge env.pipe_vif[0].clk);
+      while (env.completer[p].requests.size() == sb.requests_base[p])
+      @(posedge env.pipe_vif[0].clk);
       writes.delete();
       for (int i = 0; i < 8; i++)
-      writes.push_back(sb.dma_write(p, ikr_env::DmaBase + WriteRegion + AddrWidth'(512 * i), 512, i));
+      writes.push_back(sb.dma_write(p, ikr_env::DmaBase + WriteRegion + AddrWidth'(512 * i), 512, i
+                       ));
       while (!read.transfer.done) @(posedge env.pipe_vif[0].clk);
       if (sb.b_count[p] < writes.size())
-        error($sformatf("port %0d host read answered with %0d of %0d earlier partner writes without B",
-                        p, writes.size() - sb.b_count[p], writes.size()));
+        error($sformatf(
+              "port %0d host read answered with %0d of %0d earlier partner writes without B",
+              p,
+              writes.size() - sb.b_count[p],
+              writes.size()
+              ));
       env.completer[p].latency_min = 4;
       env.completer[p].latency_max = 400;
     end
@@ -530,9 +601,9 @@ class ikr_tests_traffic;
     backpressure(1000, 700, 200);
     ro_rate = 300;
     for (int p = 0; p < PortCount; p++) begin
-      dma_write_window[p] = 16;
+      dma_write_window[p]  = 16;
       host_write_window[p] = 2;
-      host_read_window[p] = 2;
+      host_read_window[p]  = 2;
     end
     traffic_run(20000);
   endtask
@@ -554,17 +625,22 @@ class ikr_tests_traffic;
       env.completer[p].latency_min = 1200;
       env.completer[p].latency_max = 1200;
       cfg_write = sb.config_write(p, 28'h010_0010, 32'h1234_5678, 4'hF, 8'h42);
-      write = sb.host_write(p, ikr_env::MmioBase[p] + WriteRegion + 64'h40, random_bytes(64), 8'h42);
+      write =
+          sb.host_write(p, ikr_env::MmioBase[p] + WriteRegion + 64'h40, random_bytes(64), 8'h42);
       while (!(cfg_write.transfer.done && write.transfer.done)) begin
         if (arrived == 0 && env.completer[p].writes.size() > sb.completer_base[p])
           arrived = env.host.cycle;
         @(posedge env.pipe_vif[0].clk);
       end
       if (arrived == 0 || arrived > cfg_write.transfer.finished)
-        error($sformatf("port %0d MWr behind a CfgWr on one ID waited for the CfgWr's completion", p));
+        error($sformatf("port %0d MWr behind a CfgWr on one ID waited for the CfgWr's completion", p
+              ));
       if (write.transfer.finished < cfg_write.transfer.finished)
-        error($sformatf("port %0d B of the MWr came %0d cycles before the CfgWr's B on one ID", p,
-                        cfg_write.transfer.finished - write.transfer.finished));
+        error($sformatf(
+              "port %0d B of the MWr came %0d cycles before the CfgWr's B on one ID",
+              p,
+              cfg_write.transfer.finished - write.transfer.finished
+              ));
       arrived = 0;
       env.completer[p].latency_min = 4;
       env.completer[p].latency_max = 400;
@@ -579,8 +655,11 @@ class ikr_tests_traffic;
     env.wait_host_idle(20000, ok);
     if (!ok) error("same-ID requests on both ports did not finish");
     if (second.transfer.issued <= first.transfer.finished)
-      error($sformatf("write on ID 55 to port 1 accepted at %0d, before the port 0 CfgWr's B at %0d",
-                      second.transfer.issued, first.transfer.finished));
+      error($sformatf(
+            "write on ID 55 to port 1 accepted at %0d, before the port 0 CfgWr's B at %0d",
+            second.transfer.issued,
+            first.transfer.finished
+            ));
     if (sb.host_reads[1][0].transfer.issued <= sb.host_reads[0][0].transfer.finished)
       error("read on ID 66 to port 1 accepted before the port 0 read of that ID finished");
     for (int p = 0; p < PortCount; p++) env.completer[p].latency_min = 4;
@@ -619,7 +698,8 @@ class ikr_tests_traffic;
   // An MMIO write and read presented so that AW and AR are valid in the cycle after release
   function void first_cycle_requests(int port, ref ikr_host_request write,
                                      ref ikr_host_request read);
-    write = sb.host_write(port, ikr_env::MmioBase[port] + WriteRegion, random_bytes(64), port_id(port));
+    write =
+        sb.host_write(port, ikr_env::MmioBase[port] + WriteRegion, random_bytes(64), port_id(port));
     read = sb.host_read(port, ikr_env::MmioBase[port] + ReadRegion, 64, port_id(port));
   endfunction
 
@@ -670,11 +750,17 @@ class ikr_tests_traffic;
     env.wait_host_idle(2000, ok);
     if (!ok) error("first accesses after rst_n were not answered");
     if (write.transfer.issued != release_cycle + 1 || read.transfer.issued != release_cycle + 1)
-      error($sformatf("first AW or AR after rst_n accepted %0d and %0d cycles after release",
-                      write.transfer.issued - release_cycle, read.transfer.issued - release_cycle));
+      error($sformatf(
+            "first AW or AR after rst_n accepted %0d and %0d cycles after release",
+            write.transfer.issued - release_cycle,
+            read.transfer.issued - release_cycle
+            ));
     if (write.transfer.resp != AxiRespSlverr || read.transfer.resp != AxiRespSlverr)
-      error($sformatf("write and read to an untrained port answered %0d and %0d, expected SLVERR",
-                      write.transfer.resp, read.transfer.resp));
+      error($sformatf(
+            "write and read to an untrained port answered %0d and %0d, expected SLVERR",
+            write.transfer.resp,
+            read.transfer.resp
+            ));
 
     // The register file kept ENABLE, so both links train again
     env.wait_link_up(400, ok);
@@ -705,7 +791,11 @@ class ikr_tests_traffic;
       dma_read_window[p]  = 0;
     end
     while (env.requester[0].reads_outstanding() + env.requester[1].reads_outstanding() +
-           dma_writes_pending(0) + dma_writes_pending(1) != 0)
+           dma_writes_pending(
+        0
+    ) + dma_writes_pending(
+        1
+    ) != 0)
       @(posedge env.pipe_vif[0].clk);
 
     // APB setup phase in the first cycle after release, host traffic still running
@@ -729,14 +819,18 @@ class ikr_tests_traffic;
       env.read_register(env.port_register(p, ikr_env::PortControl), value);
       if (value[0]) error($sformatf("port %0d ENABLE survived presetn", p));
       env.read_register(env.port_register(p, ikr_env::PortLinkStatus), value);
-      if (value[2:0] != 3'd3) error($sformatf("port %0d left L0 on presetn, state %0d", p, value[2:0]));
+      if (value[2:0] != 3'd3)
+        error($sformatf("port %0d left L0 on presetn, state %0d", p, value[2:0]));
     end
     write = sb.host_write(0, ikr_env::MmioBase[0] + WriteRegion, random_bytes(64), port_id(0));
-    read = sb.host_read(1, ikr_env::MmioBase[1] + ReadRegion, 64, port_id(1));
+    read  = sb.host_read(1, ikr_env::MmioBase[1] + ReadRegion, 64, port_id(1));
     env.wait_host_idle(2000, ok);
     if (write.transfer.resp != AxiRespDecerr || read.transfer.resp != AxiRespDecerr)
-      error($sformatf("MMIO after presetn answered %0d and %0d, expected DECERR", write.transfer.resp,
-                      read.transfer.resp));
+      error($sformatf(
+            "MMIO after presetn answered %0d and %0d, expected DECERR",
+            write.transfer.resp,
+            read.transfer.resp
+            ));
 
     // Configure again; the links never went down, so traffic resumes
     env.configure(1);
@@ -759,7 +853,7 @@ class ikr_tests_traffic;
     if (!ok) return;
     backpressure();
     dma_write_window[0] = 0;
-    dma_read_window[0] = 0;
+    dma_read_window[0]  = 0;
     start_traffic();
     env.wait_cycles(5000);
 
@@ -770,7 +864,8 @@ class ikr_tests_traffic;
     env.write_register(env.port_register(0, ikr_env::PortControl), control);
     env.wait_cycles(500);
     for (int i = 0; i < sb.host_reads[0].size(); i++)
-    if (!sb.host_reads[0][i].transfer.done) error("port 0 read still open 500 cycles into its soft reset");
+      if (!sb.host_reads[0][i].transfer.done)
+        error("port 0 read still open 500 cycles into its soft reset");
     write = sb.host_write(0, ikr_env::MmioBase[0] + WriteRegion, random_bytes(64), port_id(0));
     env.wait_cycles(200);
     if (!write.transfer.done || write.transfer.resp != AxiRespSlverr)
@@ -785,7 +880,8 @@ class ikr_tests_traffic;
       error("accesses right after the soft reset were not answered");
     else if (write.transfer.resp != AxiRespSlverr || read.transfer.resp != AxiRespSlverr)
       error("accesses to the untrained port after soft reset not answered with SLVERR");
-    if (sb.b_count[1] == healthy_before) error("port 1 DMA traffic stopped during port 0's soft reset");
+    if (sb.b_count[1] == healthy_before)
+      error("port 1 DMA traffic stopped during port 0's soft reset");
     wait_port_up(0, 400, ok);
     if (!ok) return;
     stop_traffic(ok);
