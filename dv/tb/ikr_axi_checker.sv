@@ -129,13 +129,31 @@ module ikr_axi_checker
   end
 
   // Nothing accepted or offered by the design in reset
+  int unsigned reset_cycles;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n) reset_cycles <= 0;
+    else begin
+      reset_cycles <= reset_cycles + 1;
       if (DesignIsMaster) begin
         if (req.aw_valid || req.w_valid || req.ar_valid)
-          fail("valid driven by the master while in reset");
+          fail($sformatf(
+               "AW, W, AR valid %b%b%b in cycle %0d of reset",
+               req.aw_valid,
+               req.w_valid,
+               req.ar_valid,
+               reset_cycles
+               ));
       end else if (resp.aw_ready || resp.w_ready || resp.ar_ready || resp.b_valid || resp.r_valid)
-        fail("ready or valid driven by the slave while in reset");
+        fail($sformatf(
+             "AW, W, AR ready %b%b%b, B, R valid %b%b in cycle %0d of reset",
+             resp.aw_ready,
+             resp.w_ready,
+             resp.ar_ready,
+             resp.b_valid,
+             resp.r_valid,
+             reset_cycles
+             ));
     end
   end
 

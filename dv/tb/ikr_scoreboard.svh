@@ -19,6 +19,8 @@ class ikr_scoreboard;
   int unsigned max_payload[PortCount];
   int unsigned max_read[PortCount];
   bit write_fence[PortCount];
+  bit [AddrWidth-1:0] msi_base = ikr_env::MsiBase;
+  bit [AddrWidth-1:0] msi_limit = ikr_env::MsiLimit;
 
   // Host requests in channel order
   ikr_host_request host_writes[PortCount][$];
@@ -284,13 +286,8 @@ class ikr_scoreboard;
     ar_count[port] = 0;
     b_cycle[port].delete();
     aw_cycle[port].delete();
-    received_seen[port]  = env.partner[port].received.size();
-    requests_seen[port]  = env.completer[port].requests.size();
-    completer_base[port] = env.completer[port].writes.size();
-    for (int c = 0; c < 3; c++) begin
-      header_used[port][c] = 0;
-      data_used[port][c]   = 0;
-    end
+    requests_seen[port] = env.completer[port].requests.size();
+    resync_owed(port);
     mark(port);
   endfunction
 
@@ -298,7 +295,7 @@ class ikr_scoreboard;
   // Cycle monitor
   // ---------------------------------------------------------------------------
   function bit in_msi_window(bit [AddrWidth-1:0] address);
-    return address >= ikr_env::MsiBase && address <= ikr_env::MsiLimit;
+    return address >= msi_base && address <= msi_limit;
   endfunction
 
   // Partner write that the k-th AXI write of the epoch carries
@@ -638,7 +635,7 @@ class ikr_scoreboard;
   endfunction
 
   // Every host write and request reached the partner once, in order, with its bytes
-  function void check_host_requests(int port, bit allow_drops = 0);
+  function void check_host_requests(int port, bit allow_drops = 0, bit allow_refused = 0);
     ikr_tlp want[$];
     ikr_tlp got[$];
     int unsigned mwr_seen;
@@ -650,7 +647,7 @@ class ikr_scoreboard;
         error($sformatf("port %0d write to %016h has no B", port, transfer.address));
       if (transfer.done && transfer.resp == AxiRespDecerr) continue;
       if (transfer.done && transfer.resp == AxiRespSlverr) begin
-        if (!allow_drops)
+        if (!allow_drops && !allow_refused)
           error($sformatf("port %0d write to %016h answered SLVERR", port, transfer.address));
         continue;
       end
@@ -800,16 +797,21 @@ class ikr_scoreboard;
       for (int unsigned k = 0; k < count; k++) begin
         bit [AddrWidth-1:0] address = request.address + AddrWidth'(first + k);
         bit [7:0] want = ikr_axi_memory::fill_byte(address);
+        bit [7:0] got = env.requester[port].finished[i].data[k];
+        bit later_match = 0;
+
+        // Every earlier write is seen; a later one may pass the read, as posted writes may
         for (int unsigned w = 0; w < env.requester[port].writes.size(); w++) begin
           ikr_tlp write = env.requester[port].writes[w];
           int index = int'(address - write.address);
-          if (write.serial >= request.serial) break;
-          if (index >= 0 && index < write.payload.size() && ikr_completer::byte_enabled(
+          if (index < 0 || index >= write.payload.size() || !ikr_completer::byte_enabled(
                   write, index
               ))
-            want = write.payload[index];
+            continue;
+          if (write.serial < request.serial) want = write.payload[index];
+          else if (write.payload[index] == got) later_match = 1;
         end
-        if (env.requester[port].finished[i].data[k] != want) begin
+        if (got != want && !later_match) begin
           error($sformatf(
                 "port %0d DMA read %s byte %0d is %02h, memory model gives %02h",
                 port,

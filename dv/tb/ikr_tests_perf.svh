@@ -1,11 +1,206 @@
 // Throughput and latency measurements
 
 class ikr_tests_perf extends ikr_tests_errors;
+  localparam int unsigned RawBytesPerCycle = BeatBytes;
+  localparam int unsigned WarmupCycles = 4000;
+  localparam int unsigned MeasureCycles = 20000;
+  localparam int unsigned LatencySamples = 8;
+  localparam int unsigned TxLatencyTarget = 48;
+  localparam int unsigned RxLatencyTarget = 40;
+
+  // Cycle stamps of the latency monitor
+  longint unsigned stamp;
+  longint unsigned host_aw_accept[$];
+  longint unsigned tx_payload_start[PortCount][$];
+  longint unsigned rx_payload_last[PortCount][$];
+  longint unsigned dma_aw_valid[PortCount][$];
+
   function new(ikr_env env);
     super.new(env);
   endfunction
 
+  // Payload flits on both PIPE directions, host AW accepts and DMA AW offers
+  task latency_monitor();
+    ikr_flit_t tx_flit[PortCount];
+    ikr_flit_t rx_flit[PortCount];
+    int tx_beat[PortCount];
+    int rx_beat[PortCount];
+    longint unsigned tx_start[PortCount];
+    bit aw_seen[PortCount];
+    ikr_link_control_t control;
+    for (int p = 0; p < PortCount; p++) begin
+      tx_beat[p] = -1;
+      rx_beat[p] = -1;
+    end
+    forever begin
+      @(posedge env.pipe_vif[0].clk);
+      stamp++;
+      if (env.host.vif.req.aw_valid && env.host.vif.resp.aw_ready) host_aw_accept.push_back(stamp);
+      for (int p = 0; p < PortCount; p++) begin
+        ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
+        ikr_pipe_rx_t rx = env.pipe_vif[p].rx;
+
+        // Transmit: first beat of each payload flit
+        if (tx.data_valid === 1'b1 && tx.elec_idle !== 1'b1) begin
+          if (tx.start_flit === 1'b1) begin
+            tx_beat[p]  = 0;
+            tx_start[p] = stamp;
+          end
+          if (tx_beat[p] >= 0) begin
+            ikr_flit_codec::unstripe(tx_flit[p], tx_beat[p], tx.data);
+            tx_beat[p]++;
+            if (tx_beat[p] == FlitBeats) begin
+              control = ikr_flit_codec::get_control(tx_flit[p]);
+              if (control.flit_type == FlitPayload) tx_payload_start[p].push_back(tx_start[p]);
+              tx_beat[p] = -1;
+            end
+          end
+        end
+
+        // Receive: last beat of each payload flit
+        if (rx.data_valid === 1'b1) begin
+          if (rx.start_flit === 1'b1) rx_beat[p] = 0;
+          if (rx_beat[p] >= 0) begin
+            ikr_flit_codec::unstripe(rx_flit[p], rx_beat[p], rx.data);
+            rx_beat[p]++;
+            if (rx_beat[p] == FlitBeats) begin
+              control = ikr_flit_codec::get_control(rx_flit[p]);
+              if (control.flit_type == FlitPayload) rx_payload_last[p].push_back(stamp);
+              rx_beat[p] = -1;
+            end
+          end
+        end
+
+        // Master write issue: the cycle AW valid rises
+        if (env.memory[p].vif.req.aw_valid && !aw_seen[p]) dma_aw_valid[p].push_back(stamp);
+        aw_seen[p] = env.memory[p].vif.req.aw_valid;
+      end
+    end
+  endtask
+
+  function longint unsigned first_after(ref longint unsigned stamps[$],
+                                        input longint unsigned from);
+    foreach (stamps[i]) if (stamps[i] >= from) return stamps[i];
+    return 0;
+  endfunction
+
+  // Idle-link latency of a posted write in each direction
+  task perf_latency();
+    bit ok;
+    longint unsigned worst_tx;
+    longint unsigned worst_rx;
+    bring_up(ok);
+    if (!ok) return;
+    backpressure(1000, 1000, 2);
+    fork
+      latency_monitor();
+    join_none
+    env.wait_cycles(1000);
+    for (int unsigned sample = 0; sample < LatencySamples; sample ++)
+      for (int p = 0; p < PortCount; p++) begin
+        longint unsigned accept;
+        longint unsigned first_beat;
+        longint unsigned last_beat;
+        longint unsigned issue;
+        longint unsigned mark = stamp;
+
+        // Host write, accept to the first beat of the flit that carries it
+        void'(sb.host_write(
+            p,
+            ikr_env::MmioBase[p] + WriteRegion + AddrWidth'(64 * sample),
+            random_bytes(
+                64
+            ),
+            port_id(
+                p)
+        ));
+        env.wait_cycles(600);
+        accept = first_after(host_aw_accept, mark);
+        first_beat = first_after(tx_payload_start[p], accept);
+        if (accept == 0 || first_beat == 0)
+          error($sformatf("port %0d host write sent no payload flit", p));
+        else begin
+          $display("port %0d TX latency %0d cycles", p, first_beat - accept);
+          if (first_beat - accept > worst_tx) worst_tx = first_beat - accept;
+        end
+
+        // Partner write, last received beat to AW valid
+        mark = stamp;
+        void'(sb.dma_write(p, ikr_env::DmaBase + WriteRegion + AddrWidth'(64 * sample), 4, 0));
+        env.wait_cycles(600);
+        last_beat = first_after(rx_payload_last[p], mark);
+        issue = first_after(dma_aw_valid[p], last_beat);
+        if (last_beat == 0 || issue == 0)
+          error($sformatf("port %0d partner write reached no AW", p));
+        else begin
+          $display("port %0d RX latency %0d cycles", p, issue - last_beat);
+          if (issue - last_beat > worst_rx) worst_rx = issue - last_beat;
+        end
+      end
+    $display("MEASURE tx_write_latency %0d cycles %0d", worst_tx, TxLatencyTarget);
+    $display("MEASURE rx_write_latency %0d cycles %0d", worst_rx, RxLatencyTarget);
+    stop_traffic(ok);
+    check_all();
+  endtask
+
+  // 512-byte posted writes both ways on both ports; round trip in flits, split over the two
+  // directions of the channel
+  task perf_writes(int unsigned round_trip, bit noisy);
+    bit ok;
+    longint unsigned tx_start[PortCount];
+    longint unsigned rx_start[PortCount];
+    string name = $sformatf("rt%0d%s", round_trip, noisy ? "_noisy" : "");
+    int unsigned target = noisy ? 84 : 85;
+    for (int p = 0; p < PortCount; p++) begin
+      env.downstream[p].latency_flits = round_trip / 2;
+      env.upstream[p].latency_flits   = round_trip - round_trip / 2;
+    end
+    bring_up(ok);
+    if (!ok) return;
+    backpressure(1000, 1000, 8);
+    if (noisy)
+      for (int p = 0; p < PortCount; p++) begin
+        env.downstream[p].set_noisy();
+        env.upstream[p].set_noisy();
+      end
+    fixed_write_bytes = 512;
+    sparse_rate = 0;
+    config_rate = 0;
+    msi_rate = 0;
+    for (int p = 0; p < PortCount; p++) begin
+      host_write_window[p] = 48;
+      host_read_window[p]  = 0;
+      dma_write_window[p]  = 96;
+      dma_read_window[p]   = 0;
+    end
+    start_traffic();
+    env.wait_cycles(WarmupCycles);
+    for (int p = 0; p < PortCount; p++) begin
+      tx_start[p] = sb.tx_payload_bytes[p];
+      rx_start[p] = sb.rx_payload_bytes[p];
+    end
+    env.wait_cycles(MeasureCycles);
+    for (int p = 0; p < PortCount; p++) begin
+      real tx_share = 100.0 * real'(sb.tx_payload_bytes[p] - tx_start[p]) /
+          real'(RawBytesPerCycle * MeasureCycles);
+      real rx_share = 100.0 * real'(sb.rx_payload_bytes[p] - rx_start[p]) /
+          real'(RawBytesPerCycle * MeasureCycles);
+      $display("MEASURE tx_payload_share_%s_port%0d %.1f percent %0d", name, p, tx_share, target);
+      $display("MEASURE rx_payload_share_%s_port%0d %.1f percent %0d", name, p, rx_share, target);
+    end
+    stop_traffic(ok, 400000);
+    check_all();
+  endtask
+
   virtual task dispatch(string name, output bit found);
-    super.dispatch(name, found);
+    found = 1;
+    case (name)
+      "perf_latency": perf_latency();
+      "perf_writes_rt8": perf_writes(8, 0);
+      "perf_writes_rt100": perf_writes(100, 0);
+      "perf_writes_rt8_noisy": perf_writes(8, 1);
+      "perf_writes_rt100_noisy": perf_writes(100, 1);
+      default: super.dispatch(name, found);
+    endcase
   endtask
 endclass

@@ -10,6 +10,7 @@ class ikr_tests_traffic;
   localparam bit [AddrWidth-1:0] ReadRegion = 64'h1000_0000;
   localparam bit [AddrWidth-1:0] CheckRegion = 64'h2000_0000;
   localparam int unsigned RegionPages = 4096;
+  localparam bit [AddrWidth-1:0] MsiBase = ikr_env::DmaBase + 64'h3000_0000;
   localparam int unsigned PageBytes = 4096;
   localparam bit [15:0] PortCommand = 16'h004;
   localparam bit [15:0] PortSeverity = 16'h02C;
@@ -78,6 +79,8 @@ class ikr_tests_traffic;
       return;
     end
     env.configure(0);
+
+    configure_msi();
     for (int p = 0; p < PortCount; p++) begin
       env.write_register(env.port_register(p, ikr_env::PortControl), control);
       sb.max_payload[p] = 128 << (control[6:4] > 2 ? 2 : control[6:4]);
@@ -96,6 +99,17 @@ class ikr_tests_traffic;
     fork
       sb.run();
     join_none
+  endtask
+
+  // The MSI window lies inside the DMA window, or the checker refuses every MSI
+  task configure_msi();
+    sb.msi_base  = MsiBase;
+    sb.msi_limit = MsiBase + 64'hFFF;
+    for (int p = 0; p < PortCount; p++) begin
+      env.write_wide(env.port_register(p, ikr_env::PortMsiBase), sb.msi_base);
+      env.write_wide(env.port_register(p, ikr_env::PortMsiLimit), sb.msi_limit);
+      env.requester[p].msi_address = sb.msi_base;
+    end
   endtask
 
   // Backpressure on every AXI channel
@@ -371,17 +385,17 @@ class ikr_tests_traffic;
 
   // Every check of the scoreboard on both ports. DECERR is allowed where the windows were
   // emptied, drops where a port was contained or reset.
-  task check_all(bit allow_drops = 0, bit allow_decerr = 0);
+  task check_all(bit allow_drops = 0, bit allow_refused = 0);
     for (int p = 0; p < PortCount; p++) begin
-      sb.check_host_requests(p, allow_drops);
+      sb.check_host_requests(p, allow_drops, allow_refused);
       for (int i = 0; i < sb.host_reads[p].size(); i++)
-      check_read(sb.host_reads[p][i], allow_drops, allow_decerr);
+      check_read(sb.host_reads[p][i], allow_drops || allow_refused, allow_refused);
       for (int i = 0; i < sb.config_reads[p].size(); i++)
-      check_read(sb.config_reads[p][i], allow_drops, allow_decerr);
+      check_read(sb.config_reads[p][i], allow_drops || allow_refused, allow_refused);
       for (int i = 0; i < sb.config_writes[p].size(); i++) begin
         bit [1:0] resp = sb.config_writes[p][i].transfer.resp;
         if (!(resp == AxiRespOkay || (allow_drops && resp == AxiRespSlverr) ||
-              (allow_decerr && resp == AxiRespDecerr)))
+              (allow_refused && resp != AxiRespOkay)))
           error($sformatf("port %0d CfgWr answered %0d", p, resp));
       end
       sb.check_dma_writes(p, allow_drops);
@@ -616,6 +630,10 @@ class ikr_tests_traffic;
     ikr_host_request first;
     ikr_host_request second;
     longint unsigned arrived;
+    longint unsigned write_arrived;
+    longint unsigned read_arrived;
+    int unsigned write_base;
+    int unsigned read_base;
     bring_up(ok);
     if (!ok) return;
     backpressure(1000, 1000, 20);
@@ -646,22 +664,37 @@ class ikr_tests_traffic;
       env.completer[p].latency_max = 400;
     end
 
-    // The same ID on both ports: the second request waits for every response of the first
+    // The same ID on both ports: the second request goes to its port only after every
+    // response of that ID from the first port
     for (int p = 0; p < PortCount; p++) env.completer[p].latency_min = 600;
+    write_base = env.completer[1].writes.size();
+    read_base = env.completer[1].requests.size();
     first = sb.config_write(0, 28'h010_0020, 32'hCAFE_0001, 4'hF, 8'h55);
     second = sb.host_write(1, ikr_env::MmioBase[1] + WriteRegion + 64'h80, random_bytes(64), 8'h55);
     void'(sb.host_read(0, ikr_env::MmioBase[0] + ReadRegion, 256, 8'h66));
-    void'(sb.host_read(1, ikr_env::MmioBase[1] + ReadRegion, 256, 8'h66));
-    env.wait_host_idle(20000, ok);
-    if (!ok) error("same-ID requests on both ports did not finish");
-    if (second.transfer.issued <= first.transfer.finished)
+    void'(sb.host_read(1, ikr_env::MmioBase[1] + ReadRegion + 64'h1000, 256, 8'h66));
+    write_arrived = 0;
+    read_arrived  = 0;
+    for (int unsigned i = 0; i < 20000 && env.host.outstanding != 0; i++) begin
+      if (write_arrived == 0 && env.completer[1].writes.size() > write_base)
+        write_arrived = env.host.cycle;
+      if (read_arrived == 0 && env.completer[1].requests.size() > read_base)
+        read_arrived = env.host.cycle;
+      @(posedge env.pipe_vif[0].clk);
+    end
+    if (env.host.outstanding != 0) error("same-ID requests on both ports did not finish");
+    if (write_arrived != 0 && write_arrived <= first.transfer.finished)
       error($sformatf(
-            "write on ID 55 to port 1 accepted at %0d, before the port 0 CfgWr's B at %0d",
-            second.transfer.issued,
+            "MWr on ID 55 reached port 1 at %0d, before the port 0 CfgWr's B at %0d",
+            write_arrived,
             first.transfer.finished
             ));
-    if (sb.host_reads[1][0].transfer.issued <= sb.host_reads[0][0].transfer.finished)
-      error("read on ID 66 to port 1 accepted before the port 0 read of that ID finished");
+    if (read_arrived != 0 && read_arrived <= sb.host_reads[0][$].transfer.finished)
+      error($sformatf(
+            "MRd on ID 66 reached port 1 at %0d, before the port 0 read's last R at %0d",
+            read_arrived,
+            sb.host_reads[0][$].transfer.finished
+            ));
     for (int p = 0; p < PortCount; p++) env.completer[p].latency_min = 4;
     stop_traffic(ok);
     check_all();
@@ -733,6 +766,7 @@ class ikr_tests_traffic;
     @(posedge env.pipe_vif[0].clk);
 
     // Hold, forget the lost transactions, queue the first accesses
+    #1ps;
     ikr_hold_rst_n = 1;
     env.wait_cycles(2);
     sb.stopped = 1;
@@ -749,7 +783,9 @@ class ikr_tests_traffic;
     // Accepted at once, and refused because the port is not trained since its reset
     env.wait_host_idle(2000, ok);
     if (!ok) error("first accesses after rst_n were not answered");
-    if (write.transfer.issued != release_cycle + 1 || read.transfer.issued != release_cycle + 1)
+    // The release lands between edges, so the first edge that sees it opens the first cycle, and
+    // the handshake is taken at the edge that ends it
+    if (write.transfer.issued != release_cycle + 2 || read.transfer.issued != release_cycle + 2)
       error($sformatf(
             "first AW or AR after rst_n accepted %0d and %0d cycles after release",
             write.transfer.issued - release_cycle,
@@ -799,6 +835,8 @@ class ikr_tests_traffic;
       @(posedge env.pipe_vif[0].clk);
 
     // APB setup phase in the first cycle after release, host traffic still running
+    @(posedge env.pipe_vif[0].clk);
+    #1ps;
     ikr_hold_presetn = 1;
     env.wait_cycles(8);
     fork
@@ -834,6 +872,7 @@ class ikr_tests_traffic;
 
     // Configure again; the links never went down, so traffic resumes
     env.configure(1);
+    configure_msi();
     for (int p = 0; p < PortCount; p++) begin
       dma_write_window[p] = 8;
       dma_read_window[p]  = 4;
