@@ -851,6 +851,32 @@ module ikr_replay_tb
     finish_test();
   endtask
 
+  // A whole window of 128 flits is lost, then NOPs carry S = E + 128
+  task automatic test_nop_full_window();
+    int over;
+    test_name = "nop_full_window";
+    reset_all();
+    control[0].ack_timeout = 16'd0;
+    tx_budget[0] = int'(Cfg.replay_depth);
+    blackout[0] = 1'b1;
+    while (tx_budget[0] > 0) begin
+      @(negedge clk);
+    end
+    wait_cycles(4 * (channel_delay[0] + 2));
+    blackout[0] = 1'b0;
+    drain(40000);
+    over = 0;
+    for (int s = 0; s < 256; s++) begin
+      if (selective_naks[1][s] > 1) begin
+        over++;
+      end
+    end
+    if (Cfg.selective_replay && (over != 0 || go_back_naks[1] != 0)) begin
+      fail($sformatf("%0d sequences NAKed twice, %0d go-back NAKs", over, go_back_naks[1]));
+    end
+    finish_test();
+  endtask
+
   // Stale acks and NAKs outside [A, S) are ignored
   task automatic test_stale_control();
     test_name = "stale_control";
@@ -887,6 +913,7 @@ module ikr_replay_tb
     test_ack_timeout_repeated_ack();
     test_recovery();
     test_stale_control();
+    test_nop_full_window();
     test_nak_after_go_back();
     test_reset_mid_traffic();
     test_recovery_during_write();
