@@ -66,7 +66,9 @@ module ikr_top
   logic [PortCount-1:0] host_idle;
   logic [PortCount-1:0] host_admission_timeout;
 
-  ikr_apb_registers u_registers (
+  ikr_apb_registers #(
+      .Cfg(Cfg)
+  ) u_registers (
       .clk         (clk),
       .presetn     (presetn),
       .psel        (psel),
