@@ -127,6 +127,8 @@ module ikr_replay_transmit
   logic nak_queue;
   slots_t naked;
   slots_t requested;
+  logic pick_valid;
+  seq_t pick;
   slot_t nak_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -186,7 +188,7 @@ module ikr_replay_transmit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_timer <= '0;
-    end else if (ack_take || (unacked == '0) || ack_timer_expired) begin
+    end else if (ack_take || (unacked == '0) || ack_timer_expired || recovery_exit) begin
       ack_timer <= '0;
     end else if (link_up && (ack_timer != '1)) begin
       ack_timer <= ack_timer + 1'b1;
@@ -225,8 +227,6 @@ module ikr_replay_transmit
   // Oldest resend request from A, found a cycle ahead and checked again when used
   logic [SlotWidth:0] request_offset;
   logic request_found;
-  logic pick_valid;
-  seq_t pick;
   logic pick_live;
   logic go_back_active;
   seq_t go_back_pointer;
