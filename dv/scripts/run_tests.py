@@ -9,7 +9,7 @@ import subprocess
 import sys
 import time
 
-UNIT_BUILD = "unit"
+UNIT_BUILDS = {"unit": [], "unit_lite": ["-GLite=1"]}
 
 
 def parse_list(path):
@@ -34,10 +34,10 @@ def parse_list(path):
 
 def command_for(test, args):
     sim = shlex.split(args.sim)
-    if test["build"] == UNIT_BUILD:
+    if test["build"] in UNIT_BUILDS:
         unit = test["name"]
-        return sim + ["-f", f"dv/unit/{unit}/files.f", "--top", f"ikr_{unit}_tb",
-                      "--seed", str(test["seed"])]
+        return sim + UNIT_BUILDS[test["build"]] + [
+            "-f", f"dv/unit/{unit}/files.f", "--top", f"ikr_{unit}_tb", "--seed", str(test["seed"])]
     defines = ["-DIKR_LITE"] if test["build"] == "lite" else []
     return sim + defines + ["-f", f"rtl/ikr_{test['build']}.f", "-f", "dv/tb/files.f",
                             "--top", "ikr_tb", "--seed", str(test["seed"]),
@@ -59,7 +59,7 @@ def run(test, args):
         code = -1
     with open(log_path, "w") as log:
         log.write(output)
-    if test["build"] == UNIT_BUILD:
+    if test["build"] in UNIT_BUILDS:
         summary = re.findall(r"^(\d+) passed, (\d+) failed", output, re.M)
         passed = code == 0 and bool(summary) and summary[-1][1] == "0" and summary[-1][0] != "0"
     else:
