@@ -612,9 +612,11 @@ module ikr_arbiter_tb;
   task automatic reset_all();
     stop_traffic = 1'b1;
     repeat (4) @(negedge clk);
-    wait (!host_p_hdr_valid && !host_np_valid && !cpl_reserve_valid && !cpl_hdr_valid
+    while (!(!host_p_hdr_valid && !host_np_valid && !cpl_reserve_valid && !cpl_hdr_valid
           && !cpl_beat_valid && !ur_valid && !host_p_beat_valid
-          && posted_beat_queue.size() == 0);
+          && posted_beat_queue.size() == 0)) begin
+      @(negedge clk);
+    end
     rst_n <= 1'b0;
     contained <= 1'b0;
     link_up <= 1'b0;
@@ -631,6 +633,7 @@ module ikr_arbiter_tb;
     cpl_count = 0;
     ur_count = 0;
     credit_blocked = '0;
+    set_traffic(0, 0, 0, 0);
     tx_credit_room <= '0;
     repeat (2) @(negedge clk);
     rst_n <= 1'b1;
@@ -785,6 +788,35 @@ module ikr_arbiter_tb;
     finish_test("containment", errors_before);
   endtask
 
+  // Idle-port latency of one 512-byte posted write through the queues
+  task automatic test_idle_latency();
+    int unsigned errors_before = errors;
+    longint unsigned stored;
+    longint unsigned offered;
+    reset_all();
+    tx_header_infinite <= 3'b111;
+    tx_data_infinite   <= 3'b111;
+    ready_percent = 100;
+    credit_percent = 0;
+    link_flap_percent = 0;
+    repeat (10) @(negedge clk);
+    set_traffic(1, 0, 0, 0);
+    while (posted_sent.size() != 1 || posted_beat_queue.size() != 0) begin
+      @(negedge clk);
+    end
+    stored = posted_sent[0].stored_cycle;
+    while (!tx_tlp_hdr_valid) begin
+      @(negedge clk);
+    end
+    offered = cycle;
+    $display("idle latency: last beat stored to header offered %0d cycles", offered - stored);
+    if (offered - stored > 8) begin
+      fail("idle posted latency above 8 cycles");
+    end
+    drain("idle_latency", 1000);
+    finish_test("idle_latency", errors_before);
+  endtask
+
   initial begin
     int unsigned seed;
     #0.2 rst_n = 1'b0;
@@ -800,6 +832,7 @@ module ikr_arbiter_tb;
     test_posted_passes_blocked();
     test_relaxed_passing();
     test_containment();
+    test_idle_latency();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "arbiter tests failed");
