@@ -183,8 +183,13 @@ Latency
    * - Path (idle port)
      - Cycles
    * - Last payload beat stored in the RX posted queue to AW valid
-     - 4
+     - 3
    * - AW accepted to first W valid
      - 2
-   * - Host posted write, last beat stored in the TX posted queue to header offered to the packer
-     - 5
+   * - Last R beat of a read to its first completion header offered to the queues
+     - 2 to 3
+
+The header of every read's completions is queued only after the queues have taken that read's
+last payload beat. An errored read hands over one header of kind CplD with status completer
+abort and a length of 16 DW per reserved beat, so the queues can free exactly the reserved space.
+The queues send it as a Cpl without data.

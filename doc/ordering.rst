@@ -128,14 +128,25 @@ A class head is eligible when all of the following hold:
 The arbiter rotates among eligible classes, starting after the class it picked last. A class that
 waits for credit is simply not eligible, so it never blocks another class, and a posted write never
 waits for a non-posted request or a completion. Credits are consumed (``tx_consume``) when the
-packer takes the header. ``tx_class_waiting`` is set for a class whose head is stored and allowed
+packer takes the header. The arbiter subtracts the previous cycle's consumption itself, so
+``tx_credit_room`` must show a consumption no later than the second cycle after it.
+
+Each class is one queue, so only its head is looked at. A completion with RO therefore passes
+waiting posted writes only when no completion without RO is ahead of it in the completion queue.
+The same holds for a non-posted request with IDO. ``tx_class_waiting`` is set for a class whose head is stored and allowed
 by ordering but not covered by credits, and is held low while the link is down or the port is
 contained.
 
 The chosen TLP goes to a single output register. Its header is offered to the packer only when
 its first payload beat is already read from the buffer, and the remaining beats follow one per
 cycle, so the packer sees no gap once it has taken the header. The next header is not offered
-until the last beat of the current TLP has been taken.
+until the last beat of the current TLP has been taken. On an idle port the header of a posted
+write is offered 4 cycles after its last beat is stored, and its first beat one cycle after the
+packer takes the header.
+
+A completion header from the DMA AXI4 master with kind CplD and a status other than successful
+completion owns ``ceil(length / 16)`` beats of the completion buffer, like any CplD. The arbiter
+sends it as a Cpl without data and the payload streamer skips those beats.
 
 Example. The host writes A (posted), then reads B (non-posted), then writes C (posted). The read
 enters with stamp total 1. If the partner has no posted credit, A and C wait, and the read waits
