@@ -38,17 +38,11 @@ class ikr_link_partner;
   int unsigned l0_entries;
   int unsigned recovery_entries;
   int unsigned disabled_seen;
-  bit l0_heard;
 
   // Transmit side
   ikr_tlp tx_queue[ClassCount][$];
   bit [7:0] tx_stream[$];
-  ikr_flit_t replay[int];
-  bit [SeqWidth-1:0] seq_acked;  // A
-  bit [SeqWidth-1:0] seq_next;  // S
-  int resend[$];
-  bit naked_before[SeqSpace];
-  longint unsigned ack_progress;
+  ikr_replay_tx replay_tx;
   int unsigned tlp_serial;
 
   // Design credits as seen by the partner
@@ -59,14 +53,7 @@ class ikr_link_partner;
   bit [DataCreditWidth-1:0] data_consumed[ClassCount];
 
   // Receive side
-  bit [SeqWidth-1:0] seq_expected;  // E
-  ikr_flit_t hold[int];
-  int unsigned nak_count[SeqSpace];
-  longint unsigned nak_time[SeqSpace];
-  int pending_nak[$];
-  bit go_back_mode;
-  bit go_back_pending;
-  longint unsigned go_back_time;
+  ikr_replay_rx replay_rx;
   bit [7:0] rx_stream[$];
   int unsigned rx_need;
   bit [SeqWidth-1:0] frozen_ack;
@@ -98,6 +85,8 @@ class ikr_link_partner;
     this.rx_channel = rx_channel;
     this.completer = completer;
     this.requester = requester;
+    replay_tx = new();
+    replay_rx = new();
     reset_link();
   endfunction
 
@@ -111,21 +100,12 @@ class ikr_link_partner;
     state = PartnerDetect;
     reset_training();
     tx_stream.delete();
-    replay.delete();
-    resend.delete();
-    seq_acked = 0;
-    seq_next = 0;
-    seq_expected = 0;
-    hold.delete();
-    pending_nak.delete();
-    go_back_mode = 0;
-    go_back_pending = 0;
+    replay_tx.reset();
+    replay_rx.selective = knobs.selective;
+    replay_rx.window = knobs.selective ? knobs.hold_flits : 1;
+    replay_rx.reset();
     rx_stream.delete();
     rx_need = 0;
-    for (int i = 0; i < SeqSpace; i++) begin
-      naked_before[i] = 0;
-      nak_count[i] = 0;
-    end
     for (int c = 0; c < ClassCount; c++) begin
       header_consumed[c] = 0;
       data_consumed[c] = 0;
@@ -158,7 +138,7 @@ class ikr_link_partner;
   endfunction
 
   function bit idle();
-    return queued() == 0 && seq_acked == seq_next && resend.size() == 0;
+    return queued() == 0 && replay_tx.unacked() == 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -227,7 +207,7 @@ class ikr_link_partner;
   endfunction
 
   function bit window_full();
-    return int'(SeqWidth'(seq_next - seq_acked)) >= int'(knobs.replay_window);
+    return replay_tx.unacked() >= knobs.replay_window;
   endfunction
 
   // Fill a TLP region from the stream; returns 0 when nothing was placed
@@ -251,40 +231,17 @@ class ikr_link_partner;
     return position != 0;
   endfunction
 
-  function bit in_window(bit [SeqWidth-1:0] sequence_number);
-    return SeqWidth'(sequence_number - seq_acked) < SeqWidth'(seq_next - seq_acked);
-  endfunction
 
-  function void go_back_from(bit [SeqWidth-1:0] first);
-    resend.delete();
-    for (bit [SeqWidth-1:0] s = first; s != seq_next; s++) resend.push_back(int'(s));
-  endfunction
 
   function ikr_link_control_t control_fields(longint unsigned now);
     ikr_link_control_t control;
-    int nak;
     control = '0;
-    control.ack = knobs.freeze_acks ? frozen_ack : seq_expected - 1;
+    control.ack = knobs.freeze_acks ? frozen_ack : replay_rx.expected - 1;
     if (!knobs.freeze_acks) frozen_ack = control.ack;
 
-    // NAK: go-back-N first, then the oldest selective one still missing
-    if (go_back_pending) begin
-      control.nak_kind = NakGoBackN;
-      control.nak_offset = 0;
-      go_back_pending = 0;
-      go_back_time = now;
-      naks_sent++;
-    end else begin
-      while (pending_nak.size() != 0) begin
-        nak = pending_nak.pop_front();
-        if (SeqWidth'(nak - seq_expected) >= SeqWidth'(knobs.hold_flits) || hold.exists(nak))
-          continue;
-        control.nak_kind   = NakSelective;
-        control.nak_offset = NakOffsetWidth'(SeqWidth'(nak) - seq_expected);
-        naks_sent++;
-        break;
-      end
-    end
+    // NAK: go-back-N first, then the oldest pending sequence
+    replay_rx.select_nak(control.nak_kind, control.nak_offset, now);
+    if (control.nak_kind != NakNone) naks_sent++;
 
     // Credit update, rotating over finite classes
     control.credit_class = ClassNone;
@@ -324,6 +281,7 @@ class ikr_link_partner;
     ikr_flit_t flit;
     ikr_link_control_t control;
     int sequence_number;
+    bit [SeqWidth-1:0] resend_sequence;
     bit payload;
     for (int i = 0; i < FlitBytes; i++) flit[i] = 8'd0;
     poll(now);
@@ -344,26 +302,20 @@ class ikr_link_partner;
 
     // Resend first, then a new payload flit, else a NOP
     payload = 0;
-    while (resend.size() != 0) begin
-      sequence_number = resend.pop_front();
-      if (!in_window(SeqWidth'(sequence_number)) || !replay.exists(sequence_number)) continue;
-      flit = replay[sequence_number];
+    if (replay_tx.next_resend(resend_sequence)) begin
+      flit = replay_tx.replay[int'(resend_sequence)];
+      sequence_number = int'(resend_sequence);
       payload = 1;
       resent_flits++;
-      break;
-    end
-    if (!payload && !window_full() && pack_region(flit)) begin
-      sequence_number = int'(seq_next);
-      replay[sequence_number] = flit;
-      if (seq_next == seq_acked) ack_progress = now;
-      seq_next++;
+    end else if (!window_full() && pack_region(flit)) begin
+      sequence_number = int'(replay_tx.store(flit, now));
       payload = 1;
       payload_flits_sent++;
     end
 
     control = control_fields(now);
     control.flit_type = payload ? FlitPayload : FlitNop;
-    control.sequence_number = payload ? SeqWidth'(sequence_number) : seq_next;
+    control.sequence_number = payload ? SeqWidth'(sequence_number) : replay_tx.next;
     if (!payload) for (int i = 0; i < FlitTlpBytes; i++) flit[i] = 8'd0;
     ikr_flit_codec::put_control(flit, control);
     ikr_flit_codec::encode(flit, fec_enable);
@@ -377,21 +329,8 @@ class ikr_link_partner;
     if (requester != null) while (requester.pop_due(now, tlp)) send(tlp);
     if (state != PartnerL0) return;
 
-    // Ack timer: resend from A
-    if (seq_next != seq_acked && now - ack_progress > longint'(knobs.ack_timeout) && resend.size() == 0) begin
-      go_back_from(seq_acked);
-      ack_progress = now;
-    end
-
-    // NAK timer: give up on the selective NAK and fall back to go-back-N
-    for (int i = 0; i < int'(knobs.hold_flits); i++) begin
-      int s;
-      s = int'(SeqWidth'(seq_expected + SeqWidth'(i)));
-      if (nak_count[s] != 0 && now - nak_time[s] > longint'(knobs.nak_timeout) && !go_back_mode)
-        enter_go_back(now);
-    end
-    if (go_back_mode && !go_back_pending && now - go_back_time > longint'(knobs.nak_timeout))
-      go_back_pending = 1;
+    replay_tx.check_timer(now, knobs.ack_timeout);
+    replay_rx.check_timer(now, knobs.nak_timeout);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -418,18 +357,23 @@ class ikr_link_partner;
       return;
     end
     break_runs();
-    if (state inside {PartnerConfig, PartnerRecoveryConfig} && ts2_reached) enter_l0(now);
     if (state != PartnerL0) return;
-    l0_heard = 1;
     if (control.flit_type == FlitReserved) begin
       error("reserved flit type");
       return;
     end
 
-    take_ack(control, now);
+    replay_tx.take_control(control, now);
+    naks_received += control.nak_kind != NakNone;
     take_credit_update(control);
-    if (control.flit_type == FlitPayload) receive_payload(flit, control.sequence_number, now);
-    else receive_nop(control, now);
+    if (control.flit_type == FlitPayload) begin
+      ikr_flit_t deliver[$];
+      replay_rx.payload(control.sequence_number, flit, now, deliver);
+      foreach (deliver[i]) begin
+        payload_flits_received++;
+        unpack_region(deliver[i], now);
+      end
+    end else replay_rx.nop(control.sequence_number);
   endfunction
 
   function void break_runs();
@@ -447,10 +391,8 @@ class ikr_link_partner;
     if (!(set.kind inside {TrainingTs1, TrainingTs2}))
       error($sformatf("training set of kind %02h", set.kind));
 
-    // Training flits still in flight when L0 was entered are ignored until the other side is heard
-    // in L0. Without this two sides under the same exit rule take the link down or back into
-    // recovery, because the slower side sends TS2 for one more link latency.
-    if (state == PartnerL0 && !l0_heard && !set.control.disable_link) return;
+    // A TS2 in L0 is the tail of the other side's own training
+    if (state == PartnerL0 && set.kind == TrainingTs2) return;
 
     // Disable takes the link down; from detect in L0 means the design lost its sequence state
     if (set.control.disable_link) begin
@@ -508,10 +450,9 @@ class ikr_link_partner;
     bit from_detect;
     from_detect = state == PartnerConfig;
     state = PartnerL0;
-    l0_heard = 0;
     l0_entries++;
     trained_once = 1;
-    ack_progress = now;
+    replay_tx.ack_progress = now;
     if (from_detect) begin
       design_initial[ClassPosted] = design_training.posted;
       design_initial[ClassNonPosted] = design_training.non_posted;
@@ -523,88 +464,16 @@ class ikr_link_partner;
         data_consumed[c] = 0;
       end
     end
-    // Recovery keeps replay state; resend everything unacked
-    go_back_from(seq_acked);
+    // Recovery keeps A, S and E, drops what was held and resends from A
+    replay_rx.recovery_clear();
+    if (replay_tx.unacked() != 0) replay_tx.go_back_from(replay_tx.acked);
   endfunction
 
-  function void take_ack(ikr_link_control_t control, longint unsigned now);
-    bit [SeqWidth-1:0] step;
-    bit [SeqWidth-1:0] naked;
-    step = control.ack - (seq_acked - 1);
-    if (step >= 1 && step <= SeqWidth'(seq_next - seq_acked)) begin
-      for (bit [SeqWidth-1:0] s = seq_acked; s != SeqWidth'(control.ack + 1); s++) begin
-        replay.delete(int'(s));
-        naked_before[s] = 0;
-      end
-      seq_acked = control.ack + 1;
-      ack_progress = now;
-    end
-    if (control.nak_kind == NakNone) return;
-    naks_received++;
-    naked = control.ack + 1 + SeqWidth'(control.nak_offset);
-    if (!in_window(naked)) return;
-    if (control.nak_kind == NakGoBackN || naked_before[naked]) go_back_from(naked);
-    else if (control.nak_kind == NakSelective) begin
-      naked_before[naked] = 1;
-      resend.push_back(int'(naked));
-    end else error("reserved NAK kind");
-  endfunction
 
-  function void enter_go_back(longint unsigned now);
-    go_back_mode = 1;
-    go_back_pending = 1;
-    hold.delete();
-    pending_nak.delete();
-    for (int i = 0; i < SeqSpace; i++) nak_count[i] = 0;
-  endfunction
 
-  function void nak_missing(bit [SeqWidth-1:0] last, longint unsigned now);
-    for (bit [SeqWidth-1:0] s = seq_expected; s != last; s++)
-    if (!hold.exists(int'(s)) && nak_count[s] == 0) begin
-      nak_count[s] = 1;
-      nak_time[s]  = now;
-      pending_nak.push_back(int'(s));
-    end
-  endfunction
 
-  function void receive_payload(const ref ikr_flit_t flit, input bit [SeqWidth-1:0] sequence_number,
-                                input longint unsigned now);
-    bit [SeqWidth-1:0] distance;
-    distance = sequence_number - seq_expected;
-    if (distance == 0) begin
-      accept(flit, now);
-      while (hold.exists(
-          int'(seq_expected)
-      )) begin
-        ikr_flit_t held;
-        held = hold[int'(seq_expected)];
-        hold.delete(int'(seq_expected));
-        accept(held, now);
-      end
-    end else if (distance >= 128) duplicate_flits++;
-    else if (knobs.selective && !go_back_mode && distance < SeqWidth'(knobs.hold_flits)) begin
-      hold[int'(sequence_number)] = flit;
-      nak_missing(sequence_number, now);
-    end else if (!go_back_mode) enter_go_back(now);
-  endfunction
 
-  function void receive_nop(ikr_link_control_t control, longint unsigned now);
-    bit [SeqWidth-1:0] distance;
-    distance = control.sequence_number - seq_expected;
-    if (distance == 0 || distance >= 128 || go_back_mode) return;
-    if (knobs.selective && distance <= SeqWidth'(knobs.hold_flits))
-      nak_missing(control.sequence_number, now);
-    else enter_go_back(now);
-  endfunction
 
-  function void accept(const ref ikr_flit_t flit, input longint unsigned now);
-    nak_count[seq_expected] = 0;
-    seq_expected++;
-    go_back_mode = 0;
-    go_back_pending = 0;
-    payload_flits_received++;
-    unpack_region(flit, now);
-  endfunction
 
   // TLP delineation over the DW stream of payload flits
   function void unpack_region(const ref ikr_flit_t flit, input longint unsigned now);

@@ -19,6 +19,8 @@ package ikr_model_pkg;
   `include "ikr_channel.svh"
   `include "ikr_completer.svh"
   `include "ikr_requester.svh"
+  `include "ikr_replay_tx.svh"
+  `include "ikr_replay_rx.svh"
   `include "ikr_link_partner.svh"
   `include "ikr_pipe_phy.svh"
 endpackage

@@ -5,8 +5,8 @@ class ikr_partner_knobs;
   bit selective = 1'b1;
   int unsigned replay_window = 128;
   int unsigned hold_flits = 32;
-  int unsigned ack_timeout = 1200;  // cycles without ack progress before a resend from A
-  int unsigned nak_timeout = 600;  // cycles before a NAKed flit is given up and go-back-N follows
+  int unsigned ack_timeout = 1000;  // cycles without ack progress before a resend from A
+  int unsigned nak_timeout = 800;  // cycles a NAK may stay unanswered before go-back-N
   ikr_credit_t own_credit[3];  // advertised to the design, zero means infinite
 
   // Misbehaviour, rates per 10,000 TLPs or flits

@@ -14,7 +14,10 @@ class ikr_requester;
   int unsigned functions = 4;
   bit [AddrWidth-1:0] msi_address = 64'h0000_00FE_E000_0000;
 
+  int unsigned tag_limit = 256;
+
   ikr_tlp outbound[$];
+  ikr_tlp untagged[$];  // reads waiting for a free tag
   read_t outstanding[int];
   bit [TagWidth-1:0] next_tag;
   ikr_tlp writes[$];  // every write sent, in order
@@ -77,29 +80,36 @@ class ikr_requester;
   function ikr_tlp read(bit [AddrWidth-1:0] address, int unsigned bytes,
                         int unsigned function_number, bit ro = 0, bit ido = 0);
     ikr_tlp tlp = new();
-    read_t  entry;
     tlp.kind = KindMemRead;
     tlp.requester_id = function_id(function_number);
     tlp.ro = ro;
     tlp.ido = ido;
     set_enables(tlp, address, bytes);
-    while (outstanding.exists(int'(next_tag))) next_tag++;
-    tlp.tag = next_tag++;
-    entry.request = tlp;
-    entry.expected = bytes;
-    outstanding[int'(tlp.tag)] = entry;
-    outbound.push_back(tlp);
+    untagged.push_back(tlp);
     return tlp;
   endfunction
 
   function int unsigned reads_outstanding();
-    return outstanding.size();
+    return outstanding.size() + untagged.size();
   endfunction
 
+  // Writes first; a read leaves once a tag is free, so later writes may pass it
   function bit pop_due(longint unsigned now, output ikr_tlp tlp);
+    read_t entry;
+    int unsigned first;
     tlp = null;
-    if (outbound.size() == 0) return 1'b0;
-    tlp = outbound.pop_front();
+    if (outbound.size() != 0) begin
+      tlp = outbound.pop_front();
+      return 1'b1;
+    end
+    if (untagged.size() == 0 || outstanding.size() >= tag_limit) return 1'b0;
+    tlp = untagged.pop_front();
+    while (outstanding.exists(int'(next_tag))) next_tag++;
+    tlp.tag = next_tag++;
+    entry.request = tlp;
+    entry.received = 0;
+    ikr_completer::read_span(tlp, first, entry.expected);
+    outstanding[int'(tlp.tag)] = entry;
     return 1'b1;
   endfunction
 

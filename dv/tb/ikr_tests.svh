@@ -280,6 +280,7 @@ class ikr_tests;
       channel[side] = new($sformatf("loop%0d", side));
       channel[side].fec_enable = env.cfg.fec_enable;
       if (!clean) channel[side].set_noisy();
+      void'($value$plusargs("latency=%d", channel[side].latency_flits));
       completer[side] = new($sformatf("loop_completer%0d", side), knobs[side]);
       requester[side] = new($sformatf("loop_requester%0d", side));
     end
