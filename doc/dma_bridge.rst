@@ -186,8 +186,6 @@ Latency
      - 3
    * - AW accepted to first W valid
      - 2
-   * - Last R beat of a read to its first completion header offered to the queues
-     - 2 to 3
 
 The header of every read's completions is queued only after the queues have taken that read's
 last payload beat. An errored read hands over one header of kind CplD with status completer

@@ -56,6 +56,8 @@ module ikr_tx_arbiter
   localparam int unsigned Posted = 0;
   localparam int unsigned NonPosted = 1;
   localparam int unsigned Completion = 2;
+  localparam int unsigned NoClass = 3;
+  localparam int unsigned SelectCount = 4;
 
   typedef logic [ClassCount-1:0] class_mask_t;
 
@@ -68,14 +70,17 @@ module ikr_tx_arbiter
 
   // First set bit after the last pick, in rotation
   function automatic logic [1:0] rotate_pick(class_mask_t candidates, logic [1:0] last);
-    logic [2:0] index;
-    for (int step = 1; step <= ClassCount; step++) begin
-      index = 3'(last) + 3'(step);
-      if (index >= 3'(ClassCount)) begin
-        index = index - 3'(ClassCount);
-      end
-      if (candidates[index[1:0]]) begin
-        return index[1:0];
+    logic [SelectCount-1:0] padded;
+    logic [1:0] order[ClassCount];
+    padded = {1'b0, candidates};
+    unique case (last)
+      2'(Posted): order = '{2'(NonPosted), 2'(Completion), 2'(Posted)};
+      2'(NonPosted): order = '{2'(Completion), 2'(Posted), 2'(NonPosted)};
+      default: order = '{2'(Posted), 2'(NonPosted), 2'(Completion)};
+    endcase
+    for (int unsigned step = 0; step < ClassCount; step++) begin
+      if (padded[order[step]]) begin
+        return order[step];
       end
     end
     return last;
@@ -84,10 +89,11 @@ module ikr_tx_arbiter
   // ---------------------------------------------------------------------------
   // Head properties
   // ---------------------------------------------------------------------------
-  ikr_tlp_hdr_t head_hdr[ClassCount];
-  logic [DataCreditWidth-1:0] need_data[ClassCount];
-  logic [SlotBeatsWidth-1:0] job_beats[ClassCount];
-  logic [SlotBeatsWidth-1:0] packer_beats[ClassCount];
+  // Indexed by the 2-bit class code; the code of no class reads as an empty head
+  ikr_tlp_hdr_t head_hdr[SelectCount];
+  logic [DataCreditWidth-1:0] need_data[SelectCount];
+  logic [SlotBeatsWidth-1:0] job_beats[SelectCount];
+  logic [SlotBeatsWidth-1:0] packer_beats[SelectCount];
   class_mask_t head_ready;
   class_mask_t credit_ok;
   class_mask_t eligible;
@@ -102,6 +108,10 @@ module ikr_tx_arbiter
   assign head_hdr[Posted] = p_head;
   assign head_hdr[NonPosted] = np_head.hdr;
   assign head_hdr[Completion] = cpl_head.hdr;
+  assign head_hdr[NoClass] = '0;
+  assign need_data[NoClass] = '0;
+  assign job_beats[NoClass] = '0;
+  assign packer_beats[NoClass] = '0;
   assign cpl_abort = ikr_cpl_aborted(cpl_head.hdr.kind, cpl_head.hdr.status);
 
   assign need_data[Posted] = ikr_data_units(p_head.length);
