@@ -7,7 +7,8 @@
 module ikr_replay_receive
   import ikr_pkg::*;
 #(
-    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg,
+    parameter int unsigned SequenceWidth = SeqWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,10 +20,10 @@ module ikr_replay_receive
     input logic flit_half,
     input logic [WideWidth-1:0] flit_data,
     input ikr_flit_type_e flit_type,
-    input logic [SeqWidth-1:0] flit_sequence,
+    input logic [SequenceWidth-1:0] flit_sequence,
     input logic flit_good,
 
-    output logic [SeqWidth-1:0] control_ack,
+    output logic [SequenceWidth-1:0] control_ack,
     output ikr_nak_kind_e control_nak_kind,
     output logic [NakOffsetWidth-1:0] control_nak_offset,
     input logic nak_sent,
@@ -33,7 +34,7 @@ module ikr_replay_receive
     output logic [WideWidth-1:0] hold_read_data,
     input logic hold_release,
 
-    output logic [SeqWidth-1:0] expected_sequence
+    output logic [SequenceWidth-1:0] expected_sequence
 );
 
   localparam int unsigned HoldDepth = Cfg.hold_depth;
@@ -41,8 +42,9 @@ module ikr_replay_receive
   localparam int unsigned RunWidth = $clog2(HoldDepth + 1);
   localparam int unsigned RowAddressWidth = SlotWidth + 1;
   localparam bit SelectiveReplay = Cfg.selective_replay;
+  localparam int unsigned HalfSpace = 1 << (SequenceWidth - 1);
 
-  typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [SequenceWidth-1:0] seq_t;
   typedef logic [HoldDepth-1:0] slots_t;
   typedef logic [SlotWidth-1:0] slot_t;
 
@@ -119,7 +121,7 @@ module ikr_replay_receive
     take_go_back = 1'b0;
     take_renak = 1'b0;
     mark_count = '0;
-    if (arrival && arrival_payload && !ahead[SeqWidth-1]) begin
+    if (arrival && arrival_payload && !ahead[SequenceWidth-1]) begin
       if (go_back) begin
         if (ahead == '0) begin
           take_write = in_window;
@@ -134,7 +136,7 @@ module ikr_replay_receive
         mark_count = ahead;
       end
     end else if (arrival && !arrival_payload && !go_back && (ahead != '0) &&
-                 (ahead <= seq_t'(128))) begin
+                 (ahead <= seq_t'(HalfSpace))) begin
       if (SelectiveReplay) begin
         mark_count = (ahead < room) ? ahead : room;
       end else begin

@@ -6,7 +6,8 @@
 module ikr_replay_transmit
   import ikr_pkg::*;
 #(
-    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg,
+    parameter int unsigned SequenceWidth = SeqWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,29 +16,29 @@ module ikr_replay_transmit
     input logic recovery_exit,
 
     input logic replay_write_valid,
-    input logic [SeqWidth-1:0] replay_write_sequence,
+    input logic [SequenceWidth-1:0] replay_write_sequence,
     input logic [1:0] replay_write_index,
     input logic [BeatWidth-1:0] replay_write_data,
 
     output logic resend_valid,
     input logic resend_ready,
-    output logic [SeqWidth-1:0] resend_sequence,
+    output logic [SequenceWidth-1:0] resend_sequence,
     output logic [1:0] resend_index,
     output logic [BeatWidth-1:0] resend_data,
 
-    output logic [SeqWidth-1:0] next_sequence,
+    output logic [SequenceWidth-1:0] next_sequence,
     output logic window_full,
     input logic new_flit_sent,
 
     input logic flit_valid,
     input logic flit_half,
     input ikr_flit_type_e flit_type,
-    input logic [SeqWidth-1:0] flit_ack,
+    input logic [SequenceWidth-1:0] flit_ack,
     input ikr_nak_kind_e flit_nak_kind,
     input logic [NakOffsetWidth-1:0] flit_nak_offset,
     input logic flit_good,
 
-    output logic [SeqWidth-1:0] acked_sequence,
+    output logic [SequenceWidth-1:0] acked_sequence,
     output logic nak_accepted,
     output logic ack_timer_expired
 );
@@ -47,7 +48,7 @@ module ikr_replay_transmit
   localparam int unsigned RowAddressWidth = SlotWidth + 1;
   localparam bit SelectiveReplay = Cfg.selective_replay;
 
-  typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [SequenceWidth-1:0] seq_t;
   typedef logic [ReplayDepth-1:0] slots_t;
   typedef logic [SlotWidth-1:0] slot_t;
 
@@ -369,14 +370,14 @@ module ikr_replay_transmit
 
 `ifndef SYNTHESIS
   // Shadow count of free slots, kept apart from A and S
-  logic [SeqWidth:0] free_slots;
+  logic [SequenceWidth:0] free_slots;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_slots <= (SeqWidth + 1)'(ReplayDepth);
+      free_slots <= (SequenceWidth + 1)'(ReplayDepth);
     end else begin
-      free_slots <= free_slots + (ack_take ? (SeqWidth + 1)'(ack_step) : '0) -
-          (SeqWidth + 1)'(new_flit_sent);
+      free_slots <= free_slots + (ack_take ? (SequenceWidth + 1)'(ack_step) : '0) -
+          (SequenceWidth + 1)'(new_flit_sent);
     end
   end
 
@@ -386,7 +387,7 @@ module ikr_replay_transmit
   ));
   slots_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_slots + (SeqWidth + 1)'(unacked) == (SeqWidth + 1)'(ReplayDepth));
+      free_slots + (SequenceWidth + 1)'(unacked) == (SequenceWidth + 1)'(ReplayDepth));
   window_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) unacked <= seq_t'(ReplayDepth));
   no_send_when_full :
