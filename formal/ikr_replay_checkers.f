@@ -1,0 +1,4 @@
+formal/ikr_replay_transmit_checker.sv
+formal/ikr_replay_receive_checker.sv
+formal/ikr_replay_transmit_bind.sv
+formal/ikr_replay_receive_bind.sv
