@@ -1,5 +1,6 @@
 # Ikaite-RC build and test targets
 include tools/flow.mk
+include formal/formal.mk
 
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
@@ -14,7 +15,7 @@ SLANG          := slang --quiet
 .PHONY: all ci lint elab test model tools-check-% clean
 
 all: ci
-ci: lint elab test
+ci: lint elab test formal
 
 tools-check-%:
 	@for tool in $(TOOLS_$*); do \

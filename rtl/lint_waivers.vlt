@@ -14,3 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*.sv" -match "*'flit_control'*"
 
 // Every unit takes the configuration struct, so that a build passes it the same way to all
 lint_off -rule UNUSEDPARAM -file "*rtl/*.sv" -match "*'Cfg'*"
+
+// The error-log encoder takes the whole decoded header and uses only the completion fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ikr_tag_pkg.sv" -match "*'header'*"
