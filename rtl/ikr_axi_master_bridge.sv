@@ -161,7 +161,7 @@ module ikr_axi_master_bridge
     if (!rst_n) begin
       idle <= 1'b0;
     end else begin
-      idle <= write_idle && read_idle && completion_idle && !dma_np_valid;
+      idle <= write_idle && read_idle && completion_idle;
     end
   end
 
