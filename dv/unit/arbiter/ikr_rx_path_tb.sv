@@ -327,7 +327,7 @@ module ikr_rx_path_tb;
             wide_data[8*lane+:8] = (128 * beat + lane < total) ? write.payload[128*beat+lane] :
                 8'hEE;
           end
-          rx_p_beat.data <= wide_data;
+          rx_p_beat.data  <= wide_data;
           rx_p_beat.bytes <= 8'((total - 128 * beat > 128) ? 128 : total - 128 * beat);
           rx_p_beat.first <= (beat == 0);
           rx_p_beat.last  <= (beat == beats - 1);
