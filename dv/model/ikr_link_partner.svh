@@ -32,6 +32,8 @@ class ikr_link_partner;
   bit ts2_counting;
   int unsigned ts2_sent;
   bit [7:0] link_number;
+  bit [7:0] expected_link_number;  // PORT_IDENTITY.LINK_NUMBER of the design
+  ikr_credit_t expected_credit[ClassCount];  // the flow control chapter's advertised credits
   bit design_transmitting;
   bit trained_once;
   ikr_training_set_t design_training;
@@ -363,6 +365,7 @@ class ikr_link_partner;
       return;
     end
 
+    check_flit(flit, control);
     replay_tx.take_control(control, now);
     naks_received += control.nak_kind != NakNone;
     take_credit_update(control);
@@ -374,6 +377,31 @@ class ikr_link_partner;
         unpack_region(deliver[i], now);
       end
     end else replay_rx.nop(control.sequence_number);
+  endfunction
+
+  // NOP and payload flits: region contents, sequence and reserved fields
+  function void check_flit(const ref ikr_flit_t flit, input ikr_link_control_t control);
+    bit [SeqWidth-1:0] ahead;
+    bit empty;
+    empty = 1;
+    for (int i = 0; i < FlitTlpBytes; i++) if (flit[i] != 0) empty = 0;
+    if (control.reserved != 0) error("link control reserved bit set");
+    if (control.nak_kind == NakReserved) error("reserved NAK kind");
+    if (control.nak_kind == NakGoBackN && control.nak_offset != 0)
+      error($sformatf("go-back-N NAK with offset %0d", control.nak_offset));
+    if (control.credit_class == ClassCpl && (control.header_limit != 0 || control.data_limit != 0))
+      error($sformatf(
+            "completion credit update %0d/%0d, infinite class carries zero",
+            control.header_limit,
+            control.data_limit
+            ));
+    ahead = control.sequence_number - replay_rx.expected;
+    if (control.flit_type == FlitNop) begin
+      if (!empty) error("NOP flit with a nonzero TLP region");
+      if (ahead > 128)
+        error($sformatf(
+              "NOP carries S = %0d behind E = %0d", control.sequence_number, replay_rx.expected));
+    end else if (empty) error($sformatf("payload flit %0d holds no TLP", control.sequence_number));
   endfunction
 
   function void break_runs();
@@ -388,8 +416,7 @@ class ikr_link_partner;
     bit counted;
     for (int i = 0; i < TrainingBytes; i++) value = {value[8*TrainingBytes-9:0], flit[i]};
     set = ikr_training_set_t'(value[8*TrainingBytes-1:4]);
-    if (!(set.kind inside {TrainingTs1, TrainingTs2}))
-      error($sformatf("training set of kind %02h", set.kind));
+    check_training(flit, set);
 
     // A TS2 in L0 is the tail of the other side's own training
     if (state == PartnerL0 && set.kind == TrainingTs2) return;
@@ -438,6 +465,44 @@ class ikr_link_partner;
       end
       default: ;
     endcase
+  endfunction
+
+  // Training flit fields as the link chapter gives them
+  function void check_training(const ref ikr_flit_t flit, input ikr_training_set_t set);
+    ikr_link_control_t control;
+    control = ikr_flit_codec::get_control(flit);
+    if (!(set.kind inside {TrainingTs1, TrainingTs2}))
+      error($sformatf("training set of kind %02h", set.kind));
+    if (set.lane_count != 8'(LaneCount))
+      error($sformatf("training lane count %0d", set.lane_count));
+    if (set.control.hot_reset || set.control.reserved != 0)
+      error($sformatf("training control bits %08b", set.control));
+    if (set.link_number != expected_link_number)
+      error(
+          $sformatf(
+          "training link number %0d, PORT_IDENTITY gives %0d", set.link_number, expected_link_number
+          ));
+    if (set.kind == TrainingTs2 && !set.control.disable_link && set.control.from_detect &&
+        (set.posted != expected_credit[ClassPosted] || set.non_posted != expected_credit[ClassNonPosted] ||
+         set.completion != expected_credit[ClassCpl]))
+      error($sformatf(
+            "TS2 credits P %0d/%0d NP %0d/%0d Cpl %0d/%0d",
+            set.posted.header,
+            set.posted.data,
+            set.non_posted.header,
+            set.non_posted.data,
+            set.completion.header,
+            set.completion.data
+            ));
+    for (int i = TrainingBytes; i < FlitTlpBytes; i++)
+    if (flit[i] != 0) begin
+      error($sformatf("training flit byte %0d is %02h", i, flit[i]));
+      break;
+    end
+    if (control.sequence_number != 0 || control.ack != 0 || control.nak_kind != NakNone ||
+        control.nak_offset != 0 || control.credit_class != ClassPosted || control.header_limit != 0 ||
+        control.data_limit != 0 || control.reserved != 0)
+      error($sformatf("training flit link control %012h", control));
   endfunction
 
   function void start_recovery();

@@ -17,6 +17,7 @@ class ikr_pipe_phy;
   ikr_flit_t capture;
   int capture_beat = -1;
   int unsigned misaligned_beats;
+  int unsigned transmit_gaps;
 
   // Receive side drive
   ikr_flit_t driving;
@@ -49,6 +50,12 @@ class ikr_pipe_phy;
   function void sample_tx();
     ikr_pipe_tx_t tx;
     tx = vif.tx;
+    if (tx.phy_reset_n === 1'b1 && tx.elec_idle === 1'b0 && tx.data_valid !== 1'b1 && capture_beat > 0) begin
+      transmit_gaps++;
+      if (transmit_gaps <= 4)
+        ikr_model_error($sformatf(
+                        "%s: transmit data valid low inside a flit, beat %0d", name, capture_beat));
+    end
     if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1 || tx.data_valid !== 1'b1) return;
     if (tx.start_flit === 1'b1) begin
       if (capture_beat > 0) misaligned_beats++;

@@ -15,6 +15,8 @@ class ikr_requester;
   bit [AddrWidth-1:0] msi_address = 64'h0000_00FE_E000_0000;
 
   int unsigned tag_limit = 256;
+  bit check_completer;
+  bit [IdWidth-1:0] expected_completer;
 
   ikr_tlp outbound[$];
   ikr_tlp untagged[$];  // reads waiting for a free tag
@@ -128,6 +130,13 @@ class ikr_requester;
       return;
     end
     entry = outstanding[int'(cpl.tag)];
+    if (check_completer && cpl.completer_id != expected_completer)
+      ikr_model_error($sformatf(
+                      "%s: completer ID %04h, PORT_IDENTITY gives %04h",
+                      name,
+                      cpl.completer_id,
+                      expected_completer
+                      ));
     remaining = entry.expected - entry.received;
     if (cpl.requester_id != entry.request.requester_id || cpl.status != CplSuccess ||
         cpl.kind != KindCplData || (cpl.byte_count == 0 ? 4096 : int'(cpl.byte_count)) != remaining) begin

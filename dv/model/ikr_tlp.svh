@@ -123,7 +123,8 @@ class ikr_tlp;
       push_dword(bytes, {requester_id, tag, 1'b0, lower_address});
     end else begin
       push_dword(bytes, {requester_id, tag, last_be, first_be});
-      if (kind inside {KindCfgRead, KindCfgWrite}) push_dword(bytes, {4'd0, address[27:2], 2'b00});
+      if (kind inside {KindCfgRead, KindCfgWrite})
+        push_dword(bytes, {address[27:12], 4'd0, address[11:2], 2'b00});
       else if (four_dword_header()) begin
         push_dword(bytes, address[63:32]);
         push_dword(bytes, {address[31:2], 2'b00});
@@ -165,7 +166,8 @@ class ikr_tlp;
       tlp.tag = dword[1][15:8];
       tlp.last_be = dword[1][7:4];
       tlp.first_be = dword[1][3:0];
-      if (kind inside {KindCfgRead, KindCfgWrite}) tlp.address = {36'd0, dword[2][27:2], 2'b00};
+      if (kind inside {KindCfgRead, KindCfgWrite})
+        tlp.address = {36'd0, dword[2][31:16], dword[2][11:2], 2'b00};
       else if (header == 16) tlp.address = {dword[2], dword[3][31:2], 2'b00};
       else tlp.address = {32'd0, dword[2][31:2], 2'b00};
     end

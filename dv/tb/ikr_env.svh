@@ -28,6 +28,7 @@ class ikr_env;
   localparam bit [15:0] PortMsiBase = 16'h050;
   localparam bit [15:0] PortMsiLimit = 16'h058;
   localparam bit [31:0] ControlEnable = 32'h0000_0221;
+  localparam bit [IdWidth-1:0] RequesterId[PortCount] = '{16'h0010, 16'h0011};
 
   ikr_cfg_t cfg;
   virtual ikr_pipe_if pipe_vif[PortCount];
@@ -71,6 +72,12 @@ class ikr_env;
       partner[p] =
           new($sformatf("partner%0d", p), p, knobs[p], downstream[p], completer[p], requester[p]);
       partner[p].fec_enable = cfg.fec_enable;
+      partner[p].expected_link_number = 8'(p);
+      partner[p].expected_credit[ClassPosted] = '{header: 8'd64, data: 12'd1856};
+      partner[p].expected_credit[ClassNonPosted] = '{header: 8'd32, data: 12'd32};
+      partner[p].expected_credit[ClassCpl] = '0;
+      requester[p].check_completer = 1;
+      requester[p].expected_completer = RequesterId[p];
       phy[p] = new($sformatf("phy%0d", p), pipe_vif[p], downstream[p], upstream[p], partner[p]);
 
       // Channel and PHY knobs from the command line
@@ -133,7 +140,7 @@ class ikr_env;
       write_wide(port_register(p, PortDmaLimit), DmaLimit);
       write_wide(port_register(p, PortMsiBase), MsiBase);
       write_wide(port_register(p, PortMsiLimit), MsiLimit);
-      write_register(port_register(p, PortIdentity), {8'd0, 8'(p), 16'h0000});
+      write_register(port_register(p, PortIdentity), {8'd0, 8'(p), RequesterId[p]});
     end
     write_wide(RegConfigBase, ConfigBase);
     if (enable)
@@ -188,8 +195,19 @@ class ikr_env;
     ok = 0;
   endtask
 
-  // Model-side summary for the log
+  // Model-side summary for the log; link-level faults of the design count as errors
   function void report();
+    for (int p = 0; p < PortCount; p++) begin
+      if (phy[p].misaligned_beats != 0)
+        error($sformatf("port %0d sent %0d valid beats outside a flit", p, phy[p].misaligned_beats
+              ));
+      if (partner[p].replay_tx.stale_acks != 0)
+        error($sformatf(
+              "port %0d sent %0d acks outside [A - 1, S - 1] in good flits",
+              p,
+              partner[p].replay_tx.stale_acks
+              ));
+    end
     for (int p = 0; p < PortCount; p++)
     $display(
         "port %0d partner: state %s, sent %0d payload flits (%0d resent), received %0d (%0d duplicate, %0d uncorrectable, %0d corrected), NAKs %0d sent %0d received, %0d TLPs in",

@@ -374,6 +374,149 @@ class ikr_tests;
   endtask
 
   // A name ending in _noisy runs the same test over noisy channels with receive gaps
+  // Configuration writes and reads through the configuration window, one DW each
+  task host_config();
+    bit ok;
+    int unsigned count;
+    ikr_axi_transfer writes[$];
+    ikr_axi_transfer reads[$];
+    bit [27:0] offsets[$];
+    bit [31:0] values[$];
+    int ports[$];
+    bring_up(ok);
+    if (!ok) return;
+    if (!$value$plusargs("count=%d", count)) count = 8;
+    for (int p = 0; p < PortCount; p++)
+      for (int unsigned i = 0; i < count; i++) begin
+        bit [27:0] offset;
+        bit [31:0] value;
+        bit [AddrWidth-1:0] address;
+        ikr_bytes_t data;
+        ikr_axi_transfer transfer;
+        offset  = {8'd1, 5'(i), 3'(i % 8), 10'($urandom_range(1023)), 2'b00};
+        value   = $urandom;
+        address = ikr_env::ConfigBase | (AddrWidth'(p) << 28) | AddrWidth'(offset);
+        for (int k = 0; k < 4; k++) data.push_back(value[8*k+:8]);
+        transfer = env.host.write(address, data, 8'(32 + p));
+        transfer.size = 3'd2;
+        writes.push_back(transfer);
+        offsets.push_back(offset);
+        values.push_back(value);
+        ports.push_back(p);
+      end
+    // AXI keeps no order between AW and AR, so the reads follow the last B
+    env.wait_host_idle(100000, ok);
+    foreach (offsets[i]) begin
+      ikr_axi_transfer transfer;
+      transfer = env.host.read(
+          ikr_env::ConfigBase | (AddrWidth'(ports[i]) << 28) | AddrWidth'(offsets[i]),
+          4,
+          8'(32 + ports[i])
+      );
+      transfer.size = 3'd2;
+      reads.push_back(transfer);
+    end
+    env.wait_host_idle(100000, ok);
+    if (!ok)
+      error($sformatf("%0d configuration accesses without a response", env.host.outstanding));
+    foreach (writes[i]) begin
+      bit [31:0] seen;
+      if (!writes[i].done || !reads[i].done) continue;
+      if (writes[i].resp != AxiRespOkay)
+        error($sformatf("CfgWr %07h answered %0d", offsets[i], writes[i].resp));
+      if (reads[i].resp != AxiRespOkay)
+        error($sformatf("CfgRd %07h answered %0d", offsets[i], reads[i].resp));
+      for (int k = 0; k < 4 && k < reads[i].data.size(); k++) seen[8*k+:8] = reads[i].data[k];
+      if (seen != values[i])
+        error($sformatf(
+              "port %0d CfgRd %07h returned %08h after a write of %08h",
+              ports[i],
+              offsets[i],
+              seen,
+              values[i]
+              ));
+    end
+
+    // Each CfgWr and CfgRd reached the partner once, with the port's requester ID
+    for (int p = 0; p < PortCount; p++) begin
+      int unsigned cfg_writes;
+      int unsigned cfg_reads;
+      foreach (env.completer[p].requests[i]) begin
+        ikr_tlp tlp = env.completer[p].requests[i];
+        if (tlp.requester_id != ikr_env::RequesterId[p])
+          error($sformatf(
+                "port %0d %s carries requester ID %04h", p, tlp.describe(), tlp.requester_id));
+        if (tlp.kind == KindCfgWrite) cfg_writes++;
+        if (tlp.kind == KindCfgRead) cfg_reads++;
+      end
+      if (cfg_writes != count || cfg_reads != count)
+        error($sformatf(
+              "port %0d partner saw %0d CfgWr and %0d CfgRd, host sent %0d of each",
+              p,
+              cfg_writes,
+              cfg_reads,
+              count
+              ));
+    end
+  endtask
+
+  // Partner DMA reads return the AXI memory, completions consistent and from the port's ID
+  task dma_read();
+    bit ok;
+    int unsigned count;
+    ikr_tlp requests[PortCount][$];
+    bring_up(ok);
+    if (!ok) return;
+    if (!$value$plusargs("count=%d", count)) count = 40;
+    for (int p = 0; p < PortCount; p++)
+      for (int unsigned i = 0; i < count; i++) begin
+        bit [AddrWidth-1:0] address;
+        int unsigned bytes;
+        bytes = $urandom_range(512, 1);
+        address = ikr_env::DmaBase + AddrWidth'(4096 * i) +
+            AddrWidth'($urandom_range(4096 - bytes));
+        requests[p].push_back(env.requester[p].read(address, bytes, i, 1'($urandom_range(1)), 0));
+      end
+    for (int unsigned i = 0; i < 40000; i++) begin
+      if (env.requester[0].reads_outstanding() == 0 && env.requester[1].reads_outstanding() == 0)
+        break;
+      @(posedge env.pipe_vif[0].clk);
+    end
+    for (int p = 0; p < PortCount; p++) begin
+      if (env.requester[p].reads_outstanding() != 0)
+        error($sformatf(
+              "port %0d: %0d DMA reads without completion", p, env.requester[p].reads_outstanding()
+              ));
+      foreach (env.requester[p].finished[i]) begin
+        ikr_tlp request = env.requester[p].finished[i].request;
+        int unsigned first;
+        int unsigned bytes;
+        ikr_completer::read_span(request, first, bytes);
+        if (env.requester[p].finished[i].failed) continue;
+        foreach (env.requester[p].finished[i].data[k])
+        if (env.requester[p].finished[i].data[k] != env.memory[p].read_byte(
+                request.address + AddrWidth'(first + k)
+            )) begin
+          error($sformatf(
+                "port %0d DMA read %s byte %0d is %02h, memory holds %02h",
+                p,
+                request.describe(),
+                k,
+                env.requester[p].finished[i].data[k],
+                env.memory[p].read_byte(
+                    request.address + AddrWidth'(first + k)
+                )
+                ));
+          break;
+        end
+      end
+      if (env.requester[p].finished.size() != count)
+        error($sformatf(
+              "port %0d: %0d of %0d DMA reads finished", p, env.requester[p].finished.size(), count
+              ));
+    end
+  endtask
+
   task run(string name);
     if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_noisy") begin
       for (int p = 0; p < PortCount; p++) begin
@@ -390,6 +533,8 @@ class ikr_tests;
       "dma_write": dma_write();
       "host_read": host_read();
       "model_loopback": model_loopback();
+      "host_config": host_config();
+      "dma_read": dma_read();
       default: error({"unknown test ", name});
     endcase
   endtask
