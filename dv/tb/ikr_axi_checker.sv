@@ -1,4 +1,6 @@
 // AXI4 protocol checker on one request and response struct pair
+`timescale 1ns / 1ps
+
 module ikr_axi_checker
   import ikr_pkg::*;
 #(
@@ -55,7 +57,7 @@ module ikr_axi_checker
       fail($sformatf("%s LOCK, QOS, REGION or PROT bits set", channel));
     first = longint'(ax.addr) & ~longint'(63);
     last  = first + 64 * (longint'(ax.len) + 1) - 1;
-    if (first / PageBytes != last / PageBytes)
+    if (first / longint'(PageBytes) != last / longint'(PageBytes))
       fail($sformatf("%s at %016h LEN %0d crosses 4 KB", channel, ax.addr, ax.len));
     if (ax.addr[1:0] != 2'b00) fail($sformatf("%s address %016h not DW aligned", channel, ax.addr));
   endfunction
@@ -73,7 +75,9 @@ module ikr_axi_checker
     end
   endfunction
 
-  // Transfers of this edge
+  // Transfers of this edge. The monitor state is updated in order within one edge, so the
+  // blocking assignments are intended.
+  // verilator lint_off BLKSEQ
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) clear();
     else begin
@@ -127,6 +131,8 @@ module ikr_axi_checker
       end
     end
   end
+
+  // verilator lint_on BLKSEQ
 
   // Nothing accepted or offered by the design in reset
   int unsigned reset_cycles;

@@ -1,20 +1,10 @@
 // Scoreboard of the top-level tests: delivery, data, ordering and invariants
 
-// One host MMIO or configuration request as the tests issued it
-class ikr_host_request;
-  int port;
-  bit config_space;
-  ikr_axi_transfer transfer;
-  bit [BeatBytes-1:0] strobe[$];  // per beat, after masking to the burst's bytes
-  ikr_tlp expected[$];  // TLPs the host bridge chapter gives for it
-  int unsigned tlp_end;  // MWr count of the port up to and including this write
-  int unsigned mwr_needed;  // MWr of the port that must precede this read
-  bit ar_seen;
-endclass
+typedef class ikr_host_request;
 
+// Monitor snapshots of the AXI structs and port numbers are read only in part.
+// verilator lint_off UNUSEDSIGNAL
 class ikr_scoreboard;
-  localparam int unsigned IdCount = 2 ** AxiIdWidth;
-
   ikr_env env;
   int unsigned max_payload[PortCount];
   int unsigned max_read[PortCount];
@@ -32,8 +22,8 @@ class ikr_scoreboard;
 
   // Partner requests and their AXI side
   ikr_tlp dma_reads[PortCount][$];
-  int unsigned write_base[PortCount];  // index of the epoch's first partner write
-  int unsigned read_base[PortCount];
+  int unsigned write_base[PortCount];
+  bit [7:0] epoch_memory[PortCount][bit [AddrWidth-1:0]];  // AXI memory when the epoch began  // index of the epoch's first partner write
   int unsigned aw_count[PortCount];
   int unsigned w_beat[PortCount];
   int unsigned w_burst[PortCount];
@@ -63,8 +53,8 @@ class ikr_scoreboard;
   int unsigned errors;
   bit stopped;
 
-  function new(ikr_env env);
-    this.env = env;
+  function new(ikr_env environment);
+    env = environment;
     for (int p = 0; p < PortCount; p++) begin
       max_payload[p] = 512;
       max_read[p] = 512;
@@ -96,13 +86,13 @@ class ikr_scoreboard;
         address >= longint'(transfer.address) + longint'(transfer.bytes))
       return 1'b0;
     beat = int'((address >> 6) - (longint'(transfer.address) >> 6));
-    if (beat < transfer.strobe_mask.size()) return transfer.strobe_mask[beat][address%64];
+    if (beat < transfer.strobe_mask.size()) return transfer.strobe_mask[beat][6'(address)];
     offset = address - longint'(transfer.address);
     return offset < longint'(transfer.bytes);
   endfunction
 
   // MWr TLPs of one MMIO write (Host AXI4 slave, MMIO writes)
-  static function void split_write(ikr_axi_transfer transfer, int unsigned max_payload,
+  static function void split_write(ikr_axi_transfer transfer, int unsigned payload_limit,
                                    ref ikr_tlp tlps[$]);
     longint unsigned first;
     longint unsigned last;
@@ -111,10 +101,10 @@ class ikr_scoreboard;
     burst_range(transfer, first, last);
     for (longint unsigned dword = first & ~longint'(3); dword <= last; dword += 4) begin
       bit [3:0] enables;
-      for (int k = 0; k < 4; k++) enables[k] = byte_strobe(transfer, dword + k);
+      for (int k = 0; k < 4; k++) enables[k] = byte_strobe(transfer, dword + longint'(k));
 
       // Ends before this DW
-      if (tlp != null && (enables == 4'h0 || dword % max_payload == 0)) begin
+      if (tlp != null && (enables == 4'h0 || dword % longint'(payload_limit) == 0)) begin
         tlps.push_back(tlp);
         tlp = null;
       end
@@ -130,7 +120,7 @@ class ikr_scoreboard;
       end else tlp.last_be = enables;
       tlp.length++;
       for (int k = 0; k < 4; k++) begin
-        longint index = longint'(dword + k) - longint'(transfer.address);
+        longint index = longint'(dword + longint'(k)) - longint'(transfer.address);
         tlp.payload.push_back(enables[k] ? transfer.data[int'(index)] : 8'h00);
       end
 
@@ -144,7 +134,7 @@ class ikr_scoreboard;
   endfunction
 
   // MRd TLPs of one MMIO read (Host AXI4 slave, Reads)
-  static function void split_read(ikr_axi_transfer transfer, int unsigned max_read,
+  static function void split_read(ikr_axi_transfer transfer, int unsigned read_limit,
                                   ref ikr_tlp tlps[$]);
     longint unsigned first;
     longint unsigned last;
@@ -154,7 +144,7 @@ class ikr_scoreboard;
     while (start <= last) begin
       longint unsigned stop;
       ikr_tlp tlp = new();
-      stop = ((start / max_read) + 1) * max_read - 1;
+      stop = ((start / longint'(read_limit)) + 1) * longint'(read_limit) - 1;
       if (stop > last) stop = last;
       tlp.kind = KindMemRead;
       tlp.address = AddrWidth'(start & ~longint'(3));
@@ -205,13 +195,6 @@ class ikr_scoreboard;
     return request;
   endfunction
 
-  // Bits 27:0 of configuration DW2 as the TLP headers chapter lays it out, which is the form the
-  // partner model keeps as the address of a configuration request
-  static function bit [27:0] config_wire(bit [27:0] offset);
-    bit [31:0] dword = {offset[27:20], offset[19:15], offset[14:12], 4'd0, offset[11:2], 2'b00};
-    return dword[27:0];
-  endfunction
-
   // One DW of configuration space; lanes of the DW at offset
   function ikr_host_request config_write(int port, bit [27:0] offset, bit [31:0] value,
                                          bit [3:0] enables, bit [AxiIdWidth-1:0] id);
@@ -228,7 +211,7 @@ class ikr_scoreboard;
     request.transfer.size = 3'd2;
     request.transfer.strobe_mask.push_back(mask);
     tlp.kind = KindCfgWrite;
-    tlp.address = AddrWidth'(config_wire(offset));
+    tlp.address = AddrWidth'({offset[27:2], 2'b00});
     tlp.length = 1;
     tlp.first_be = enables;
     tlp.last_be = 4'h0;
@@ -247,7 +230,7 @@ class ikr_scoreboard;
         env.host.read(ikr_env::ConfigBase + AddrWidth'({port[0], offset[27:2], 2'b00}), 4, id);
     request.transfer.size = 3'd2;
     tlp.kind = KindCfgRead;
-    tlp.address = AddrWidth'(config_wire(offset));
+    tlp.address = AddrWidth'({offset[27:2], 2'b00});
     tlp.length = 1;
     tlp.first_be = 4'hF;
     tlp.last_be = 4'h0;
@@ -287,6 +270,7 @@ class ikr_scoreboard;
     b_cycle[port].delete();
     aw_cycle[port].delete();
     requests_seen[port] = env.completer[port].requests.size();
+    epoch_memory[port]  = env.memory[port].memory;
     resync_owed(port);
     mark(port);
   endfunction
@@ -367,7 +351,7 @@ class ikr_scoreboard;
       if (write != null) begin
         longint unsigned base = (longint'(write.address) & ~longint'(63)) + 64 * w_beat[port];
         for (int k = 0; k < 64; k++) begin
-          longint unsigned address = base + k;
+          longint unsigned address = base + longint'(k);
           int index = int'(address - longint'(write.address));
           bit expected = index >= 0 && index < write.payload.size() && ikr_completer::byte_enabled(
               write, index
@@ -515,9 +499,9 @@ class ikr_scoreboard;
     completions_seen[port] = completer.completions_sent;
   endfunction
 
-  // Requester ID the tests give both ports
+  // Requester ID the environment gives each port
   function bit [IdWidth-1:0] design_id(int port);
-    return 16'h0000;
+    return ikr_env::RequesterId[port];
   endfunction
 
   // Start the mirror again from the partner's queue as it stands
@@ -646,8 +630,10 @@ class ikr_scoreboard;
       if (!transfer.done)
         error($sformatf("port %0d write to %016h has no B", port, transfer.address));
       if (transfer.done && transfer.resp == AxiRespDecerr) continue;
-      if (transfer.done && transfer.resp == AxiRespSlverr) begin
-        if (!allow_drops && !allow_refused)
+      // Containment may cut a write after some of its MWr left, so with drops allowed an
+      // SLVERR write may still have sent a prefix of its TLPs
+      if (transfer.done && transfer.resp == AxiRespSlverr && !allow_drops) begin
+        if (!allow_refused)
           error($sformatf("port %0d write to %016h answered SLVERR", port, transfer.address));
         continue;
       end
@@ -796,12 +782,16 @@ class ikr_scoreboard;
       ikr_completer::read_span(request, first, count);
       for (int unsigned k = 0; k < count; k++) begin
         bit [AddrWidth-1:0] address = request.address + AddrWidth'(first + k);
-        bit [7:0] want = ikr_axi_memory::fill_byte(address);
+        bit [7:0] want = epoch_memory[port].exists(
+            address
+        ) ? epoch_memory[port][address] : ikr_axi_memory::fill_byte(
+            address
+        );
         bit [7:0] got = env.requester[port].finished[i].data[k];
         bit later_match = 0;
 
         // Every earlier write is seen; a later one may pass the read, as posted writes may
-        for (int unsigned w = 0; w < env.requester[port].writes.size(); w++) begin
+        for (int unsigned w = write_base[port]; w < env.requester[port].writes.size(); w++) begin
           ikr_tlp write = env.requester[port].writes[w];
           int index = int'(address - write.address);
           if (index < 0 || index >= write.payload.size() || !ikr_completer::byte_enabled(
@@ -845,3 +835,19 @@ class ikr_scoreboard;
             ));
   endfunction
 endclass
+
+// verilator lint_on UNUSEDSIGNAL
+
+// One host MMIO or configuration request as the tests issued it. It lives beside the
+// scoreboard, its only user, rather than in a file of its own.
+// verilator lint_off DECLFILENAME
+class ikr_host_request;
+  int port;
+  bit config_space;
+  ikr_axi_transfer transfer;
+  ikr_tlp expected[$];  // TLPs the host bridge chapter gives for it
+  int unsigned tlp_end;  // MWr count of the port up to and including this write
+  int unsigned mwr_needed;  // MWr of the port that must precede this read
+  bit ar_seen;
+endclass
+// verilator lint_on DECLFILENAME

@@ -1,6 +1,10 @@
 // Error injection, containment and recovery tests
 
+// Port numbers and status words are read only in part.
+// verilator lint_off UNUSEDSIGNAL
 class ikr_tests_errors extends ikr_tests_traffic;
+  // Error numbers of the errors chapter, kept apart from the design's package on purpose
+  // verilator lint_off VARHIDDEN
   localparam int unsigned ErrMalformed = 0;
   localparam int unsigned ErrUnexpectedCpl = 1;
   localparam int unsigned ErrCplLength = 2;
@@ -11,6 +15,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
   localparam int unsigned ErrAdmissionTimeout = 8;
   localparam int unsigned ErrSurpriseLinkDown = 10;
   localparam int unsigned ErrRecovery = 14;
+  // verilator lint_on VARHIDDEN
   localparam int unsigned ResponseBound = 2000;
   localparam int unsigned WindowCycles = 12000;
   localparam int unsigned LongWindowCycles = 74000;
@@ -18,8 +23,8 @@ class ikr_tests_errors extends ikr_tests_traffic;
   localparam int unsigned HealthyPort = 1;
   localparam bit [IdWidth-1:0] StrangerId = 16'h00F0;
 
-  function new(ikr_env env);
-    super.new(env);
+  function new(ikr_env environment);
+    super.new(environment);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -47,9 +52,9 @@ class ikr_tests_errors extends ikr_tests_traffic;
     bit [31:0] status;
     longint unsigned start = env.host.cycle;
     ok = 0;
-    while (env.host.cycle - start < max_cycles) begin
+    while (env.host.cycle - start < longint'(max_cycles)) begin
       read_port(port, ikr_env::PortLinkStatus, status);
-      if (status & StatusContained) begin
+      if ((status & StatusContained) != 0) begin
         ok   = 1;
         seen = env.host.cycle;
         return;
@@ -70,13 +75,13 @@ class ikr_tests_errors extends ikr_tests_traffic;
     if (value[15:0] == 0) error($sformatf("port %0d ERROR_COUNT%0d is zero", port, error_number));
     read_port(port, ikr_env::PortLinkStatus, value);
     if (header == null) begin
-      if (value & StatusHeaderLogValid)
+      if ((value & StatusHeaderLogValid) != 0)
         error($sformatf(
               "port %0d header log filled by error %0d, which carries no header", port, error_number
               ));
       return;
     end
-    if (!(value & StatusHeaderLogValid)) begin
+    if ((value & StatusHeaderLogValid) == 0) begin
       error($sformatf("port %0d HEADER_LOG_VALID clear after error %0d", port, error_number));
       return;
     end
@@ -102,7 +107,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
     longint unsigned bytes = sb.tx_payload_bytes[port] + sb.rx_payload_bytes[port];
     for (int i = 0; i < sb.host_reads[port].size(); i++) begin
       ikr_axi_transfer read = sb.host_reads[port][i].transfer;
-      if (read.done && read.finished >= from && read.finished < to) bytes += read.bytes;
+      if (read.done && read.finished >= from && read.finished < to) bytes += longint'(read.bytes);
     end
     return bytes;
   endfunction
@@ -155,13 +160,22 @@ class ikr_tests_errors extends ikr_tests_traffic;
     end
     $display("MEASURE containment_responses_port%0d %0d cycles %0d", port,
              last > contained ? last - contained : 0, ResponseBound);
-    if (last > contained + ResponseBound)
+    if (last > contained + longint'(ResponseBound))
       error($sformatf(
             "port %0d: last of %0d open responses came %0d cycles after containment",
             port,
             open.size(),
             last - contained
             ));
+  endtask
+
+  task report_port(int port);
+    bit [31:0] link;
+    bit [31:0] status;
+    read_port(port, ikr_env::PortLinkStatus, link);
+    read_port(port, ikr_env::PortErrorStatus, status);
+    $display("port %0d: LINK_STATUS %08h ERROR_STATUS %04h, partner %s, %0d L0 entries", port,
+             link, status[15:0], env.partner[port].state.name(), env.partner[port].l0_entries);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -192,7 +206,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
     ok = 0;
     for (int i = 0; i < 400; i++) begin
       read_port(port, ikr_env::PortLinkStatus, status);
-      if (!(status & StatusContained)) begin
+      if ((status & StatusContained) == 0) begin
         ok = 1;
         break;
       end
@@ -315,6 +329,8 @@ class ikr_tests_errors extends ikr_tests_traffic;
     longint unsigned contained;
     ikr_tlp header;
     int unsigned window = long_window ? LongWindowCycles : WindowCycles;
+    int unsigned traffic_weight;
+    bit measured;
     bring_up(ok);
     if (!ok) return;
     backpressure();
@@ -324,24 +340,35 @@ class ikr_tests_errors extends ikr_tests_traffic;
       host_read_window[FaultyPort] = 8;
     end
     if (kind == "silent_partner") host_read_window[FaultyPort] = 40;
+    traffic_weight = long_window ? 4 : 12;
     if (kind == "wrong_length_cpl") read_bytes_max = 4096;
     for (int p = 0; p < PortCount; p++) begin
-      host_write_window[p] = 12;
-      dma_write_window[p]  = 12;
+      host_write_window[p] = traffic_weight;
+      dma_write_window[p]  = traffic_weight;
     end
     start_traffic();
     env.wait_cycles(3000);
-    measure_port(HealthyPort, window, rate_before);
+    measure_port(HealthyPort, WindowCycles, rate_before);
 
-    // Error, containment and the response bound
+    // Error, containment and the response bound. A long window starts at the injection, because
+    // an admission timeout costs the other port its AR channel before containment.
     inject(kind, header);
+    measured = 0;
+    if (long_window)
+      fork
+        begin
+          measure_port(HealthyPort, window, after);
+          measured = 1;
+        end
+      join_none
     wait_contained(FaultyPort, detect_cycles, ok, contained);
     if (!ok) begin
       traffic_on = 0;
       return;
     end
     check_responses(FaultyPort, contained);
-    measure_port(HealthyPort, window, after);
+    if (long_window) wait (measured);
+    else measure_port(HealthyPort, window, after);
     $display("MEASURE %s_healthy_port_rate %.1f percent_of_before 95", kind,
              rate_before > 0 ? 100.0 * after / rate_before : 0.0);
     if (after < 0.95 * rate_before)
@@ -375,6 +402,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
     port_traffic[FaultyPort] = 1;
     env.wait_cycles(10000);
     stop_traffic(ok);
+    report_port(FaultyPort);
     check_all();
   endtask
 
@@ -400,7 +428,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
     read_port(FaultyPort, PortErrorCount + 16'(4 * ErrUnexpectedCpl), value);
     $display("port %0d: %0d unexpected completions after the short one", FaultyPort, value[15:0]);
     read_port(FaultyPort, ikr_env::PortLinkStatus, value);
-    if (value & StatusContained) error("a completion length error contained the port");
+    if ((value & StatusContained) != 0) error("a completion length error contained the port");
 
     // Exactly one read failed; every other read returned its data
     for (int i = 0; i < sb.host_reads[FaultyPort].size(); i++)
@@ -448,7 +476,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
             FaultyPort,
             count_after[15:0] - count_before[15:0]
             ));
-    if (status & StatusContained) error("recovery contained the port");
+    if ((status & StatusContained) != 0) error("recovery contained the port");
     check_all();
   endtask
 
@@ -471,3 +499,4 @@ class ikr_tests_errors extends ikr_tests_traffic;
     endcase
   endtask
 endclass
+// verilator lint_on UNUSEDSIGNAL

@@ -1,5 +1,7 @@
 // Throughput and latency measurements
 
+// PIPE and link control snapshots are read only in part.
+// verilator lint_off UNUSEDSIGNAL
 class ikr_tests_perf extends ikr_tests_errors;
   localparam int unsigned RawBytesPerCycle = BeatBytes;
   localparam int unsigned WarmupCycles = 4000;
@@ -15,8 +17,8 @@ class ikr_tests_perf extends ikr_tests_errors;
   longint unsigned rx_payload_last[PortCount][$];
   longint unsigned dma_aw_valid[PortCount][$];
 
-  function new(ikr_env env);
-    super.new(env);
+  function new(ikr_env environment);
+    super.new(environment);
   endfunction
 
   // Payload flits on both PIPE directions, host AW accepts and DMA AW offers
@@ -204,3 +206,4 @@ class ikr_tests_perf extends ikr_tests_errors;
     endcase
   endtask
 endclass
+// verilator lint_on UNUSEDSIGNAL

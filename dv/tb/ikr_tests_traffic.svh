@@ -4,6 +4,8 @@
 bit ikr_hold_rst_n;
 bit ikr_hold_presetn;
 
+// Port numbers are ints used as indices, so their upper bits go unread.
+// verilator lint_off UNUSEDSIGNAL
 class ikr_tests_traffic;
   // Address regions inside each window
   localparam bit [AddrWidth-1:0] WriteRegion = 64'h0000_0000;
@@ -17,14 +19,11 @@ class ikr_tests_traffic;
   localparam bit [15:0] PortMask = 16'h028;
   localparam bit [15:0] PortCplTimeout = 16'h00C;
   localparam bit [15:0] PortStarvation = 16'h010;
-  localparam bit [15:0] PortFloodLimit = 16'h024;
   localparam bit [15:0] PortRecoveryRun = 16'h020;
-  localparam bit [15:0] PortPostedDropped = 16'h038;
   localparam bit [15:0] PortHeaderLog = 16'h070;
   localparam bit [15:0] PortErrorCount = 16'h080;
   localparam bit [31:0] ControlSoftReset = 32'h0000_0002;
   localparam bit [31:0] StatusContained = 32'h0000_0020;
-  localparam bit [31:0] StatusQuiesced = 32'h0000_0040;
   localparam bit [31:0] StatusHeaderLogValid = 32'h0000_0080;
 
   ikr_env env;
@@ -50,9 +49,9 @@ class ikr_tests_traffic;
   ikr_host_request check_writes[PortCount][$];
   ikr_host_request check_reads[PortCount][$];
 
-  function new(ikr_env env);
-    this.env = env;
-    sb = new(env);
+  function new(ikr_env environment);
+    env = environment;
+    sb  = new(environment);
     for (int p = 0; p < PortCount; p++) begin
       port_traffic[p] = 1;
       host_write_window[p] = 8;
@@ -146,7 +145,7 @@ class ikr_tests_traffic;
   function void sparse_strobes(bit [AddrWidth-1:0] address, int unsigned bytes,
                                ref bit [BeatBytes-1:0] strobe[$]);
     longint unsigned first = longint'(address) & ~longint'(3);
-    longint unsigned last = longint'(address) + bytes - 1;
+    longint unsigned last = longint'(address) + longint'(bytes) - 1;
     int unsigned beats = int'((last >> 6) - (longint'(address) >> 6)) + 1;
     bit [3:0] previous = 4'h0;
     bit [3:0] enables;
@@ -163,7 +162,7 @@ class ikr_tests_traffic;
       else enables = 4'hF >> $urandom_range(3, 1);
 
       // A lone partial DW must not be followed by a run
-      strobe[beat][dword%64+:4] = enables;
+      strobe[beat][6'(dword)+:4] = enables;
       previous = (previous == 4'h0 && enables != 4'hF && enables != 4'h0 &&
                   !(enables inside {4'hE, 4'hC, 4'h8})) ? 4'h1 : enables;
     end
@@ -204,7 +203,7 @@ class ikr_tests_traffic;
     ikr_host_request written[$];
     for (int i = 0; i < config_written[port].size(); i++)
     if (config_written[port][i].transfer.done) written.push_back(config_written[port][i]);
-    if (written.size() != 0 && $urandom_range(1)) begin
+    if (written.size() != 0 && $urandom_range(1) != 0) begin
       ikr_host_request write = written[$urandom_range(written.size()-1)];
       offset = write.transfer.address[27:0];
       return sb.config_read(port, offset, port_id(port));
@@ -248,7 +247,7 @@ class ikr_tests_traffic;
   function void random_dma_read(int port);
     int unsigned bytes = $urandom_range(512, 1);
     bit ido = $urandom_range(999) < ido_rate;
-    bit [AddrWidth-1:0] base = ikr_env::DmaBase + ((ido || $urandom_range(
+    bit [AddrWidth-1:0] base = ikr_env::DmaBase + ((ido || 0 != $urandom_range(
         1
     )) ? ReadRegion : WriteRegion);
     void'(sb.dma_read(
@@ -326,11 +325,11 @@ class ikr_tests_traffic;
     end
     if (check_writes[port].size() < 2) begin
       int unsigned bytes = $urandom_range(256, 1);
-      bit [AddrWidth-1:0] address = ikr_env::MmioBase[port] + CheckRegion + AddrWidth'(PageBytes *
-      check_sequence[port]++
-      ) + AddrWidth'($urandom_range(
+      bit [AddrWidth-1:0] address = ikr_env::MmioBase[port] + CheckRegion +
+          AddrWidth'(PageBytes * check_sequence[port]) + AddrWidth'($urandom_range(
           PageBytes - bytes
       ));
+      check_sequence[port] += 1;
       check_writes[port].push_back(sb.host_write(port, address, random_bytes(bytes), port_id(port)
                                    ));
     end
@@ -422,6 +421,7 @@ class ikr_tests_traffic;
     start_traffic();
     env.wait_cycles(cycles);
     stop_traffic(ok);
+    if (!ok) $display("traffic did not drain; checking what arrived");
     check_all(allow_drops);
   endtask
 
@@ -539,7 +539,7 @@ class ikr_tests_traffic;
       for (int p = 0; p < PortCount; p++)
       void'(sb.host_read(
           p,
-          ikr_env::MmioBase[p] + ReadRegion + AddrWidth'(PageBytes * (32 * round + r)),
+          ikr_env::MmioBase[p] + ReadRegion + AddrWidth'(PageBytes * unsigned'(32 * round + r)),
           1024,
           port_id(
               p)
@@ -953,3 +953,4 @@ class ikr_tests_traffic;
     endcase
   endtask
 endclass
+// verilator lint_on UNUSEDSIGNAL
