@@ -156,12 +156,15 @@ class ikr_completer;
 
   function void misbehave(ikr_tlp cpl, longint unsigned due);
     if ($urandom_range(9999) < knobs.duplicate_cpl_rate) queue(cpl.copy(), due + 1);
-    if ($urandom_range(9999) < knobs.wrong_length_cpl_rate) begin
-      cpl.length += 1;
-      cpl.payload.push_back(8'hEE);
-      cpl.payload.push_back(8'hEE);
-      cpl.payload.push_back(8'hEE);
-      cpl.payload.push_back(8'hEE);
+    // Byte count one DW short, length kept consistent with it
+    if ($urandom_range(9999) < knobs.wrong_length_cpl_rate && cpl.byte_count > 4) begin
+      int unsigned dwords;
+      cpl.byte_count -= 4;
+      dwords = (int'(cpl.lower_address[1:0]) + int'(cpl.byte_count) + 3) / 4;
+      if (int'(cpl.length) > dwords) begin
+        cpl.length = LengthWidth'(dwords);
+        while (cpl.payload.size() > 4 * dwords) void'(cpl.payload.pop_back());
+      end
     end
     if ($urandom_range(9999) < knobs.unexpected_cpl_rate) begin
       ikr_tlp stray = cpl.copy();

@@ -327,6 +327,10 @@ class ikr_link_partner;
   // Timers and completions that fell due
   function void poll(longint unsigned now);
     ikr_tlp tlp;
+    if (completer != null && knobs.flood_completions != 0 && state == PartnerL0) begin
+      completer.flood(knobs.flood_completions, knobs.flood_requester_id, now);
+      knobs.flood_completions = 0;
+    end
     if (completer != null) while (completer.pop_due(now, tlp)) send(tlp);
     if (requester != null) while (requester.pop_due(now, tlp)) send(tlp);
     if (state != PartnerL0) return;

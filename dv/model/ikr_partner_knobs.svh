@@ -16,6 +16,7 @@ class ikr_partner_knobs;
   int unsigned wrong_length_cpl_rate = 0;  // a completion with a wrong byte count and length
   bit ignore_credits = 1'b0;  // send past the design's credit limits
   int unsigned flood_completions = 0;  // small unexpected completions queued at once
+  bit [IdWidth-1:0] flood_requester_id;
   bit withhold_completions = 1'b0;  // never answer a request
   bit withhold_credits = 1'b0;  // advertise finite credit and never return it
   bit freeze_acks = 1'b0;  // keep sending the same ack

@@ -373,6 +373,132 @@ class ikr_tests;
       );
   endtask
 
+  // Error status of a port per the error chapter; returns the status word
+  task read_errors(int p, output bit [31:0] status, output bit contained,
+                   output bit [31:0] header0);
+    bit [31:0] link;
+    env.read_register(env.port_register(p, ikr_env::PortErrorStatus), status);
+    env.read_register(env.port_register(p, ikr_env::PortLinkStatus), link);
+    env.read_register(env.port_register(p, 16'h070), header0);
+    contained = link[5];
+  endtask
+
+  // One misbehaviour knob of the port 0 partner, seen in ERROR_STATUS; port 1 stays clean
+  task knob(string which);
+    bit ok;
+    int error_bit;
+    bit expect_contained;
+    bit [31:0] status;
+    bit contained;
+    bit [31:0] header0;
+    ikr_axi_transfer transfer;
+    ikr_bytes_t data;
+    bring_up(ok);
+    if (!ok) return;
+    expect_contained = 0;
+    unique case (which)
+      "malformed": begin
+        error_bit = ErrMalformed;
+        expect_contained = 1;
+        env.knobs[0].malformed_rate = 10000;
+        void'(env.requester[0].write(ikr_env::DmaBase, 64, 0));
+      end
+      "unexpected_cpl": begin
+        error_bit = ErrUnexpectedCpl;
+        env.knobs[0].unexpected_cpl_rate = 10000;
+        transfer = env.host.read(ikr_env::MmioBase[0], 256, 8'd0);
+      end
+      "duplicate_cpl": begin
+        error_bit = ErrUnexpectedCpl;
+        env.knobs[0].duplicate_cpl_rate = 10000;
+        transfer = env.host.read(ikr_env::MmioBase[0], 256, 8'd0);
+      end
+      "wrong_length": begin
+        error_bit = ErrCplLength;
+        env.knobs[0].wrong_length_cpl_rate = 10000;
+        transfer = env.host.read(ikr_env::MmioBase[0], 256, 8'd0);
+      end
+      "credit_overflow": begin
+        error_bit = ErrCreditOverflow;
+        expect_contained = 1;
+        env.knobs[0].ignore_credits = 1;
+        env.memory[0].ready_rate = 0;
+        for (int i = 0; i < 80; i++)
+        void'(env.requester[0].write(ikr_env::DmaBase + 64'(64 * i), 64, i));
+      end
+      "cpl_timeout": begin
+        error_bit = ErrCplTimeout;
+        env.knobs[0].withhold_completions = 1;
+        env.write_register(env.port_register(0, 16'h00C), 32'd50);
+        transfer = env.host.read(ikr_env::MmioBase[0], 64, 8'd0);
+      end
+      "cpl_flood": begin
+        error_bit = ErrCplFlood;
+        expect_contained = 1;
+        env.knobs[0].flood_requester_id = ikr_env::RequesterId[0];
+        env.knobs[0].flood_completions = 200;
+      end
+      "frozen_acks": begin
+        error_bit = ErrCreditStarvation;
+        expect_contained = 1;
+        env.knobs[0].freeze_acks = 1;
+        for (int i = 0; i < 200; i++) begin
+          data = random_bytes(512);
+          void'(env.host.write(ikr_env::MmioBase[0] + 64'(512 * i), data, 8'd1));
+        end
+      end
+      "withheld_credits": begin
+        error_bit = ErrCreditStarvation;
+        expect_contained = 1;
+        env.knobs[0].withhold_credits = 1;
+        for (int i = 0; i < 100; i++) begin
+          data = random_bytes(64);
+          void'(env.host.write(ikr_env::MmioBase[0] + 64'(64 * i), data, 8'd1));
+        end
+      end
+      "link_down": begin
+        error_bit = ErrSurpriseDown;
+        expect_contained = 1;
+        env.phy[0].link_down = 1;
+      end
+      default: begin
+        error({"unknown knob ", which});
+        return;
+      end
+    endcase
+
+    // Completion timeout is 50 us, starvation 10 us; AXI resumes for the credit overflow
+    env.wait_cycles(3000);
+    env.memory[0].ready_rate = 800;
+    env.wait_cycles(which == "cpl_timeout" ? 21000 : 5000);
+    read_errors(0, status, contained, header0);
+    if (!status[error_bit])
+      error($sformatf(
+            "knob %s: port 0 ERROR_STATUS %04h lacks bit %0d", which, status[15:0], error_bit));
+    if (contained != expect_contained)
+      error($sformatf(
+            "knob %s: port 0 CONTAINED %0d, expected %0d", which, contained, expect_contained));
+    $display(
+        "knob %s: partner sent P headers %0d against the design limit %0d, %0d AXI bytes written",
+        which, env.partner[0].header_consumed[ClassPosted],
+        env.partner[0].design_header_limit[ClassPosted], env.memory[0].writes.size());
+    if (which == "malformed" && header0[31:24] != 8'h7F)
+      error($sformatf(
+            "knob malformed: HEADER_LOG0 %08h, the failing TLP began with type 7f", header0));
+    if (transfer != null) begin
+      bit [1:0] want;
+      want = which inside {"wrong_length", "cpl_timeout"} ? AxiRespSlverr : AxiRespOkay;
+      if (!transfer.done) error($sformatf("knob %s: host read has no response", which));
+      else if (transfer.resp != want)
+        error($sformatf("knob %s: host read answered %0d, expected %0d", which, transfer.resp, want
+              ));
+    end
+    read_errors(1, status, contained, header0);
+    if (status[15:0] != 0 || contained)
+      error($sformatf(
+            "knob %s: port 1 ERROR_STATUS %04h, CONTAINED %0d", which, status[15:0], contained));
+  endtask
+
   // A name ending in _noisy runs the same test over noisy channels with receive gaps
   // Configuration writes and reads through the configuration window, one DW each
   task host_config();
@@ -535,7 +661,9 @@ class ikr_tests;
       "model_loopback": model_loopback();
       "host_config": host_config();
       "dma_read": dma_read();
-      default: error({"unknown test ", name});
+      default:
+      if (name.len() > 5 && name.substr(0, 4) == "knob_") knob(name.substr(5, name.len() - 1));
+      else error({"unknown test ", name});
     endcase
   endtask
 endclass
