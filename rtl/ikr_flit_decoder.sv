@@ -82,17 +82,22 @@ module ikr_flit_decoder
   // ---------------------------------------------------------------------------
   logic [FlitBeats-1:0][BeatWidth-1:0] flit_store;
   logic [SyndromeWidth-1:0] syndrome;
+  logic [FlitBeats-1:0][SyndromeWidth-1:0] syndrome_by_index;
   logic [SyndromeWidth-1:0] beat_syndrome;
   logic stored;
 
-  always_comb begin
-    unique case (beat_index)
-      2'd0: beat_syndrome = rs_syndrome_part(input_data, 0);
-      2'd1: beat_syndrome = rs_syndrome_part(input_data, BeatBytes);
-      2'd2: beat_syndrome = rs_syndrome_part(input_data, 2 * BeatBytes);
-      default: beat_syndrome = rs_syndrome_part(input_data, LastBeat * BeatBytes);
-    endcase
+  for (genvar beat = 0; beat < FlitBeats; beat++) begin : g_syndrome
+    ikr_rs_map #(
+        .First   (beat * BeatBytes),
+        .Count   (BeatBytes),
+        .Syndrome(1'b1)
+    ) u_syndrome (
+        .data  (input_data),
+        .result(syndrome_by_index[beat])
+    );
   end
+
+  assign beat_syndrome = syndrome_by_index[beat_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,7 +168,13 @@ module ikr_flit_decoder
   crc_t crc_computed;
   crc_t crc_received;
 
-  assign crc_computed = crc64_update(CrcInit, corrected_flit, CrcDataBytes);
+  ikr_crc64_map #(
+      .ByteCount(CrcDataBytes)
+  ) u_crc (
+      .state(CrcInit),
+      .data (corrected_flit[8*CrcDataBytes-1:0]),
+      .crc  (crc_computed)
+  );
   always_comb begin
     for (int k = 0; k < FlitCrcBytes; k++) begin
       crc_received[8*(FlitCrcBytes-1-k)+:8] = corrected_flit[8*(FlitCrcOffset+k)+:8];

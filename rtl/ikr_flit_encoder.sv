@@ -24,7 +24,7 @@ module ikr_flit_encoder
   localparam int unsigned LastBeat = FlitBeats - 1;
   localparam int unsigned LastBeatFirst = LastBeat * BeatBytes;
   localparam int unsigned CrcBeatOffset = FlitCrcOffset - LastBeatFirst;
-  localparam crc_t CrcAfterFirstBeatInit = crc64_update(CrcInit, '0, BeatBytes);
+  localparam crc_t CrcInitShifted = crc64_shift_bytes(CrcInit, BeatBytes);
 
   // ---------------------------------------------------------------------------
   // Stage 1: contributions of one beat
@@ -37,22 +37,40 @@ module ikr_flit_encoder
   logic [SyndromeWidth-1:0] part_parity;
 
   crc_t beat_crc;
+  crc_t full_beat_crc;
+  crc_t last_beat_crc;
+  logic [FlitBeats-1:0][SyndromeWidth-1:0] beat_parity_by_index;
   logic [SyndromeWidth-1:0] beat_parity;
 
-  always_comb begin
-    if (beat_index == 2'(LastBeat)) begin
-      beat_crc = crc64_update('0, FlitWidth'(beat_data), LastBeatCrcBytes);
-    end else begin
-      beat_crc = crc64_update('0, FlitWidth'(beat_data), BeatBytes);
-    end
+  ikr_crc64_map #(
+      .ByteCount(BeatBytes)
+  ) u_beat_crc (
+      .state('0),
+      .data (beat_data),
+      .crc  (full_beat_crc)
+  );
 
-    unique case (beat_index)
-      2'd0: beat_parity = rs_parity_part(beat_data, 0, BeatBytes);
-      2'd1: beat_parity = rs_parity_part(beat_data, BeatBytes, BeatBytes);
-      2'd2: beat_parity = rs_parity_part(beat_data, 2 * BeatBytes, BeatBytes);
-      default: beat_parity = rs_parity_part(beat_data, LastBeatFirst, LastBeatCrcBytes);
-    endcase
+  ikr_crc64_map #(
+      .ByteCount(LastBeatCrcBytes)
+  ) u_last_beat_crc (
+      .state('0),
+      .data (beat_data[8*LastBeatCrcBytes-1:0]),
+      .crc  (last_beat_crc)
+  );
+
+  for (genvar beat = 0; beat < FlitBeats; beat++) begin : g_parity
+    ikr_rs_map #(
+        .First   (beat * BeatBytes),
+        .Count   (beat == LastBeat ? LastBeatCrcBytes : BeatBytes),
+        .Syndrome(1'b0)
+    ) u_parity (
+        .data  (beat_data),
+        .result(beat_parity_by_index[beat])
+    );
   end
+
+  assign beat_crc = (beat_index == 2'(LastBeat)) ? last_beat_crc : full_beat_crc;
+  assign beat_parity = beat_parity_by_index[beat_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,7 +100,25 @@ module ikr_flit_encoder
   logic [1:0] fold_index;
   logic [BeatWidth-1:0] fold_data;
   crc_t crc_state;
+  crc_t crc_shifted_beat;
+  crc_t crc_shifted_last;
   logic [SyndromeWidth-1:0] parity_state;
+
+  ikr_crc64_map #(
+      .ByteCount(BeatBytes)
+  ) u_shift_beat (
+      .state(crc_state),
+      .data ('0),
+      .crc  (crc_shifted_beat)
+  );
+
+  ikr_crc64_map #(
+      .ByteCount(LastBeatCrcBytes)
+  ) u_shift_last (
+      .state(crc_state),
+      .data ('0),
+      .crc  (crc_shifted_last)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,13 +136,13 @@ module ikr_flit_encoder
     if (part_valid) begin
       fold_data <= part_data;
       if (part_index == '0) begin
-        crc_state    <= CrcAfterFirstBeatInit ^ part_crc;
+        crc_state    <= CrcInitShifted ^ part_crc;
         parity_state <= part_parity;
       end else begin
         if (part_index == 2'(LastBeat)) begin
-          crc_state <= crc64_update(crc_state, '0, LastBeatCrcBytes) ^ part_crc;
+          crc_state <= crc_shifted_last ^ part_crc;
         end else begin
-          crc_state <= crc64_update(crc_state, '0, BeatBytes) ^ part_crc;
+          crc_state <= crc_shifted_beat ^ part_crc;
         end
         parity_state <= parity_state ^ part_parity;
       end
@@ -118,14 +154,24 @@ module ikr_flit_encoder
   // ---------------------------------------------------------------------------
   logic [BeatWidth-1:0] crc_beat;
   logic [BeatWidth-1:0] wire_beat;
+  logic [SyndromeWidth-1:0] crc_parity;
   logic [SyndromeWidth-1:0] parity;
+
+  ikr_rs_map #(
+      .First   (FlitCrcOffset),
+      .Count   (FlitCrcBytes),
+      .Syndrome(1'b0)
+  ) u_crc_parity (
+      .data  (crc_beat),
+      .result(crc_parity)
+  );
 
   always_comb begin
     crc_beat = '0;
     for (int k = 0; k < FlitCrcBytes; k++) begin
       crc_beat[8*k+:8] = crc_state[8*(FlitCrcBytes-1-k)+:8];
     end
-    parity = parity_state ^ rs_parity_part(crc_beat, FlitCrcOffset, FlitCrcBytes);
+    parity = parity_state ^ crc_parity;
 
     wire_beat = fold_data;
     if (fold_index == 2'(LastBeat)) begin

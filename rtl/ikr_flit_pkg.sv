@@ -79,7 +79,6 @@ package ikr_flit_pkg;
 
   // Constant tables by flit byte position
   typedef logic [FlitBytes-1:0][7:0] ikr_byte_table_t;
-  typedef logic [FlitBytes-1:0][15:0] ikr_remainder_table_t;
 
   function automatic ikr_byte_table_t rs_alpha_table();
     ikr_byte_table_t table_value;
@@ -89,58 +88,116 @@ package ikr_flit_pkg;
     return table_value;
   endfunction
 
-  function automatic ikr_remainder_table_t rs_remainder_table();
-    ikr_remainder_table_t table_value;
-    for (int position = 0; position < FlitBytes; position++) begin
-      table_value[position] = rs_remainder(rs_degree(position));
-    end
-    return table_value;
-  endfunction
 
   localparam ikr_byte_table_t RsAlphaTable = rs_alpha_table();
-  localparam ikr_remainder_table_t RsRemainderTable = rs_remainder_table();
-
-  // Parity contribution of flit bytes [first, first + count) held in data, byte k at [8k+7:8k];
-  // codeword c high byte at [16c+15:16c+8], low byte at [16c+7:16c]
-  function automatic logic [SyndromeWidth-1:0] rs_parity_part(
-      logic [BeatWidth-1:0] data, int unsigned first, int unsigned count);
-    logic [SyndromeWidth-1:0] parity = '0;
-    int unsigned codeword;
-    for (int k = 0; k < int'(count); k++) begin
-      codeword = rs_codeword(first + k);
-      parity[16*codeword+8+:8] ^= gf_mul(data[8*k+:8], RsRemainderTable[first+k][15:8]);
-      parity[16*codeword+:8] ^= gf_mul(data[8*k+:8], RsRemainderTable[first+k][7:0]);
-    end
-    return parity;
-  endfunction
-
-  // Syndrome contribution of one beat: S1 at [16c+15:16c+8], S0 at [16c+7:16c]
-  function automatic logic [SyndromeWidth-1:0] rs_syndrome_part(logic [BeatWidth-1:0] data,
-                                                                int unsigned first);
-    logic [SyndromeWidth-1:0] syndrome = '0;
-    int unsigned codeword;
-    for (int k = 0; k < int'(BeatBytes); k++) begin
-      codeword = rs_codeword(first + k);
-      syndrome[16*codeword+8+:8] ^= gf_mul(data[8*k+:8], RsAlphaTable[first+k]);
-      syndrome[16*codeword+:8] ^= data[8*k+:8];
-    end
-    return syndrome;
-  endfunction
 
   // ---------------------------------------------------------------------------
-  // CRC-64, bytes in increasing order from data[7:0], each byte most significant bit first
+  // Linear maps as constant row masks: output bit r is the XOR of the input bits set in row r.
+  // Each row is a small constant, so synthesis builds one balanced XOR tree per output bit.
   // ---------------------------------------------------------------------------
-  function automatic crc_t crc64_update(crc_t state, logic [FlitWidth-1:0] data,
-                                        int unsigned byte_count);
-    crc_t crc = state;
-    logic feedback;
-    for (int byte_index = 0; byte_index < int'(byte_count); byte_index++) begin
-      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
-        feedback = crc[CrcWidth-1] ^ data[8*byte_index+bit_index];
-        crc = {crc[CrcWidth-2:0], 1'b0} ^ (feedback ? CrcPolynomial : '0);
+
+  function automatic gf_t gf_times_alpha(gf_t value);
+    return {value[6:0], 1'b0} ^ (value[7] ? GfPolynomial[7:0] : 8'h00);
+  endfunction
+
+  // x * (high x + low) mod g(x)
+  function automatic logic [15:0] rs_remainder_times_x(logic [15:0] remainder);
+    gf_t high = remainder[15:8];
+    return {gf_times_alpha(high) ^ high ^ remainder[7:0], gf_times_alpha(high)};
+  endfunction
+
+  // Highest flit position of a codeword below first + count
+  function automatic int rs_last_position(int unsigned codeword, int unsigned first,
+                                          int unsigned count);
+    int position = int'(first + count) - 1;
+    while (position % FecCodewords != int'(codeword)) begin
+      position--;
+    end
+    return position;
+  endfunction
+
+  // Parity bit out_bit (codeword c high byte at 16c+8.., low byte at 16c..) from flit bytes
+  // [first, first + count) held as data byte k at [8k+7:8k]. The walk goes down in position, so
+  // each step raises the degree by one.
+  function automatic logic [BeatWidth-1:0] rs_parity_row(int unsigned out_bit, int unsigned first,
+                                                         int unsigned count);
+    logic [BeatWidth-1:0] mask = '0;
+    int unsigned codeword = out_bit / 16;
+    int position = rs_last_position(codeword, first, count);
+    logic [15:0] remainder = rs_remainder(rs_degree(position));
+    gf_t multiple;
+    while (position >= int'(first)) begin
+      multiple = (out_bit % 16 >= 8) ? remainder[15:8] : remainder[7:0];
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        mask[8*(position-int'(first))+bit_index] = multiple[out_bit%8];
+        multiple = gf_times_alpha(multiple);
       end
+      remainder = rs_remainder_times_x(remainder);
+      position -= FecCodewords;
     end
-    return crc;
+    return mask;
+  endfunction
+
+  // Syndrome bit out_bit (codeword c S1 at 16c+8.., S0 at 16c..) from one beat at flit byte first
+  function automatic logic [BeatWidth-1:0] rs_syndrome_row(int unsigned out_bit,
+                                                           int unsigned first);
+    logic [BeatWidth-1:0] mask = '0;
+    int unsigned codeword = out_bit / 16;
+    int position = rs_last_position(codeword, first, BeatBytes);
+    gf_t weight = gf_alpha_power(rs_degree(position));
+    gf_t multiple;
+    while (position >= int'(first)) begin
+      multiple = (out_bit % 16 >= 8) ? weight : 8'h01;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        mask[8*(position-int'(first))+bit_index] = multiple[out_bit%8];
+        multiple = gf_times_alpha(multiple);
+      end
+      weight = gf_times_alpha(weight);
+      position -= FecCodewords;
+    end
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CRC-64 over byte_count bytes from data[7:0] up, each byte most significant bit first
+  // ---------------------------------------------------------------------------
+  function automatic crc_t crc64_shift(crc_t state);
+    return {state[CrcWidth-2:0], 1'b0} ^ (state[CrcWidth-1] ? CrcPolynomial : '0);
+  endfunction
+
+  // Data part from a zero register: the bit fed k bits before the end adds shift^k(polynomial)
+  function automatic logic [FlitWidth-1:0] crc64_data_row(logic [$clog2(CrcWidth)-1:0] row,
+                                                          int unsigned byte_count);
+    logic [FlitWidth-1:0] mask = '0;
+    crc_t column = CrcPolynomial;
+    for (int k = 0; k < 8 * int'(byte_count); k++) begin
+      mask[8*(int'(byte_count)-1-k/8)+k%8] = column[row];
+      column = crc64_shift(column);
+    end
+    return mask;
+  endfunction
+
+  // Register part: bit m of the starting value ends as shift^(n-63+m) of bit 63, n the bit count
+  function automatic crc_t crc64_state_row(logic [$clog2(CrcWidth)-1:0] row,
+                                           int unsigned byte_count);
+    crc_t mask = '0;
+    crc_t column = crc_t'(1) << (CrcWidth - 1);
+    int   first = 8 * int'(byte_count) - (CrcWidth - 1);
+    for (int k = 0; k <= 8 * int'(byte_count); k++) begin
+      if (k >= first) begin
+        mask[k-first] = column[row];
+      end
+      column = crc64_shift(column);
+    end
+    return mask;
+  endfunction
+
+  function automatic crc_t crc64_shift_bytes(crc_t state, int unsigned byte_count);
+    crc_t value = state;
+    for (int k = 0; k < 8 * int'(byte_count); k++) begin
+      value = crc64_shift(value);
+    end
+    return value;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -145,8 +145,15 @@ module ikr_flit_region_builder
   // ---------------------------------------------------------------------------
   // Per-DW placement
   // ---------------------------------------------------------------------------
+  localparam int unsigned StageIndexWidth = $clog2(StageDwords);
+  localparam int unsigned StageSpan = 2 ** StageIndexWidth;
+
   dword_t [RegionDwords-1:0] build_next;
   dword_t [RegionDwords-1:0] region_next;
+  dword_t [StageSpan-1:0] stage_span;
+
+  // Padded to a power of two so every select value is defined
+  assign stage_span = {(DwordWidth * (StageSpan - StageDwords))'(0), stage_dwords};
 
   always_comb begin
     logic [OffsetWidth-1:0] offset;
@@ -160,7 +167,7 @@ module ikr_flit_region_builder
           OffsetWidth'(position) + OffsetWidth'(RegionDwords) - build_count;
       hit = stage_valid && (StageCountWidth'(offset) < stage_count)
           && (offset < OffsetWidth'(StageDwords));
-      value = stage_dwords[offset[$clog2(StageDwords)-1:0]];
+      value = stage_span[offset[StageIndexWidth-1:0]];
 
       region_next[position] = (above && hit && !close_alone) ? value : build_dwords[position];
 

@@ -33,6 +33,7 @@ module ikr_flit_unpacker
   localparam int unsigned UpperHalfDwords = RegionDwords - HalfDwords;
   localparam int unsigned ViewDwords = 2 * RegionDwords;
   localparam int unsigned PositionWidth = $clog2(ViewDwords);
+  localparam int unsigned ViewSpan = 2 ** PositionWidth;
   localparam int unsigned RemainingWidth = $clog2(MaxPayloadBytes / 4 + 1);
   localparam int unsigned MaxPayloadDwords = MaxPayloadBytes / 4;
   localparam int unsigned FifoDepth = 2;
@@ -138,7 +139,8 @@ module ikr_flit_unpacker
   // ---------------------------------------------------------------------------
   // Parser view: two adjacent slots, the upper pair while shifting
   // ---------------------------------------------------------------------------
-  dword_t [ViewDwords-1:0] view;
+  // Padded to a power of two so every index of the position width is defined
+  dword_t [ViewSpan-1:0] view;
   logic [PositionWidth-1:0] view_end;
   logic [PositionWidth-1:0] base;
   logic lower_complete;
@@ -149,14 +151,14 @@ module ikr_flit_unpacker
     logic upper_h0;
     logic upper_h1;
     if (shift) begin
-      view = {slot_data[2], slot_data[1]};
+      view = {(DwordWidth * (ViewSpan - ViewDwords))'(0), slot_data[2], slot_data[1]};
       lower_h0 = slot_lower_valid[1];
       lower_h1 = slot_upper_valid[1];
       upper_h0 = slot_lower_valid[2];
       upper_h1 = slot_upper_valid[2];
       base = position - PositionWidth'(RegionDwords);
     end else begin
-      view = {slot_data[1], slot_data[0]};
+      view = {(DwordWidth * (ViewSpan - ViewDwords))'(0), slot_data[1], slot_data[0]};
       lower_h0 = slot_lower_valid[0];
       lower_h1 = slot_upper_valid[0];
       upper_h0 = slot_lower_valid[1];

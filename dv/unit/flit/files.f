@@ -1,6 +1,8 @@
 rtl/ikr_pkg.sv
 rtl/ikr_flit_pkg.sv
 rtl/common/ikr_fifo.sv
+rtl/ikr_crc64_map.sv
+rtl/ikr_rs_map.sv
 rtl/ikr_flit_region_builder.sv
 rtl/ikr_flit_encoder.sv
 rtl/ikr_flit_packer.sv

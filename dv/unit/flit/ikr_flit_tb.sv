@@ -545,6 +545,7 @@ module ikr_flit_tb;
   // ---------------------------------------------------------------------------
   flit_bytes_t rx_flit;
   bit rx_first_good;
+  bit rx_first_corrected;
   ikr_link_control_t rx_first_control;
   typedef byte unsigned region_t[FlitBytes];
   region_t hold_queue[$];
@@ -578,6 +579,7 @@ module ikr_flit_tb;
         if (training_valid) check(training_set_rx == training_set_tx, "received training set");
         check(training_valid == (flit_good && flit_control.flit_type == FlitTraining),
               "training_valid for good training flits");
+        rx_first_corrected = report.events[ErrFecCorrected];
         if (report.events[ErrFecCorrected]) rx_corrected++;
       end else begin
         check(flit_good == rx_first_good && flit_control == rx_first_control,
@@ -600,6 +602,7 @@ module ikr_flit_tb;
       check(!rx_first_good, "two errors in one codeword fail the CRC");
     end else begin
       check(rx_first_good, "clean or correctable flit passes");
+      check(rx_first_corrected == (sent.mode == ModeCorrectable), "correction event as injected");
       check(rx_flit == sent.bytes, "corrected flit equals the sent flit");
       check(control == control_from(sent.bytes), "received link control");
     end
@@ -809,7 +812,7 @@ module ikr_flit_tb;
     bit corrected;
   } decoded_t;
 
-  flit_bytes_t encoder_expect[2][$];
+  decoded_t encoder_expect[2][$];
   decoded_t decoder_expect[2][$];
   flit_bytes_t encoder_flit[2];
   int encoder_beat[2] = '{0, 0};
@@ -823,12 +826,19 @@ module ikr_flit_tb;
     for (int build = 0; build < 2; build++) begin
       if (rst_n && vector_encoder_valid[build]) begin
         if (vector_encoder_start[build]) encoder_beat[build] = 0;
-        destripe(encoder_flit[build], vector_encoder_data[build], encoder_beat[build]);
+        for (int lane = 0; lane < 8; lane++) begin
+          for (int j = 0; j < 8; j++) begin
+            encoder_flit[build][64*encoder_beat[build]+8*j+lane] =
+                vector_encoder_data[build][64*lane+8*j+:8];
+          end
+        end
         encoder_beat[build]++;
         if (encoder_beat[build] == 4) begin
-          automatic flit_bytes_t expected = encoder_expect[build].pop_front();
-          check(encoder_flit[build] == expected, $sformatf(
+          decoded_t expected;
+          expected = encoder_expect[build].pop_front();
+          check(encoder_flit[build] == expected.bytes, $sformatf(
                 "encoder of build %0d matches the vector", build));
+
         end
       end
       if (rst_n && vector_flit_valid[build]) begin
@@ -920,8 +930,12 @@ module ikr_flit_tb;
         for (int k = 0; k < FlitFecBytes; k++) flit[FlitFecOffset+k] = values[k];
         lite = flit;
         for (int k = 0; k < FlitFecBytes; k++) lite[FlitFecOffset+k] = 8'h00;
-        encoder_expect[0].push_back(flit);
-        encoder_expect[1].push_back(lite);
+        expected.bytes = flit;
+        expected.good = 1;
+        expected.corrected = 0;
+        encoder_expect[0].push_back(expected);
+        expected.bytes = lite;
+        encoder_expect[1].push_back(expected);
         drive_encoder(flit);
         expected.bytes = flit;
         expected.good = 1;
@@ -999,10 +1013,10 @@ module ikr_flit_tb;
   task automatic wait_drained(string phase);
     longint start = cycle;
     while ((source_queue.size() != 0 || offered != null || active != null
-            || expect_queue.size() != 0) && cycle - start < timeout_cycles) begin
+            || expect_queue.size() != 0 || sink_tlp != null) && cycle - start < timeout_cycles) begin
       @(negedge clk);
     end
-    check(expect_queue.size() == 0 && source_queue.size() == 0, $sformatf(
+    check(expect_queue.size() == 0 && source_queue.size() == 0 && sink_tlp == null, $sformatf(
           "%s: every TLP delivered (%0d left)", phase, expect_queue.size()));
     repeat (40) @(negedge clk);
   endtask
