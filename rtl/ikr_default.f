@@ -18,6 +18,8 @@ rtl/ikr_dma_completion.sv
 rtl/ikr_dma_read.sv
 rtl/ikr_dma_write.sv
 rtl/ikr_error_unit.sv
+rtl/ikr_crc64_map.sv
+rtl/ikr_rs_map.sv
 rtl/ikr_flit_decoder.sv
 rtl/ikr_flit_encoder.sv
 rtl/ikr_flit_packer.sv
