@@ -499,3 +499,85 @@ Flit byte 200 is byte 8 of beat 3, so the header's first DW travels on lanes 0 t
 3 as byte 1 of those lanes in the last cycle of flit ``n``. Flits ``n+1`` to
 ``n+3`` take the three sequence numbers after that of flit ``n``, whatever NOP or
 resent flits the transmitter sends in between.
+
+Transmitter
+-----------
+
+The flit packer divides time into four-cycle flit slots and decides at the start
+of each slot what the slot carries. The choices, in priority order, are:
+
+#. nothing, while the link state machine holds ``transmit_enable`` low
+   (``data_valid`` stays low for the whole slot),
+#. a training flit, while ``training_enable`` is high,
+#. a resend, when the replay engine offers beat 0 of a flit on ``resend_valid``,
+#. a new payload flit, when a TLP region is ready and ``window_full`` is low,
+#. a NOP flit.
+
+TLPs are packed into a region build buffer as they arrive from the order queues.
+The packer accepts a header either on its own or in the same cycle as the last
+payload beat of the previous TLP, so a stream of 512-byte writes needs eight
+cycles per TLP. A full region moves to a ready register, and the overflow starts
+the next region. In the last cycle of a slot, a partly built region is closed with
+NOP padding if no TLP is open in it, so an idle link sends a short TLP in the next
+slot. A region that ends inside a TLP is never closed early. A payload beat that
+arrives late therefore only delays the region, and the slot goes out as a NOP or
+resend flit instead. The ready region is copied out at the start of its slot, so
+the next region can complete during the slot.
+
+The replay engine sees a new payload flit as four writes on consecutive cycles,
+starting the cycle after the slot starts, with ``replay_write_sequence`` equal to
+``next_sequence`` as it was at the slot start. ``new_flit_sent`` pulses with the
+write of beat 0. A resend is taken only at a slot start and its four beats are
+taken on consecutive cycles. The ack, NAK and credit update fields are sampled in
+the last cycle of the slot. ``nak_sent`` and ``update_sent`` pulse in the next
+cycle, once for each NOP, payload or resent flit that carried a NAK or an update,
+and ``training_sent`` pulses once per training flit.
+
+The CRC and parity of each beat are computed in the cycle after it is selected
+and folded into running values in the next. Beats 0 to 2 leave for PIPE before
+beat 3 is complete, and the CRC bytes and their share of the parity are added to
+beat 3 in the output stage.
+
+Receiver
+--------
+
+The flit decoder registers the PIPE inputs, counts beats from ``start_flit`` and
+skips cycles without ``data_valid``. While the link is in detect or disabled it
+ignores the lanes. The syndromes of the three codewords accumulate as beats
+arrive. One cycle after beat 3, every byte position compares S0 alpha^d with S1
+and the matching byte is corrected. The next cycle checks the CRC over the
+corrected flit, and the flit then goes to the replay engine, the credit manager
+and the link state machine as the two-cycle burst. A correction in a flit that
+passes the CRC reports a corrected FEC error, and a CRC failure reports an
+uncorrectable flit.
+
+The unpacker reads accepted flits from the hold buffer in sequence order. It
+reads half 0 of flit U and, in the next cycle, half 1 together with
+``hold_release``, so the buffer must show the next flit on ``hold_available`` in
+the cycle after the release. A window of three flits holds what has been read.
+The parser looks at two adjacent flits and, in one cycle, can send the last
+payload beat of one TLP and the header of the next. Headers and payload beats
+leave on separate channels, each behind a two-entry queue. The header of the next
+TLP can therefore be valid before the previous TLP's beats have been taken, and
+the receive checker takes a header only after the beats of the TLP before it.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Header of a 512-byte MWr accepted to the first PIPE beat of its flit, idle
+       link
+     - 10, plus up to 3 to reach a slot start
+   * - Header of a TLP without payload accepted to its first PIPE beat, idle link
+     - 6, plus up to 3
+   * - Last PIPE beat of a flit to the first cycle of its burst
+     - 4
+   * - ``hold_available`` to the TLP header at the receive checker
+     - 3
+
+The 512-byte write waits for its first region to fill, which takes the header
+cycle and four payload beats.
