@@ -1081,6 +1081,17 @@ module ikr_flit_tb;
                first_start_cycle - first_header_cycle);
       $display("latency: last PIPE beat to flit burst %0d cycles, burst to header out %0d cycles",
                first_burst_cycle - first_beat3_cycle, first_sink_cycle - first_burst_cycle);
+
+      // A read request on the idle link
+      tlp = new();
+      tlp.randomize_tlp(0);
+      while (tlp.header.kind != KindMemRead) tlp.randomize_tlp(0);
+      source_queue.push_back(tlp);
+      first_header_cycle = -1;
+      first_start_cycle  = -1;
+      wait_drained("idle read request");
+      $display("latency: read request header taken to first PIPE beat %0d cycles",
+               first_start_cycle - first_header_cycle);
       header_gap_percent = 30;
     end
 
