@@ -10,5 +10,5 @@ ROUTER          ?= laypnr
 # Tools each target needs; a missing one fails the target
 TOOLS_test  := $(SIMULATOR)
 TOOLS_elab  := gatesyn
-TOOLS_synth := gatesyn
+TOOLS_synth := gatesyn $(ROUTER)
 TOOLS_pnr   := gatesyn $(ROUTER) $(EQUIVALENCE)

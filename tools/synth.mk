@@ -1,0 +1,88 @@
+# Synthesis at the slow ASAP7 corner with the RAM macros of the layout build
+
+ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS     = $(ASAP7_DIR)/lib/NLDM
+SYNTH_MACROS  := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+                 fakeram7_256x256 fakeram7_64x256
+SYNTH_CELLS   := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                 SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_LIBS     = $(SYNTH_CELLS:%=$(ASAP7_LIBS)/asap7sc7p5t_%) $(SYNTH_MACROS:%=$(ASAP7_LIBS)/%.lib)
+SYNTH_LEFS     = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+                 $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                 $(SYNTH_MACROS:%=$(ASAP7_DIR)/lef/%.lef)
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_EFFORT  ?= medium
+SYNTH_MEMORY_BITS ?= 4096
+
+# Synthesis of one block: $(call synthesize,top,file list,output folder)
+synthesize = $(SYNTHESIS) tools/synth.tcl top=$(1) filelist=$(2) out=$(3) \
+  sdc=syn/ikr_synth.sdc libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" threads=$(SYNTH_THREADS) \
+  effort=$(SYNTH_EFFORT) memory_bits=$(SYNTH_MEMORY_BITS) > $(3).log 2>&1 \
+  || { tail -n 30 $(3).log; echo "synthesis of $(1) failed, log in $(3).log"; exit 1; }
+
+# Timing of a synthesized block with fan-out buffers: $(call synth_timing,top,output folder)
+synth_timing = IKR_TOP=$(1) IKR_NETLIST=$(2)/$(1).v IKR_SDC=syn/ikr.sdc IKR_OUT=$(2) \
+  IKR_LIBS="$(SYNTH_LIBS)" IKR_LEFS="$(SYNTH_LEFS)" \
+  $(ROUTER) -exit syn/ikr_synth_timing.tcl > $(2)/timing.log 2>&1 \
+  || { tail -n 30 $(2)/timing.log; echo "timing of $(1) failed, log in $(2)/timing.log"; exit 1; }
+
+.PHONY: synth synth-files
+
+synth-files:
+	@for file in $(SYNTH_LIBS) $(SYNTH_LEFS); do \
+	  test -f $$file || { echo "missing PDK file: $$file"; exit 1; }; done
+
+synth: tools-check-synth synth-files
+	@mkdir -p $(BUILD)/synth
+	@echo "synth ikr_top"
+	@$(call synthesize,ikr_top,syn/ikr_layout.f,$(BUILD)/synth/ikr_top)
+	@$(call synth_timing,ikr_top,$(BUILD)/synth/ikr_top)
+	@cat $(BUILD)/synth/ikr_top/summary.rpt $(BUILD)/synth/ikr_top/timing.rpt
+	@grep -q '^worst_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
+	  || { echo "no slack in timing.rpt"; exit 1; }
+	@cat $(BUILD)/synth/ikr_top/units.rpt
+
+# Place and route of one block under the stock flow, then equivalence of the routed netlist
+PNR_BLOCK  ?= ikr_replay_engine
+PNR_DIR     = $(abspath $(BUILD))/pnr/$(PNR_BLOCK)
+PNR_RESULTS = $(PNR_DIR)/orfs/results/asap7/$(PNR_BLOCK)/base
+PNR_REPORTS = $(PNR_DIR)/orfs/reports/asap7/$(PNR_BLOCK)/base
+PNR_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(PNR_DIR)/orfs OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(JOBS) \
+  IKR_BLOCK=$(PNR_BLOCK) IKR_NETLIST=$(PNR_DIR)/synth/$(PNR_BLOCK).v IKR_SYN_DIR=$(CURDIR)/syn
+
+.PHONY: pnr
+
+pnr: tools-check-pnr synth-files
+	@test -f $(FLOW_HOME)/Makefile || { echo "missing flow: FLOW_HOME"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@echo "synth $(PNR_BLOCK)"
+	@$(call synthesize,$(PNR_BLOCK),syn/ikr_layout.f,$(PNR_DIR)/synth)
+	@echo "layout $(PNR_BLOCK)"
+	@$(PNR_FLOW) finish \
+	  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/ikr_signoff.tcl RUN_LOG_NAME_STEM=ikr_signoff \
+	  > $(PNR_DIR)/signoff.log 2>&1 || { tail -n 30 $(PNR_DIR)/signoff.log; exit 1; }
+	@cat $(PNR_REPORTS)/ikr_signoff.rpt
+	@awk '/^slack / { if ($$4 == "" || $$4 < 0) bad = 1; seen++ } \
+	  /^unrouted_nets / { if ($$2 != 0) bad = 1; seen++ } \
+	  /^route_violations / { if ($$2 != 0) bad = 1; seen++ } \
+	  END { if (seen != 6 || bad) { print "layout sign-off failed"; exit 1 } }' \
+	  $(PNR_REPORTS)/ikr_signoff.rpt
+	@echo "equivalence $(PNR_BLOCK)"
+	@rm -rf $(PNR_DIR)/eq && mkdir -p $(PNR_DIR)/eq/ref $(PNR_DIR)/eq/net
+	@$(SYNTHESIS) ref --top $(PNR_BLOCK) $(SYNTH_LIBS:%=--lib %) -f syn/ikr_layout.f \
+	  -o $(PNR_DIR)/eq/ref/ref.v --findings $(PNR_DIR)/eq/ref/findings.txt \
+	  > $(PNR_DIR)/eq/ref.log 2>&1 || { tail -n 30 $(PNR_DIR)/eq/ref.log; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq/net/net.v
+	@printf '%s\n' \
+	  "input_paths: [['ref/ref.v', 'ref/ref.v.boxes'], ['net/net.v', 'ref/ref.v.boxes']]" \
+	  "verilog_design1_top: '$(PNR_BLOCK)'" "verilog_design2_top: '$(PNR_BLOCK)'" \
+	  "liberty_files: [$(shell echo $(SYNTH_LIBS) | sed 's/ /, /g')]" \
+	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
+	  "hints: ['$(PNR_DIR)/synth/stages']" "budget_wall_s: 3600" \
+	  "report_json: 'report.json'" "log_file: 'eqcheck.log'" > $(PNR_DIR)/eq/job.yaml
+	@cd $(PNR_DIR)/eq && $(EQUIVALENCE) --config job.yaml > run.log 2>&1 \
+	  || { tail -n 20 run.log; echo "routed netlist of $(PNR_BLOCK) not proved equal to its RTL"; exit 1; }
+	@echo "routed netlist of $(PNR_BLOCK) proved equal to its RTL"
