@@ -1,6 +1,6 @@
 // Receive side flit decode. Beats are counted from start_flit, skipping cycles without
 // data_valid, and stored while the syndromes of the three codewords accumulate. One cycle after
-// beat 3 every byte position compares S0 alpha^d with S1 and the matching byte is corrected; the
+// beat 3 every byte position compares S0 alpha^d with S1 and the matching byte is corrected. The
 // next cycle checks the CRC over the corrected flit, and the flit leaves as a two-cycle burst.
 module ikr_flit_decoder
   import ikr_pkg::*;
@@ -71,6 +71,8 @@ module ikr_flit_decoder
     if (!rst_n) begin
       in_flit       <= 1'b0;
       expected_beat <= '0;
+    end else if (!receive_enable) begin
+      in_flit <= 1'b0;
     end else if (beat_accept) begin
       in_flit       <= (beat_index != 2'(LastBeat));
       expected_beat <= beat_index + 2'd1;

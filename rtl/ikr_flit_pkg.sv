@@ -201,7 +201,7 @@ package ikr_flit_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Byte order: a DW slot of the TLP region holds flit byte 4k at [7:0]; wire DWs are big-endian
+  // A DW slot of the TLP region holds flit byte 4k at [7:0], while wire DWs are big-endian
   // ---------------------------------------------------------------------------
   function automatic dword_t swap_bytes(dword_t value);
     return {value[7:0], value[15:8], value[23:16], value[31:24]};
@@ -285,7 +285,7 @@ package ikr_flit_pkg;
     return wire_form;
   endfunction
 
-  // Payload beats of 64 bytes for a header; length 0 encodes 1024 DW
+  // Payload beats of 64 bytes, length 0 encoding 1024 DW
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PayloadBeatsWidth-1:0] tlp_payload_beats(ikr_tlp_hdr_t header);
     logic [LengthWidth:0] length = {header.length == '0, header.length};

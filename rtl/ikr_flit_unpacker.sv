@@ -1,8 +1,8 @@
 // Reads held payload flits in sequence order, half a flit per cycle, into a window of three flit
-// slots, and cuts the TLP stream out of their 59-DW regions. The parser looks at two adjacent slots
-// at a time; when its position passes the end of the lower slot, the slots shift down by one at the
-// end of that cycle. Per cycle it emits at most one 32-DW payload beat and one header, so the next
-// TLP can start in the cycle that ends the previous one.
+// slots, and cuts the TLP stream out of their 59-DW regions. The parser looks at two adjacent
+// slots, which shift down by one once its position passes the end of the lower one. Per cycle it
+// emits at most one 32-DW payload beat and one header, so the next TLP can start in the cycle that
+// ends the previous one.
 module ikr_flit_unpacker
   import ikr_pkg::*;
   import ikr_flit_pkg::*;

@@ -305,7 +305,7 @@ module ikr_flit_tb;
     end
   end
 
-  // Resend outputs follow the list; the receive monitor may extend it in the same cycle
+  // Resend outputs follow the list, which the receive monitor may extend in the same cycle
   task automatic drive_resend();
     resend_valid <= (resend_list.size() != 0);
     resend_sequence <= 8'(resend_list.size() != 0 ? resend_list[0] : 0);
