@@ -1,0 +1,37 @@
+# Layout of one Ikaite-RC block in ASAP7 from its synthesized netlist
+# The make target sets IKR_BLOCK, IKR_NETLIST and IKR_SYN_DIR.
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(IKR_BLOCK)
+export DESIGN_NICKNAME  = $(IKR_BLOCK)
+
+# Netlist from synthesis
+export VERILOG_FILES       = $(IKR_NETLIST)
+export SYNTH_NETLIST_FILES = $(IKR_NETLIST)
+export SDC_FILE            = $(IKR_SYN_DIR)/ikr.sdc
+
+# RAM macros
+IKR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
+export ADDITIONAL_LEFS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+
+# Timing repair
+# Hold is repaired with a small margin, because the fast corner has little clock-to-output delay
+# to spare on the short macro and port paths.
+export HOLD_SLACK_MARGIN  = 20
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100

@@ -1,0 +1,2 @@
++define+IKR_RAM_MACROS
+-f rtl/ikr_default.f
