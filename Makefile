@@ -1,5 +1,6 @@
 # Ikaite-RC build and test targets
 include tools/flow.mk
+include tools/synth.mk
 include formal/formal.mk
 
 BUILD    ?= build
