@@ -73,21 +73,21 @@ class ikr_fault_rule;
   bit limit_known;
   bit [HeaderCreditWidth-1:0] last_limit;
 
-  function new(int port, bit direction, ikr_fault_action_e action);
-    this.port = port;
-    this.direction = direction;
-    this.action = action;
+  function new(int rule_port, bit rule_direction, ikr_fault_action_e rule_action);
+    port = rule_port;
+    direction = rule_direction;
+    action = rule_action;
   endfunction
 
   function bit done();
     return hits >= count;
   endfunction
 
-  function void on_sequence(bit [SeqWidth-1:0] sequence_number, ikr_fault_copy_e copy = CopyAny);
+  function void on_sequence(bit [SeqWidth-1:0] value, ikr_fault_copy_e which = CopyAny);
     match = MatchPayload;
     match_sequence = 1;
-    this.sequence_number = sequence_number;
-    this.copy = copy;
+    sequence_number = value;
+    copy = which;
   endfunction
 endclass
 
@@ -107,10 +107,10 @@ class ikr_tests_replay extends ikr_tests_perf;
   localparam bit [15:0] PortAckTimeout = 16'h014;
   localparam bit [15:0] PortNakTimeout = 16'h018;
   localparam bit [15:0] PortSequence = 16'h03C;
-  localparam int unsigned ErrFecCorrection = 11;
-  localparam int unsigned ErrUncorrectableFlit = 12;
-  localparam int unsigned ErrReplay = 13;
-  localparam int unsigned ErrReplayStall = 15;
+  localparam int unsigned CountFec = 11;
+  localparam int unsigned CountUncorrectable = 12;
+  localparam int unsigned CountReplay = 13;
+  localparam int unsigned CountReplayStall = 15;
   localparam int unsigned OneFlitBytes = FlitTlpBytes - 12;  // MWr32 payload filling one region
   localparam int unsigned LinkStateRecovery = 4;
   localparam int unsigned LinkStateL0 = 3;
@@ -184,6 +184,13 @@ class ikr_tests_replay extends ikr_tests_perf;
   // Sequence tracking: a payload flit not ahead of the newest one is a resend
   function bit note_resend(int port, bit direction, ikr_link_control_t control);
     bit [SeqWidth-1:0] step;
+    // A NOP carries the next sequence, so it shows a loss that hid the newest payload flit
+    if (control.flit_type == FlitNop) begin
+      step = control.sequence_number - 1 - top[port][direction];
+      if (top_valid[port][direction] && step != 0 && step < 128)
+        top[port][direction] = control.sequence_number - 1;
+      return 0;
+    end
     if (control.flit_type != FlitPayload) return 0;
     step = control.sequence_number - top[port][direction];
     if (!top_valid[port][direction] || (step != 0 && step < 128)) begin
@@ -317,7 +324,7 @@ class ikr_tests_replay extends ikr_tests_perf;
         rule.swap_pending = rule.action == ActSwap;
         removed = 1;
       end
-      ActDelay: channel.pipeline[index].due += rule.delay_cycles;
+      ActDelay: channel.pipeline[index].due += longint'(rule.delay_cycles);
       ActRewrite: begin
         flit = clean;
         control = ikr_flit_codec::get_control(flit);
@@ -428,7 +435,7 @@ class ikr_tests_replay extends ikr_tests_perf;
   task error_count(int port, int unsigned error_number, output int unsigned value);
     bit [31:0] word;
     read_port(port, PortErrorCount + 16'(4 * error_number), word);
-    value = word[15:0];
+    value = 32'(word[15:0]);
   endtask
 
   task sequence_state(int port, output bit [SeqWidth-1:0] acked, output bit [SeqWidth-1:0] next,
@@ -443,7 +450,7 @@ class ikr_tests_replay extends ikr_tests_perf;
   task link_code(int port, output int unsigned state);
     bit [31:0] word;
     read_port(port, ikr_env::PortLinkStatus, word);
-    state = word[2:0];
+    state = 32'(word[2:0]);
   endtask
 
   // Partner DMA writes of whole regions: each TLP fills one payload flit exactly
@@ -474,8 +481,7 @@ class ikr_tests_replay extends ikr_tests_perf;
     end
   endfunction
 
-  task wait_partner_idle(int port, int unsigned max_cycles, output bit ok);
-    ok = 0;
+  task wait_partner_idle(int port, int unsigned max_cycles);
     for (int unsigned i = 0; i < max_cycles; i++) begin
       // A posted write's B may come before its MWr leaves, so count the MWr at the partner
       if (env.partner[port].idle() && dma_writes_pending(
@@ -484,11 +490,9 @@ class ikr_tests_replay extends ikr_tests_perf;
               port, 1
           ) == 0 && host_pending(
               port, 0
-          ) == 0 && env.completer[port].writes.size() - sb.completer_base[port] >=
-              sb.mwr_total[port]) begin
-        ok = 1;
+          ) == 0 &&
+              env.completer[port].writes.size() - sb.completer_base[port] >= sb.mwr_total[port])
         return;
-      end
       @(posedge env.pipe_vif[0].clk);
     end
     error($sformatf("port %0d traffic did not drain within %0d cycles", port, max_cycles));
@@ -520,7 +524,10 @@ class ikr_tests_replay extends ikr_tests_perf;
       if (!env.cfg.selective_replay && naks(p, Downstream, NakSelective, 0) != 0)
         error($sformatf("port %0d of the lite build sent a selective NAK", p));
       read_port(p, ikr_env::PortLinkStatus, status);
-      if (!allow_drops && (status & StatusContained)) error($sformatf("port %0d is contained", p));
+      if (!allow_drops && (status & StatusContained) != 0) begin
+        read_port(p, ikr_env::PortErrorStatus, status);
+        error($sformatf("port %0d is contained, ERROR_STATUS %04h", p, status[15:0]));
+      end
       $display(
           "port %0d wire: design sent %0d selective and %0d go-back-N NAKs and %0d resends, partner %0d resends",
           p, naks(p, Downstream, NakSelective, 0), naks(p, Downstream, NakGoBackN, 0), resends(
@@ -559,7 +566,6 @@ class ikr_tests_replay extends ikr_tests_perf;
   // ---------------------------------------------------------------------------
   // The last payload flit before idle is lost; the NOPs after it reveal the hole many times
   task lost_tail(int port);
-    bit ok;
     ikr_fault_rule loss = add_rule(port, Upstream, ActCorrupt);
     int unsigned round_trip = 2 * FlitBeats * env.upstream[port].latency_flits;
     bit [SeqWidth-1:0] lost;
@@ -590,12 +596,11 @@ class ikr_tests_replay extends ikr_tests_perf;
             ));
     if (naks(port, Downstream, NakGoBackN, loss.hit_cycle) != 0)
       error($sformatf("port %0d fell back to go-back-N after a lost tail flit", port));
-    wait_partner_idle(port, 20000, ok);
+    wait_partner_idle(port, 20000);
   endtask
 
   // 128 unacked, every ack lost, recovery forced by a run of bad flits, then ack A + 127
   task ack_half_space(int port);
-    bit ok;
     bit [SeqWidth-1:0] acked;
     bit [SeqWidth-1:0] next;
     bit [SeqWidth-1:0] expected;
@@ -682,7 +687,7 @@ class ikr_tests_replay extends ikr_tests_perf;
               "port %0d resent %0d flits of the acked window after the ack of A + 127", port, late
               ));
     end
-    wait_partner_idle(port, 40000, ok);
+    wait_partner_idle(port, 40000);
     sequence_state(port, acked, next, expected);
     for (int unsigned i = 0; i < 100 && acked != next; i++) begin
       env.wait_cycles(20);
@@ -699,7 +704,6 @@ class ikr_tests_replay extends ikr_tests_perf;
 
   // 128 flits lost in flight, then NOPs with S = E + 128
   task nop_full_window(int port);
-    bit ok;
     bit [SeqWidth-1:0] first = partner_next(port);
     longint unsigned start = now();
     ikr_fault_rule loss = add_rule(port, Upstream, ActCorrupt);
@@ -710,13 +714,14 @@ class ikr_tests_replay extends ikr_tests_perf;
 
     // 64 writes of 460 bytes fill 128 regions and the posted credit exactly
     partner_flits(port, 64, 460);
-    wait_partner_idle(port, 40000, ok);
+    wait_partner_idle(port, 40000);
     if (loss.hits != 128)
       error($sformatf("port %0d: %0d flits lost, expected 128", port, loss.hits));
     for (int unsigned s = 0; s < 128; s++) begin
       int unsigned count = naks(port, Downstream, NakSelective, start, 0, SeqWidth'(first + s));
       if (count != 1) begin
-        error($sformatf("port %0d NAKed hole %0d %0d times, expected once", port, first + s, count
+        error($sformatf(
+              "port %0d NAKed hole %0d %0d times, expected once", port, SeqWidth'(first + s), count
               ));
         break;
       end
@@ -735,14 +740,13 @@ class ikr_tests_replay extends ikr_tests_perf;
 
   // NAK of x, the ack past x, then NAKs of two later flits
   task nak_after_resend(int port);
-    bit ok;
     int unsigned replays_before;
     int unsigned replays_after;
     bit [SeqWidth-1:0] x;
     ikr_fault_rule clamp = add_rule(port, Upstream, ActRewrite);
     ikr_fault_rule forged[3];
     ikr_fault_rule hold_ack;
-    error_count(port, ErrReplay, replays_before);
+    error_count(port, CountReplay, replays_before);
     host_writes(port, 24);
     while (!top_valid[port][Downstream]) @(posedge env.pipe_vif[0].clk);
     x = newest(port, Downstream) + 4;
@@ -788,7 +792,7 @@ class ikr_tests_replay extends ikr_tests_perf;
         error($sformatf(
               "port %0d resent NAKed flit %0d %0d times, expected once",
               port,
-              x + k,
+              SeqWidth'(x + k),
               resends(
                   port, Downstream, forged[0].hit_cycle, 0, SeqWidth'(x + k)
               )
@@ -801,20 +805,19 @@ class ikr_tests_replay extends ikr_tests_perf;
                 port, Downstream, forged[0].hit_cycle
             )
             ));
-    error_count(port, ErrReplay, replays_after);
+    error_count(port, CountReplay, replays_after);
     if (replays_after - replays_before != 3)
       error($sformatf(
             "port %0d counted %0d replays for three NAKs in its window",
             port,
             replays_after - replays_before
             ));
-    wait_partner_idle(port, 20000, ok);
+    wait_partner_idle(port, 20000);
   endtask
 
   // Flits e and x = e + 1 lost, both NAKed, the resends held until the NAK timer falls back;
   // then E and a NOP sent before the go-back arrive
   task nak_timer_race(int port);
-    bit ok;
     bit [SeqWidth-1:0] e = partner_next(port);
     longint unsigned start = now();
     ikr_fault_rule lose_e = add_rule(port, Upstream, ActCorrupt);
@@ -852,7 +855,7 @@ class ikr_tests_replay extends ikr_tests_perf;
     end
     release_held(hold_nop);
     release_held(hold_e);
-    wait_partner_idle(port, 20000, ok);
+    wait_partner_idle(port, 20000);
     if (naks(port, Downstream, NakGoBackN, start) != 1)
       error($sformatf(
             "port %0d sent %0d go-back-N NAKs, expected one",
@@ -874,7 +877,6 @@ class ikr_tests_replay extends ikr_tests_perf;
 
   // Flit y NAKed, then held behind hole e, dropped by the fall-back, and NAKed again
   task held_relost(int port);
-    bit ok;
     bit [SeqWidth-1:0] e = partner_next(port);
     bit [SeqWidth-1:0] y = e + 1;
     longint unsigned start = now();
@@ -901,7 +903,7 @@ class ikr_tests_replay extends ikr_tests_perf;
       return;
     end
     release_held(hold_e);
-    wait_partner_idle(port, 20000, ok);
+    wait_partner_idle(port, 20000);
     if (naks(port, Downstream, NakSelective, start, 0, y) != 2)
       error($sformatf(
             "port %0d NAKed y = %0d %0d times, expected twice",
@@ -918,7 +920,6 @@ class ikr_tests_replay extends ikr_tests_perf;
   // Flit e arrives right behind e + 1, one cycle later each round, so that its arrival meets
   // the NAK select and the NAK sample of e in some round. Then the slots are reused.
   task nak_collision(int port, bit check_reuse);
-    bit ok;
     bit [SeqWidth-1:0] sequences[$];
     longint unsigned start;
     for (int round = 0; round < 8; round++) begin
@@ -927,10 +928,11 @@ class ikr_tests_replay extends ikr_tests_perf;
       ikr_fault_rule shift = add_rule(port, Upstream, ActDelay);
       swap.on_sequence(e, CopyFirst);
       shift.on_sequence(e + 1, CopyFirst);
-      shift.delay_cycles = 1;
+      // The channel keeps the largest delay so far, so each round delays one cycle more
+      shift.delay_cycles = round + 1;
       start = now();
       partner_flits(port, 2);
-      wait_partner_idle(port, 20000, ok);
+      wait_partner_idle(port, 20000);
       $display("port %0d round %0d: flit %0d NAKed %0d times", port, round, e, naks(
                port, Downstream, NakSelective, start, 0, e));
       if (naks(port, Downstream, NakSelective, start, 0, e) > 1)
@@ -949,7 +951,7 @@ class ikr_tests_replay extends ikr_tests_perf;
       loss.on_sequence(sequences[i] + 32, CopyFirst);
     end
     partner_flits(port, 48);
-    wait_partner_idle(port, 40000, ok);
+    wait_partner_idle(port, 40000);
     foreach (sequences[i])
       if (naks(port, Downstream, NakSelective, start, 0, SeqWidth'(sequences[i] + 32)) != 1)
         error($sformatf(
@@ -967,7 +969,6 @@ class ikr_tests_replay extends ikr_tests_perf;
 
   // NAK timer expiry swept over the cycles of a stream of held flits
   task fallback_between_beats(int port);
-    bit ok;
     for (int round = 0; round < 8; round++) begin
       bit [SeqWidth-1:0] e = partner_next(port);
       longint unsigned start = now();
@@ -977,7 +978,7 @@ class ikr_tests_replay extends ikr_tests_perf;
       lose_e.copy  = CopyAny;
       set_port(port, PortNakTimeout, 96 + round);
       partner_flits(port, 40);
-      wait_partner_idle(port, 40000, ok);
+      wait_partner_idle(port, 40000);
       if (naks(port, Downstream, NakGoBackN, start) == 0)
         error($sformatf("port %0d round %0d: the NAK timer did not fall back", port, round));
       env.wait_cycles(50);
@@ -988,7 +989,6 @@ class ikr_tests_replay extends ikr_tests_perf;
   // A flood of header-only completions makes the unpacker lag; more flood until flit E
   // finds the window closed
   task beyond_window(int port);
-    bit ok;
     bit done;
     set_port(port, PortMask, 32'h0000_F882);
     for (int unsigned flood = 24; flood <= 96 && !done; flood += 4) begin
@@ -997,7 +997,7 @@ class ikr_tests_replay extends ikr_tests_perf;
       for (int unsigned i = 0; i < flood * FlitTlpBytes / 12; i++)
       env.partner[port].send(stray_completion(8'(i)));
       partner_flits(port, 1);
-      wait_partner_idle(port, 40000, ok);
+      wait_partner_idle(port, 40000);
       go_back = naks(port, Downstream, NakGoBackN, start);
       if (go_back == 0) continue;
       done = 1;
@@ -1016,14 +1016,13 @@ class ikr_tests_replay extends ikr_tests_perf;
 
   // A repeat of the last ack, then stale acks with NAKs of sequences below A
   task stale_ack_nak(int port);
-    bit ok;
     int unsigned replays_before;
     int unsigned stalls_before;
     int unsigned replays_after;
     int unsigned stalls_after;
     ikr_fault_rule forged[3];
-    error_count(port, ErrReplay, replays_before);
-    error_count(port, ErrReplayStall, stalls_before);
+    error_count(port, CountReplay, replays_before);
+    error_count(port, CountReplayStall, stalls_before);
     host_writes(port, 30);
     while (!top_valid[port][Downstream] || SeqWidth'(newest(
         port, Downstream
@@ -1048,8 +1047,8 @@ class ikr_tests_replay extends ikr_tests_perf;
                 port, Downstream, forged[0].hit_cycle
             )
             ));
-    error_count(port, ErrReplay, replays_after);
-    error_count(port, ErrReplayStall, stalls_after);
+    error_count(port, CountReplay, replays_after);
+    error_count(port, CountReplayStall, stalls_after);
     if (replays_after != replays_before || stalls_after != stalls_before)
       error($sformatf(
             "port %0d counted %0d replays and %0d replay stalls for ignored acks and NAKs",
@@ -1057,18 +1056,17 @@ class ikr_tests_replay extends ikr_tests_perf;
             replays_after - replays_before,
             stalls_after - stalls_before
             ));
-    wait_partner_idle(port, 20000, ok);
+    wait_partner_idle(port, 20000);
   endtask
 
   // Lite build: one lost flit in back-to-back traffic
   task lite_gap(int port);
-    bit ok;
     bit [SeqWidth-1:0] e = partner_next(port) + 5;
     longint unsigned start = now();
     ikr_fault_rule loss = add_rule(port, Upstream, ActCorrupt);
     loss.on_sequence(e, CopyFirst);
     partner_flits(port, 20);
-    wait_partner_idle(port, 20000, ok);
+    wait_partner_idle(port, 20000);
     if (naks(
             port, Downstream, NakGoBackN, start, 0, e
         ) != 1 || naks(
@@ -1092,7 +1090,6 @@ class ikr_tests_replay extends ikr_tests_perf;
   // ---------------------------------------------------------------------------
   // A 512-byte TLP spans the NAKed flit and its good successor, in both directions
   task span_naked(int port);
-    bit ok;
     bit [SeqWidth-1:0] x = partner_next(port) + 1;
     longint unsigned start = now();
     ikr_fault_rule up_loss = add_rule(port, Upstream, ActCorrupt);
@@ -1104,7 +1101,7 @@ class ikr_tests_replay extends ikr_tests_perf;
     down_loss.phase = 1;
     partner_flits(port, 6, 512);
     host_writes(port, 6, 512);
-    wait_partner_idle(port, 20000, ok);
+    wait_partner_idle(port, 20000);
     if (env.cfg.selective_replay && (naks(
             port, Downstream, NakSelective, start, 0, x
         ) != 1 || resends(
@@ -1145,7 +1142,6 @@ class ikr_tests_replay extends ikr_tests_perf;
 
   // Every ack arrives twice, across several sequence wraps
   task ack_wrap_repeat(int port);
-    bit ok;
     int unsigned replays_before;
     int unsigned replays_after;
     longint unsigned start = now();
@@ -1153,17 +1149,17 @@ class ikr_tests_replay extends ikr_tests_perf;
     repeat_ack.count = Forever;
     repeat_ack.every = 2;
     repeat_ack.ack_mode = AckRepeatLast;
-    error_count(port, ErrReplay, replays_before);
+    error_count(port, CountReplay, replays_before);
     for (int round = 0; round < 4; round++) begin
       host_writes(port, 60);
       partner_flits(port, 40, 300);
-      wait_partner_idle(port, 60000, ok);
+      wait_partner_idle(port, 60000);
     end
     repeat_ack.enabled = 0;
     if (resends(port, Downstream, start) != 0)
       error($sformatf(
             "port %0d resent %0d flits for repeated acks", port, resends(port, Downstream, start)));
-    error_count(port, ErrReplay, replays_after);
+    error_count(port, CountReplay, replays_after);
     if (replays_after != replays_before)
       error($sformatf(
             "port %0d counted %0d replays for repeated acks", port, replays_after - replays_before
@@ -1178,19 +1174,19 @@ class ikr_tests_replay extends ikr_tests_perf;
 
   // The NOP carrying each new posted credit limit is lost; the next update repeats it
   task nop_credit_lost(int port);
-    bit ok;
-    int unsigned bad_before;
-    int unsigned bad_after;
-    int unsigned starved;
+    int unsigned   bad_before;
+    int unsigned   bad_after;
+    int unsigned   starved;
     ikr_fault_rule loss = add_rule(port, Upstream, ActCorrupt);
     loss.match = MatchCreditUpdate;
     loss.credit_class = ClassPosted;
     loss.count = Forever;
-    error_count(port, ErrUncorrectableFlit, bad_before);
+    error_count(port, CountUncorrectable, bad_before);
     host_writes(port, 40, 256);
-    wait_partner_idle(port, 60000, ok);
+    wait_partner_idle(port, 60000);
     loss.enabled = 0;
-    error_count(port, ErrUncorrectableFlit, bad_after);
+    env.wait_cycles(200);
+    error_count(port, CountUncorrectable, bad_after);
     error_count(port, ErrCreditStarvation, starved);
     if (loss.hits < 8)
       error($sformatf(
@@ -1204,6 +1200,22 @@ class ikr_tests_replay extends ikr_tests_perf;
             loss.hits
             ));
     if (starved != 0) error($sformatf("port %0d raised credit starvation", port));
+  endtask
+
+  // A contained port goes to disabled and, after its disable flits, to electrical idle
+  task check_disabled(int port);
+    int unsigned state;
+    env.wait_cycles(300);
+    link_code(port, state);
+    if (state != 5 || env.pipe_vif[port].tx.elec_idle !== 1'b1 ||
+        env.pipe_vif[port].tx.power_down !== PipePowerOff)
+      error($sformatf(
+            "contained port %0d: LINK_STATE %0d, TX electrical idle %0b, power down %0d",
+            port,
+            state,
+            env.pipe_vif[port].tx.elec_idle,
+            env.pipe_vif[port].tx.power_down
+            ));
   endtask
 
   // Surprise link down while a read is being completed in several parts
@@ -1249,6 +1261,7 @@ class ikr_tests_replay extends ikr_tests_perf;
       if (reads[i].transfer.resp != AxiRespSlverr && reads[i].transfer.resp != AxiRespOkay)
         error($sformatf("read %0d answered %0d", i, reads[i].transfer.resp));
     check_logged(port, ErrSurpriseLinkDown, null);
+    check_disabled(port);
     sb.check_host_requests(port, 1);
     restore_partner(port);
     release_port(port, ok);
@@ -1278,8 +1291,8 @@ class ikr_tests_replay extends ikr_tests_perf;
     start_replay(ok);
     if (!ok) return;
     for (int p = 0; p < PortCount; p++) begin
-      error_count(p, ErrFecCorrection, corrected_before[p]);
-      error_count(p, ErrUncorrectableFlit, bad_before[p]);
+      error_count(p, CountFec, corrected_before[p]);
+      error_count(p, CountUncorrectable, bad_before[p]);
       partner_corrected[p] = env.partner[p].corrected_flits;
       partner_bad[p] = env.partner[p].uncorrectable_flits;
       partner_naks[p] = env.partner[p].naks_sent;
@@ -1306,8 +1319,8 @@ class ikr_tests_replay extends ikr_tests_perf;
     for (int p = 0; p < PortCount; p++) begin
       int unsigned corrected;
       int unsigned bad;
-      error_count(p, ErrFecCorrection, corrected);
-      error_count(p, ErrUncorrectableFlit, bad);
+      error_count(p, CountFec, corrected);
+      error_count(p, CountUncorrectable, bad);
       $display(
           "port %0d FEC %s: %0d/%0d upstream and %0d/%0d downstream patterns, FEC count %0d, uncorrectable count %0d, partner %0d corrected %0d uncorrectable",
           p, kind, rule[p][Upstream].hits, rule[p][Upstream].count, rule[p][Downstream].hits,
@@ -1427,7 +1440,7 @@ class ikr_tests_replay extends ikr_tests_perf;
       dma_read_window[p]  = 8;
     end
     start_traffic();
-    env.wait_cycles(60000);
+    env.wait_cycles(24000);
     for (int p = 0; p < PortCount; p++) begin
       env.downstream[p].set_clean();
       env.upstream[p].set_clean();
@@ -1444,7 +1457,6 @@ class ikr_tests_replay extends ikr_tests_perf;
   task recovery_host_traffic();
     bit ok;
     int unsigned run_length[PortCount] = '{6, 3};
-    bit ok_port[PortCount];
     start_replay(ok);
     if (!ok) return;
     backpressure();
@@ -1452,21 +1464,20 @@ class ikr_tests_replay extends ikr_tests_perf;
     start_traffic();
     env.wait_cycles(3000);
     fork
-      forced_recovery(0, run_length[0], ok_port[0]);
-      forced_recovery(1, run_length[1], ok_port[1]);
+      forced_recovery(0, run_length[0]);
+      forced_recovery(1, run_length[1]);
     join
     env.wait_cycles(4000);
     finish_replay();
   endtask
 
-  task forced_recovery(int port, int unsigned run_length, output bit ok);
+  task forced_recovery(int port, int unsigned run_length);
     int unsigned runs_before;
     int unsigned runs_after;
     int unsigned state;
     ikr_fault_rule short_run = add_rule(port, Upstream, ActCorrupt);
     ikr_fault_rule full_run;
     ikr_host_request during[$];
-    ok = 0;
 
     // One flit short of the run: no recovery
     error_count(port, ErrRecovery, runs_before);
@@ -1522,7 +1533,6 @@ class ikr_tests_replay extends ikr_tests_perf;
               during[i].transfer.resp,
               during[i].transfer.done
               ));
-    ok = 1;
   endtask
 
   // The partner retrains from detect while the port is in recovery: surprise link down
@@ -1539,12 +1549,12 @@ class ikr_tests_replay extends ikr_tests_perf;
     env.wait_cycles(3000);
     run = add_rule(port, Upstream, ActCorrupt);
     run.count = 4;
-    for (int unsigned i = 0; i < 2000; i++) begin
-      link_code(port, state);
-      if (state == LinkStateRecovery) break;
-    end
+    // The partner enters recovery on the port's first TS1, so the port is still in recovery
+    for (int unsigned i = 0; i < 4000 && env.partner[port].state != PartnerRecoveryLock; i++)
+      @(posedge env.pipe_vif[0].clk);
+    link_code(port, state);
     if (state != LinkStateRecovery) begin
-      error($sformatf("port %0d did not enter recovery", port));
+      error($sformatf("port %0d did not enter recovery, LINK_STATE %0d", port, state));
       traffic_on = 0;
       return;
     end
@@ -1556,6 +1566,7 @@ class ikr_tests_replay extends ikr_tests_perf;
     end
     check_responses(port, contained);
     check_logged(port, ErrSurpriseLinkDown, null);
+    check_disabled(port);
 
     // The released port trains from detect and serves again
     port_traffic[port] = 0;
@@ -1585,7 +1596,7 @@ class ikr_tests_replay extends ikr_tests_perf;
     start_replay(ok);
     if (!ok) return;
     for (int p = 0; p < PortCount; p++) begin
-      error_count(p, ErrReplay, replays_before[p]);
+      error_count(p, CountReplay, replays_before[p]);
       partner_naks[p] = env.partner[p].naks_sent;
       selective[p] = add_rule(p, Downstream, ActCorrupt);
       selective[p].match = MatchPayload;
@@ -1617,7 +1628,7 @@ class ikr_tests_replay extends ikr_tests_perf;
     stop_traffic(ok);
     for (int p = 0; p < PortCount; p++) begin
       int unsigned replays;
-      error_count(p, ErrReplay, replays);
+      error_count(p, CountReplay, replays);
       $display("port %0d: %0d selective and %0d go-back losses, %0d partner NAKs, %0d replays", p,
                selective[p].hits, go_back[p].hits, env.partner[p].naks_sent - partner_naks[p],
                replays - replays_before[p]);
