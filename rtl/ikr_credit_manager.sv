@@ -307,8 +307,9 @@ module ikr_credit_manager
     assert property (@(posedge clk) disable iff (!rst_n)
         data_count_t'(rx_limit[class_index].data - rx_released[class_index].data)
         == AdvertisedInitial[class_index].data);
+    // A partner that overflowed has been paid back credits it never had; the port is contained
     rx_unadvertised_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || overflow_seen)
         header_count_t'(rx_limit[class_index].header - rx_sent[class_index].header)
         <= AdvertisedInitial[class_index].header
         && data_count_t'(rx_limit[class_index].data - rx_sent[class_index].data)
