@@ -52,11 +52,22 @@ module ikr_flit_unpacker
   logic [SlotCount-1:0] slot_upper_valid;
 
   // Parser
-  logic [PositionWidth-1:0] position;
+  logic [PositionWidth-1:0] base;
+  logic [PositionWidth-1:0] position_next;
   logic [RemainingWidth-1:0] remaining;
   logic first_beat;
 
-  assign shift = (position >= PositionWidth'(RegionDwords));
+  // Shift and base come from flops, so the wide selects start early in the cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base  <= '0;
+      shift <= 1'b0;
+    end else begin
+      shift <= (position_next >= PositionWidth'(RegionDwords));
+      base     <= (position_next >= PositionWidth'(RegionDwords)) ?
+          position_next - PositionWidth'(RegionDwords) : position_next;
+    end
+  end
   assign read_lower = !read_upper && hold_available
       && ((slot_count < SlotIndexWidth'(SlotCount)) || shift);
   assign hold_read_enable = read_lower || read_upper;
@@ -142,7 +153,6 @@ module ikr_flit_unpacker
   // Padded to a power of two so every index of the position width is defined
   dword_t [ViewSpan-1:0] view;
   logic [PositionWidth-1:0] view_end;
-  logic [PositionWidth-1:0] base;
   logic lower_complete;
 
   always_comb begin
@@ -156,14 +166,12 @@ module ikr_flit_unpacker
       lower_h1 = slot_upper_valid[1];
       upper_h0 = slot_lower_valid[2];
       upper_h1 = slot_upper_valid[2];
-      base = position - PositionWidth'(RegionDwords);
     end else begin
       view = {(DwordWidth * (ViewSpan - ViewDwords))'(0), slot_data[1], slot_data[0]};
       lower_h0 = slot_lower_valid[0];
       lower_h1 = slot_upper_valid[0];
       upper_h0 = slot_lower_valid[1];
       upper_h1 = slot_upper_valid[1];
-      base = position;
     end
 
     lower_complete = lower_h0 && lower_h1;
@@ -264,19 +272,21 @@ module ikr_flit_unpacker
   // ---------------------------------------------------------------------------
   // Parser state
   // ---------------------------------------------------------------------------
+  always_comb begin
+    if (skip_flit) begin
+      position_next = PositionWidth'(RegionDwords);
+    end else if (header_emit) begin
+      position_next = header_position + header_size;
+    end else begin
+      position_next = after_beat;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      position   <= '0;
       remaining  <= '0;
       first_beat <= 1'b0;
     end else begin
-      if (skip_flit) begin
-        position <= PositionWidth'(RegionDwords);
-      end else if (header_emit) begin
-        position <= header_position + header_size;
-      end else begin
-        position <= after_beat;
-      end
 
       if (header_emit) begin
         remaining  <= type_info.has_payload ? RemainingWidth'(header_length) : '0;
@@ -348,7 +358,7 @@ module ikr_flit_unpacker
       slot_count == SlotIndexWidth'(SlotCount) && !shift |-> !read_lower);
   shift_after_whole_view :
   assert property (@(posedge clk) disable iff (!rst_n)
-      position < PositionWidth'(RegionDwords + WideDwords + HeaderDwords));
+      position_next < PositionWidth'(RegionDwords + WideDwords + HeaderDwords));
   payload_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       remaining <= RemainingWidth'(MaxPayloadDwords));
