@@ -4,8 +4,14 @@
 set clock_port clk
 set clock_period 2500
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty -setup 50 [get_clocks core_clock]
-set_clock_uncertainty -hold 20 [get_clocks core_clock]
+
+# Port clock
+# The neighbours' flops sit on the same clock tree, so port delays count from a virtual clock
+# that layout aligns with the tree. Counted from the clock port instead, every input would
+# miss hold by the insertion delay.
+create_clock -name core_clock_io -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks {core_clock core_clock_io}]
+set_clock_uncertainty -hold 20 [get_clocks {core_clock core_clock_io}]
 
 # Port budgets
 # Each neighbour is taken to launch and capture at flops of its own, so it keeps 30% of the
@@ -18,10 +24,10 @@ set output_min -50
 set clock_input [get_ports $clock_port]
 set data_inputs [delete_from_list [all_inputs] $clock_input]
 
-set_input_delay -max $input_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
-set_output_delay -max $output_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock_io $data_inputs
+set_input_delay -min $input_min -clock core_clock_io $data_inputs
+set_output_delay -max $output_max -clock core_clock_io [all_outputs]
+set_output_delay -min $output_min -clock core_clock_io [all_outputs]
 
 # Drive, load and design rules
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
