@@ -705,6 +705,7 @@ class ikr_tests_replay extends ikr_tests_perf;
   // 128 flits lost in flight, then NOPs with S = E + 128
   task nop_full_window(int port);
     bit [SeqWidth-1:0] first = partner_next(port);
+    int unsigned go_backs = env.partner[port].replay_tx.go_backs;
     longint unsigned start = now();
     ikr_fault_rule loss = add_rule(port, Upstream, ActCorrupt);
     loss.match = MatchPayload;
@@ -735,6 +736,12 @@ class ikr_tests_replay extends ikr_tests_perf;
             resends(
                 port, Upstream, start
             )
+            ));
+    if (env.partner[port].replay_tx.go_backs != go_backs)
+      error($sformatf(
+            "partner %0d went back %0d times, so some hole was not NAKed selectively",
+            port,
+            env.partner[port].replay_tx.go_backs - go_backs
             ));
   endtask
 
@@ -879,6 +886,7 @@ class ikr_tests_replay extends ikr_tests_perf;
   task held_relost(int port);
     bit [SeqWidth-1:0] e = partner_next(port);
     bit [SeqWidth-1:0] y = e + 1;
+    int unsigned go_backs = env.partner[port].replay_tx.go_backs;
     longint unsigned start = now();
     ikr_fault_rule lose_e = add_rule(port, Upstream, ActCorrupt);
     ikr_fault_rule lose_y = add_rule(port, Upstream, ActCorrupt);
@@ -915,6 +923,13 @@ class ikr_tests_replay extends ikr_tests_perf;
             ));
     if (resends(port, Upstream, lose_go_back.hit_cycle, 0, y) == 0)
       error($sformatf("partner %0d never resent y = %0d after its second NAK", port, y));
+    // The partner still holds the NAKed flag of y, so the second NAK sends it back from y
+    if (env.partner[port].replay_tx.go_backs - go_backs != 1)
+      error($sformatf(
+            "partner %0d went back %0d times, expected once, from y",
+            port,
+            env.partner[port].replay_tx.go_backs - go_backs
+            ));
   endtask
 
   // Flit e arrives right behind e + 1, one cycle later each round, so that its arrival meets
