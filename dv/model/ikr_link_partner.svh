@@ -33,7 +33,8 @@ class ikr_link_partner;
   int unsigned ts2_sent;
   bit [7:0] link_number;
   bit [7:0] expected_link_number;  // PORT_IDENTITY.LINK_NUMBER of the design
-  ikr_credit_t expected_credit[ClassCount];  // the flow control chapter's advertised credits
+  bit check_credit;  // compare the design's TS2 credits with expected_credit
+  ikr_credit_t expected_credit[ClassCount];
   bit design_transmitting;
   bit trained_once;
   ikr_training_set_t design_training;
@@ -377,8 +378,10 @@ class ikr_link_partner;
       ikr_flit_t deliver[$];
       replay_rx.payload(control.sequence_number, flit, now, deliver);
       foreach (deliver[i]) begin
+        ikr_flit_t region;
+        region = deliver[i];
         payload_flits_received++;
-        unpack_region(deliver[i], now);
+        unpack_region(region, now);
       end
     end else replay_rx.nop(control.sequence_number);
   endfunction
@@ -486,7 +489,7 @@ class ikr_link_partner;
           $sformatf(
           "training link number %0d, PORT_IDENTITY gives %0d", set.link_number, expected_link_number
           ));
-    if (set.kind == TrainingTs2 && !set.control.disable_link && set.control.from_detect &&
+    if (check_credit && set.kind == TrainingTs2 && !set.control.disable_link && set.control.from_detect &&
         (set.posted != expected_credit[ClassPosted] || set.non_posted != expected_credit[ClassNonPosted] ||
          set.completion != expected_credit[ClassCpl]))
       error($sformatf(

@@ -21,4 +21,8 @@ class ikr_partner_knobs;
   bit withhold_credits = 1'b0;  // advertise finite credit and never return it
   bit freeze_acks = 1'b0;  // keep sending the same ack
   bit send_training_in_l0 = 1'b0;  // force the design into recovery
+
+  function new();
+    foreach (own_credit[c]) own_credit[c] = '0;
+  endfunction
 endclass

@@ -18,6 +18,7 @@ class ikr_pipe_phy;
   int capture_beat = -1;
   int unsigned misaligned_beats;
   int unsigned transmit_gaps;
+  int unsigned unknown_beats;
 
   // Receive side drive
   ikr_flit_t driving;
@@ -57,6 +58,11 @@ class ikr_pipe_phy;
                         "%s: transmit data valid low inside a flit, beat %0d", name, capture_beat));
     end
     if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1 || tx.data_valid !== 1'b1) return;
+    if ($isunknown({tx.data, tx.start_flit})) begin
+      unknown_beats++;
+      if (unknown_beats <= 4)
+        ikr_model_error($sformatf("%s: transmit beat with unknown bits", name));
+    end
     if (tx.start_flit === 1'b1) begin
       if (capture_beat > 0) misaligned_beats++;
       capture_beat = 0;

@@ -73,6 +73,7 @@ class ikr_env;
           new($sformatf("partner%0d", p), p, knobs[p], downstream[p], completer[p], requester[p]);
       partner[p].fec_enable = cfg.fec_enable;
       partner[p].expected_link_number = 8'(p);
+      partner[p].check_credit = 1;
       partner[p].expected_credit[ClassPosted] = '{header: 8'd64, data: 12'd1856};
       partner[p].expected_credit[ClassNonPosted] = '{header: 8'd32, data: 12'd32};
       partner[p].expected_credit[ClassCpl] = '0;

@@ -312,7 +312,7 @@ class ikr_tests;
 
     for (now = 1; now < 400000; now++) begin
       @(posedge env.pipe_vif[0].clk);
-      if (now % FlitBeats == 0)
+      if (now % longint'(FlitBeats) == 0)
         for (int side = 0; side < 2; side++) channel[side].push(partner[side].build_flit(now), now);
       for (int side = 0; side < 2; side++) partner[side].receive_due(now);
       if (now > 1000 && partner[0].idle() && partner[1].idle() && requester[0].reads_outstanding() == 0 &&
