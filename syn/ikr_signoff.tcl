@@ -9,8 +9,12 @@ set report [open $::env(REPORTS_DIR)/ikr_signoff.rpt w]
 # Slack by corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set slack [sta::worst_slack_corner [sta::find_corner $corner] $delay]
-    puts $report "slack $corner $check [format %.1f $slack]"
+    set path [lindex [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 \
+        -sort_by_slack] 0]
+    if {$path eq ""} {
+      error "ikr_signoff: no $check path at corner $corner"
+    }
+    puts $report "slack $corner $check [format %.1f [get_property $path slack]]"
   }
 }
 
