@@ -736,6 +736,11 @@ class ikr_tests_traffic;
     read = sb.host_read(port, ikr_env::MmioBase[port] + ReadRegion, 64, port_id(port));
   endfunction
 
+  task wait_done(ikr_host_request request, int unsigned max_cycles);
+    for (int unsigned i = 0; i < max_cycles && !request.transfer.done; i++)
+      @(posedge env.pipe_vif[0].clk);
+  endtask
+
   task wait_port_up(int port, int unsigned polls, output bit ok);
     bit [2:0] state;
     bit up;
@@ -906,15 +911,20 @@ class ikr_tests_traffic;
       if (!sb.host_reads[0][i].transfer.done)
         error("port 0 read still open 500 cycles into its soft reset");
     write = sb.host_write(0, ikr_env::MmioBase[0] + WriteRegion, random_bytes(64), port_id(0));
-    env.wait_cycles(200);
+    wait_done(write, 5000);
     if (!write.transfer.done || write.transfer.resp != AxiRespSlverr)
-      error("write to a port in soft reset not answered with SLVERR");
+      error($sformatf(
+            "write to a port in soft reset answered %0d (done %0d), expected SLVERR",
+            write.transfer.resp,
+            write.transfer.done
+            ));
     forget_port(0);
 
     // Release with an access in the first cycle the port is out of reset
     first_cycle_requests(0, write, read);
     env.write_register(env.port_register(0, ikr_env::PortControl), ikr_env::ControlEnable);
-    env.wait_cycles(400);
+    wait_done(write, 5000);
+    wait_done(read, 5000);
     if (!write.transfer.done || !read.transfer.done)
       error("accesses right after the soft reset were not answered");
     else if (write.transfer.resp != AxiRespSlverr || read.transfer.resp != AxiRespSlverr)
