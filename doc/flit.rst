@@ -561,6 +561,11 @@ leave on separate channels, each behind a two-entry queue. The header of the nex
 TLP can therefore be valid before the previous TLP's beats have been taken, and
 the receive checker takes a header only after the beats of the TLP before it.
 
+In the unit testbench the unpacker drains held flits of 512-byte writes in two
+cycles per flit, twice the link rate. Small TLPs are limited by the one start per
+cycle, so held flits of 64-byte completions drain at about 1.25 times the link
+rate.
+
 Latency
 -------
 

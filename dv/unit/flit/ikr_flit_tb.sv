@@ -659,7 +659,8 @@ module ikr_flit_tb;
   // ---------------------------------------------------------------------------
   // TLP sink: checks every TLP in order
   // ---------------------------------------------------------------------------
-  tb_tlp sink_tlp;
+  // Headers are taken in order and queue their payload, which the beats then fill
+  tb_tlp awaiting[$];
   int sink_beat = 0;
   int received_tlps = 0;
   int sink_ready_percent = 85;
@@ -669,54 +670,52 @@ module ikr_flit_tb;
     if (!rst_n) begin
       rx_hdr_ready  <= 1'b0;
       rx_beat_ready <= 1'b0;
-      sink_tlp = null;
+      awaiting.delete();
     end else begin
+      if (rx_beat_valid && rx_beat_ready) begin
+        if (awaiting.size() == 0) begin
+          check(0, "payload beat without a header");
+        end else begin
+          automatic tb_tlp tlp = awaiting[0];
+          automatic int first = 128 * sink_beat;
+          automatic int count = tlp.payload.size() - first;
+          automatic bit same = 1;
+          if (count > 128) count = 128;
+          for (int k = 0; k < count; k++)
+          if (rx_beat.data[8*k+:8] != tlp.payload[first+k]) same = 0;
+          check(same, "payload beat data");
+          check(rx_beat.bytes == 8'(count), "payload beat byte count");
+          check(rx_beat.first == (sink_beat == 0), "first beat flag");
+          check(rx_beat.last == (first + count == tlp.payload.size()), "last beat flag");
+          sink_beat++;
+          if (rx_beat.last) begin
+            void'(awaiting.pop_front());
+            sink_beat = 0;
+            received_tlps++;
+          end
+        end
+      end
       if (rx_hdr_valid && rx_hdr_ready) begin
         automatic logic [127:0] expected_header = '0;
         if (expect_queue.size() == 0) begin
           check(0, "unexpected TLP header");
         end else begin
-          sink_tlp = expect_queue.pop_front();
-          for (int b = 0; b < 4 * sink_tlp.header_dwords; b++) begin
-            expected_header[127-8*b-:8] = sink_tlp.wire_bytes[b];
+          automatic tb_tlp tlp = expect_queue.pop_front();
+          for (int b = 0; b < 4 * tlp.header_dwords; b++) begin
+            expected_header[127-8*b-:8] = tlp.wire_bytes[b];
           end
           check(rx_hdr == expected_header, $sformatf(
                 "TLP header %h expected %h", rx_hdr, expected_header));
           if (first_sink_cycle < 0) first_sink_cycle = cycle;
-          sink_beat = 0;
-          if (sink_tlp.payload.size() == 0) begin
-            sink_tlp = null;
+          if (tlp.payload.size() == 0) begin
             received_tlps++;
+          end else begin
+            awaiting.push_back(tlp);
           end
         end
       end
-      if (rx_beat_valid && rx_beat_ready) begin
-        if (sink_tlp == null) begin
-          check(0, "payload beat without a header");
-        end else begin
-          automatic int first = 128 * sink_beat;
-          automatic int count = sink_tlp.payload.size() - first;
-          automatic bit same = 1;
-          if (count > 128) count = 128;
-          for (int k = 0; k < count; k++)
-          if (rx_beat.data[8*k+:8] != sink_tlp.payload[first+k]) same = 0;
-          check(same, "payload beat data");
-          check(rx_beat.bytes == 8'(count), "payload beat byte count");
-          check(rx_beat.first == (sink_beat == 0), "first beat flag");
-          check(rx_beat.last == (first + count == sink_tlp.payload.size()), "last beat flag");
-          sink_beat++;
-          if (rx_beat.last) begin
-            sink_tlp = null;
-            received_tlps++;
-          end
-        end
-      end
-      rx_hdr_ready <= (sink_tlp == null || sink_tlp.payload.size() == 0) && ($urandom_range(
-          99
-      ) < sink_ready_percent);
-      rx_beat_ready <= (sink_tlp != null && sink_tlp.payload.size() != 0) && ($urandom_range(
-          99
-      ) < sink_ready_percent);
+      rx_hdr_ready  <= (awaiting.size() < 2) && ($urandom_range(99) < sink_ready_percent);
+      rx_beat_ready <= (awaiting.size() != 0) && ($urandom_range(99) < sink_ready_percent);
     end
   end
 
@@ -977,6 +976,40 @@ module ikr_flit_tb;
   // ---------------------------------------------------------------------------
   // Malformed TLP through the hold buffer
   // ---------------------------------------------------------------------------
+  // Pack TLPs into regions as the specification places them and drain them from the hold model
+  task automatic run_drain(int count, int large_share, string label);
+    byte unsigned stream[$];
+    region_t region;
+    int flits = 0;
+    longint start;
+    for (int i = 0; i < count; i++) begin
+      tb_tlp tlp = new();
+      tlp.randomize_tlp(large_share);
+      if (large_share == 0) begin
+        while (tlp.header.kind != KindCplData) tlp.randomize_tlp(0);
+        tlp.header.length = 16;
+        tlp.payload = new[64];
+        foreach (tlp.payload[k]) tlp.payload[k] = 8'($urandom);
+        tlp.encode_wire();
+      end
+      for (int b = 0; b < 4 * tlp.header_dwords; b++) stream.push_back(tlp.wire_bytes[b]);
+      foreach (tlp.payload[k]) stream.push_back(tlp.payload[k]);
+      expect_queue.push_back(tlp);
+    end
+    @(negedge clk);
+    while (stream.size() != 0) begin
+      foreach (region[i])
+      region[i] = (i < FlitTlpBytes && stream.size() != 0) ? stream.pop_front() : 8'h00;
+      hold_queue.push_back(region);
+      flits++;
+    end
+    start = cycle;
+    while ((expect_queue.size() != 0 || awaiting.size() != 0) && cycle - start < 20000)
+      @(negedge clk);
+    check(expect_queue.size() == 0 && awaiting.size() == 0, {label, ": every held TLP delivered"});
+    $display("drain: %0d held flits of %s in %0d cycles", flits, label, cycle - start);
+  endtask
+
   task automatic run_malformed();
     region_t first_flit;
     region_t second_flit;
@@ -1013,10 +1046,10 @@ module ikr_flit_tb;
   task automatic wait_drained(string phase);
     longint start = cycle;
     while ((source_queue.size() != 0 || offered != null || active != null
-            || expect_queue.size() != 0 || sink_tlp != null) && cycle - start < timeout_cycles) begin
+            || expect_queue.size() != 0 || awaiting.size() != 0) && cycle - start < timeout_cycles) begin
       @(negedge clk);
     end
-    check(expect_queue.size() == 0 && source_queue.size() == 0 && sink_tlp == null, $sformatf(
+    check(expect_queue.size() == 0 && source_queue.size() == 0 && awaiting.size() == 0, $sformatf(
           "%s: every TLP delivered (%0d left)", phase, expect_queue.size()));
     repeat (40) @(negedge clk);
   endtask
@@ -1139,6 +1172,10 @@ module ikr_flit_tb;
     uncorrectable_percent = 0;
     late_beat_percent = 0;
 
+    sink_ready_percent = 100;
+    run_drain(40, 100, "512-byte writes");
+    run_drain(120, 0, "64-byte completions");
+    sink_ready_percent = 85;
     run_malformed();
     wait (vectors_done);
 
