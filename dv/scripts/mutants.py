@@ -1,0 +1,231 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, and run them against their tests."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+TABLE = "dv/mutants/table.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "build"]
+
+# Fixed list of operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", "<"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1'b1", "+ 1'b0"),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?=[a-z_(])", ""),
+    (r"&(?!&)", "|"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|enable|count|pointer|full|empty|credit|sequence|tag|timer|"
+    r"grant|pending|busy|contained|release)\w*", re.I)
+
+
+def mutable_lines(path):
+    """Lines inside module bodies that hold an operator and no declaration or assertion."""
+    lines = []
+    in_assertions = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assertions = True
+            if stripped.startswith("`endif"):
+                in_assertions = False
+            if in_assertions or not stripped or stripped.startswith("//"):
+                continue
+            if re.match(r"(input|output|logic|localparam|parameter|typedef|module|import|function)\b",
+                        stripped):
+                continue
+            # Reset branches are left out: a flipped reset test is caught by any test at all
+            if "rst_n" in stripped or "presetn" in stripped:
+                continue
+            if mutate(stripped) is not None:
+                lines.append((number, text.rstrip("\n")))
+    return lines
+
+
+NONBLOCKING = re.compile(r"^(.*?(^|\)|\belse\b|\bbegin\b)\s*[\w\[\]\.:+\-' ]+?)<=")
+
+
+def mutate(text):
+    # The nonblocking assignment itself is no operator: hide it from the patterns
+    head, body = "", text
+    match = NONBLOCKING.match(text)
+    if match:
+        head, body = text[:match.end()], text[match.end():]
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, body):
+            return head + re.sub(pattern, replacement, body, count=1)
+    return None
+
+
+def draw(args):
+    units = {}
+    with open(args.units) as handle:
+        for raw in handle:
+            raw = raw.strip()
+            if raw and not raw.startswith("#"):
+                unit, test, build, *files = raw.split()
+                units[unit] = (test, build, files)
+
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in rows}
+
+    candidates = {"control": [], "data": []}
+    for unit, (test, build, files) in units.items():
+        for path in files:
+            for number, text in mutable_lines(path):
+                if (path, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                candidates[kind].append(f"{unit}\t{path}\t{number}")
+
+    chosen = []
+    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        # shuf draws the lines, with a fixed random source so that the draw can be repeated
+        with tempfile.NamedTemporaryFile("w", delete=False) as listing:
+            listing.write("\n".join(candidates[kind]) + "\n")
+        seed_file = tempfile.NamedTemporaryFile("wb", delete=False)
+        seed_file.write((str(args.seed) * 4096).encode())
+        seed_file.close()
+        picked = subprocess.run(["shuf", "-n", str(count), "--random-source", seed_file.name,
+                                 listing.name], check=True, capture_output=True, text=True).stdout
+        os.unlink(listing.name)
+        os.unlink(seed_file.name)
+        chosen += [(kind, line.split("\t")) for line in picked.splitlines() if line]
+
+    next_id = len(rows) + 1
+    for kind, (unit, path, number) in chosen:
+        with open(path) as handle:
+            old = handle.read().splitlines()[int(number) - 1]
+        new = mutate(old)
+        if new is None or new == old:
+            continue
+        test, build, _ = units[unit]
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
+                     "line": number, "old": old.strip(), "new": new.strip(), "test": test,
+                     "build": build})
+        next_id += 1
+
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(rows)} rows in {TABLE}")
+
+
+def locate(lines, row):
+    """Index of the drawn text, the occurrence nearest the recorded line, or None."""
+    hits = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not hits:
+        return None
+    return min(hits, key=lambda index: abs(index + 1 - int(row["line"])))
+
+
+def run_one(row, args):
+    work = tempfile.mkdtemp(prefix="mutant_")
+    try:
+        for item in ("rtl", "dv", "Makefile", "tools"):
+            source = os.path.join(args.repo, item)
+            target = os.path.join(work, item)
+            if os.path.isdir(source):
+                shutil.copytree(source, target)
+            else:
+                shutil.copy(source, target)
+        path = os.path.join(work, row["file"])
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        index = locate(lines, row)
+        if index is None:
+            return "GONE", f"{row['file']} no longer holds the drawn text"
+        lines[index] = lines[index].replace(row["old"], row["new"])
+        with open(path, "w") as handle:
+            handle.write("\n".join(lines))
+        result = subprocess.run(
+            [sys.executable, "dv/scripts/run_tests.py", "--sim", args.sim, "--list",
+             os.path.abspath(args.list), "--only", f"^{re.escape(row['test'])}$",
+             "--logs", os.path.join(work, "logs"), "--jobs", "1", "--timeout", str(args.timeout)],
+            cwd=work, capture_output=True, text=True)
+        output = result.stdout + result.stderr
+        if "no tests selected" in output:
+            return "ERROR", f"test {row['test']} is not in {args.list}"
+        log_path = glob_log(work)
+        log = open(log_path).read() if log_path else ""
+        if "wall-clock limit" in log:
+            return "TIMEOUT", "wall-clock limit reached, which is no kill"
+        ran = re.search(r"^(TEST \S+ (PASSED|FAILED)|\d+ passed, \d+ failed)|Time: \d+", log, re.M)
+        if not ran:
+            return "BUILD", "the mutant does not build, so the row leaves the table"
+        if result.returncode != 0:
+            return "KILLED", f"by {row['test']}"
+        return "SURVIVED", f"{row['file']}:{index + 1} {row['new']}"
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def glob_log(work):
+    logs = os.path.join(work, "logs")
+    if not os.path.isdir(logs):
+        return None
+    names = os.listdir(logs)
+    return os.path.join(logs, names[0]) if names else None
+
+
+def run(args):
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    enabled = set(args.units_enabled.split(",")) if args.units_enabled else None
+    selected = [row for row in rows if enabled is None or row["unit"] in enabled]
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, (verdict, detail) in zip(selected, pool.map(lambda r: run_one(r, args), selected)):
+            counts[verdict] = counts.get(verdict, 0) + 1
+            print(f"{verdict} {row['id']} {row['unit']}: {detail}", flush=True)
+    killed = counts.get("KILLED", 0)
+    others = len(selected) - killed
+    print("mutants: " + ", ".join(f"{verdict.lower()} {count}" for verdict, count in sorted(counts.items())))
+    print(f"{killed} passed, {others} failed")
+    return 1 if others else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--units", default="dv/mutants/units.txt")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--sim", required=True)
+    run_parser.add_argument("--list", default="dv/tests/list.txt")
+    run_parser.add_argument("--repo", default=".")
+    run_parser.add_argument("--units-enabled", default="")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main() or 0)
