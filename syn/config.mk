@@ -15,7 +15,11 @@ IKR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256
 export ADDITIONAL_LEFS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# The register-file macros are 8 um wide with over 200 M4 pins on their long sides, so each
+# side gets a channel for the pin escapes; with 2 um the router was left with about 4,000
+# M4 spacing and short violations.
+export MACRO_PLACE_HALO = 6 2
 
 # Slow and fast corners
 export CORNER       = WC
@@ -24,7 +28,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
