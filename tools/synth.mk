@@ -66,24 +66,26 @@ pnr: tools-check-pnr synth-files
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/ikr_signoff.tcl RUN_LOG_NAME_STEM=ikr_signoff \
 	  > $(PNR_DIR)/signoff.log 2>&1 || { tail -n 30 $(PNR_DIR)/signoff.log; exit 1; }
 	@cat $(PNR_REPORTS)/ikr_signoff.rpt
-	@awk '/^slack / { if ($$4 == "" || $$4 < 0) bad = 1; seen++ } \
-	  /^unrouted_nets / { if ($$2 != 0) bad = 1; seen++ } \
-	  /^route_violations / { if ($$2 != 0) bad = 1; seen++ } \
-	  END { if (seen != 6 || bad) { print "layout sign-off failed"; exit 1 } }' \
-	  $(PNR_REPORTS)/ikr_signoff.rpt
 	@echo "equivalence $(PNR_BLOCK)"
 	@rm -rf $(PNR_DIR)/eq && mkdir -p $(PNR_DIR)/eq/ref $(PNR_DIR)/eq/net
 	@$(SYNTHESIS) ref --top $(PNR_BLOCK) $(SYNTH_LIBS:%=--lib %) -f syn/ikr_layout.f \
 	  -o $(PNR_DIR)/eq/ref/ref.v --findings $(PNR_DIR)/eq/ref/findings.txt \
 	  > $(PNR_DIR)/eq/ref.log 2>&1 || { tail -n 30 $(PNR_DIR)/eq/ref.log; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq/net/net.v
+	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/eq/stages
 	@printf '%s\n' \
 	  "input_paths: [['ref/ref.v', 'ref/ref.v.boxes'], ['net/net.v', 'ref/ref.v.boxes']]" \
 	  "verilog_design1_top: '$(PNR_BLOCK)'" "verilog_design2_top: '$(PNR_BLOCK)'" \
 	  "liberty_files: [$(shell echo $(SYNTH_LIBS) | sed 's/ /, /g')]" \
 	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
-	  "hints: ['$(PNR_DIR)/synth/stages']" "budget_wall_s: 3600" \
+	  "hints: ['stages']" "budget_wall_s: 3600" \
 	  "report_json: 'report.json'" "log_file: 'eqcheck.log'" > $(PNR_DIR)/eq/job.yaml
-	@cd $(PNR_DIR)/eq && $(EQUIVALENCE) --config job.yaml > run.log 2>&1 \
-	  || { tail -n 20 run.log; echo "routed netlist of $(PNR_BLOCK) not proved equal to its RTL"; exit 1; }
-	@echo "routed netlist of $(PNR_BLOCK) proved equal to its RTL"
+	@cd $(PNR_DIR)/eq && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; \
+	  echo "equivalence exit $$?" >> $(PNR_REPORTS)/ikr_signoff.rpt
+	@tail -n 1 $(PNR_REPORTS)/ikr_signoff.rpt
+	@awk '/^slack / { if ($$4 == "" || $$4 < 0) bad = 1; seen++ } \
+	  /^unrouted_nets / { if ($$2 != 0) bad = 1; seen++ } \
+	  /^route_violations / { if ($$2 != 0) bad = 1; seen++ } \
+	  /^equivalence exit / { if ($$3 != 0) bad = 1; seen++ } \
+	  END { if (seen != 7 || bad) { print "layout sign-off failed"; exit 1 } }' \
+	  $(PNR_REPORTS)/ikr_signoff.rpt
