@@ -188,12 +188,22 @@ class ikr_completer;
     end
   endfunction
 
+  // The first due completion whose request has nothing older pending, so completions of
+  // different requests pass each other and those of one request stay in address order
   function bit pop_due(longint unsigned now, output ikr_tlp tlp);
+    bit [IdWidth+TagWidth-1:0] blocked[$];
     tlp = null;
-    if (pending.size() == 0) return 1'b0;
-    // Keep completions of one request in address order: only the head can leave
-    if (pending[0].due > now) return 1'b0;
-    tlp = pending.pop_front().tlp;
-    return 1'b1;
+    foreach (pending[i]) begin
+      bit [IdWidth+TagWidth-1:0] key;
+      key = {pending[i].tlp.requester_id, pending[i].tlp.tag};
+      if (pending[i].due <= now && !(key inside {blocked})) begin
+        tlp = pending[i].tlp;
+        pending.delete(i);
+        return 1'b1;
+      end
+      blocked.push_back(key);
+      if (blocked.size() > 64) break;
+    end
+    return 1'b0;
   endfunction
 endclass

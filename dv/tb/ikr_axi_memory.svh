@@ -21,7 +21,15 @@ class ikr_axi_memory;
   bit [1:0] write_resp = AxiRespOkay;
 
   bit [7:0] memory[bit [AddrWidth-1:0]];
+  typedef struct {
+    bit [AddrWidth-1:0] address;
+    longint unsigned aw_cycle;
+    longint unsigned b_cycle;
+  } burst_log_t;
+
   byte_write_t writes[$];
+  burst_log_t bursts[$];  // every write burst in AW order
+  int unsigned b_logged;
   ikr_axi_ax_t reads[$];
   burst_t aw_queue[$];
   ikr_axi_w_t w_queue[$];
@@ -74,6 +82,7 @@ class ikr_axi_memory;
       if (((req.aw.addr & 64'hFFF) + (64'(req.aw.len) + 1) * (64'd1 << req.aw.size)) > 64'h1000 + (req.aw.addr & ((64'd1 << req.aw.size) - 1)))
         error($sformatf("AW crosses 4 KB: %016h len %0d", req.aw.addr, req.aw.len));
       aw_queue.push_back(burst);
+      bursts.push_back('{address: req.aw.addr, aw_cycle: cycle, b_cycle: 0});
     end
     if (req.w_valid && resp.w_ready) w_queue.push_back(req.w);
     if (req.ar_valid && resp.ar_ready) begin
@@ -85,6 +94,8 @@ class ikr_axi_memory;
     end
     if (resp.b_valid && req.b_ready) begin
       void'(b_queue.pop_front());
+      bursts[b_logged].b_cycle = cycle;
+      b_logged++;
       writes_done++;
     end
     if (resp.r_valid && req.r_ready) begin

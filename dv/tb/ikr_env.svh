@@ -9,8 +9,9 @@ class ikr_env;
   localparam bit [AddrWidth-1:0] ConfigBase = 64'h0000_0030_0000_0000;
   localparam bit [AddrWidth-1:0] DmaBase = 64'h0000_0000_4000_0000;
   localparam bit [AddrWidth-1:0] DmaLimit = 64'h0000_0000_7FFF_FFFF;
-  localparam bit [AddrWidth-1:0] MsiBase = 64'h0000_00FE_E000_0000;
-  localparam bit [AddrWidth-1:0] MsiLimit = 64'h0000_00FE_E000_0FFF;
+  // The MSI window lies inside the DMA window, as the DMA master chapter asks
+  localparam bit [AddrWidth-1:0] MsiBase = 64'h0000_0000_7FFF_F000;
+  localparam bit [AddrWidth-1:0] MsiLimit = 64'h0000_0000_7FFF_FFFF;
 
   // Register map, see the register chapter
   localparam bit [15:0] RegId = 16'h000;

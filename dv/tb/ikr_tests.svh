@@ -499,6 +499,46 @@ class ikr_tests;
             "knob %s: port 1 ERROR_STATUS %04h, CONTAINED %0d", which, status[15:0], contained));
   endtask
 
+  // MSIs after DMA writes: each arrives once, and its AW follows the B of every earlier write
+  task msi();
+    bit ok;
+    int unsigned rounds;
+    int unsigned msi_count[PortCount];
+    bring_up(ok);
+    if (!ok) return;
+    if (!$value$plusargs("count=%d", rounds)) rounds = 12;
+    for (int p = 0; p < PortCount; p++) begin
+      env.memory[p].latency_max = 60;
+      for (int unsigned r = 0; r < rounds; r++) begin
+        for (int unsigned w = 0; w < $urandom_range(4, 1); w++) begin
+          int unsigned bytes = $urandom_range(256, 4);
+          void'(env.requester[p].write(
+              ikr_env::DmaBase + AddrWidth'(4096 * (r * 4 + w)), bytes, w
+          ));
+        end
+        void'(env.requester[p].msi(r, r));
+      end
+    end
+    env.wait_cycles(20000);
+    for (int p = 0; p < PortCount; p++) begin
+      foreach (env.memory[p].bursts[i]) begin
+        if (env.memory[p].bursts[i].address != ikr_env::MsiBase) continue;
+        msi_count[p]++;
+        for (int j = 0; j < i; j++)
+        if (env.memory[p].bursts[j].b_cycle == 0 || env.memory[p].bursts[j].b_cycle >= env.memory[p].bursts[i].aw_cycle)
+          error($sformatf(
+                "port %0d MSI AW at cycle %0d before the B of write %016h (B at %0d)",
+                p,
+                env.memory[p].bursts[i].aw_cycle,
+                env.memory[p].bursts[j].address,
+                env.memory[p].bursts[j].b_cycle
+                ));
+      end
+      if (msi_count[p] != rounds)
+        error($sformatf("port %0d: %0d of %0d MSIs arrived", p, msi_count[p], rounds));
+    end
+  endtask
+
   // A name ending in _noisy runs the same test over noisy channels with receive gaps
   // Configuration writes and reads through the configuration window, one DW each
   task host_config();
@@ -644,6 +684,16 @@ class ikr_tests;
   endtask
 
   task run(string name);
+    // A name ending in _far puts the link at the round-trip budget of 1 us, 100 flits, 50 each way
+    if (name.len() > 4 && name.substr(name.len() - 4, name.len() - 1) == "_far") begin
+      for (int p = 0; p < PortCount; p++) begin
+        env.downstream[p].latency_flits = 50;
+        env.upstream[p].latency_flits   = 50;
+      end
+      name = name.substr(0, name.len() - 5);
+    end
+
+    // A name ending in _noisy runs the same test over noisy channels with receive gaps
     if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_noisy") begin
       for (int p = 0; p < PortCount; p++) begin
         env.downstream[p].set_noisy();
@@ -652,6 +702,7 @@ class ikr_tests;
       end
       name = name.substr(0, name.len() - 7);
     end
+
     case (name)
       "codec_vectors": codec_vectors();
       "link_up": link_up();
@@ -661,6 +712,7 @@ class ikr_tests;
       "model_loopback": model_loopback();
       "host_config": host_config();
       "dma_read": dma_read();
+      "msi": msi();
       default:
       if (name.len() > 5 && name.substr(0, 4) == "knob_") knob(name.substr(5, name.len() - 1));
       else error({"unknown test ", name});
