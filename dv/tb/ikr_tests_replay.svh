@@ -1302,7 +1302,10 @@ class ikr_tests_replay extends ikr_tests_perf;
     int unsigned partner_corrected[PortCount];
     int unsigned partner_bad[PortCount];
     int unsigned partner_naks[PortCount];
+    int unsigned damaging[PortCount][2];
     longint unsigned start;
+    // Without FEC every pattern that reaches bytes 0 to 249 fails the CRC and is replayed
+    bit replayed = kind == "beyond" || !env.cfg.fec_enable;
     start_replay(ok);
     if (!ok) return;
     for (int p = 0; p < PortCount; p++) begin
@@ -1316,8 +1319,12 @@ class ikr_tests_replay extends ikr_tests_perf;
         rule[p][d].enabled = 0;
         fill_patterns(rule[p][d], kind);
         rule[p][d].count = rule[p][d].pattern_bytes.size();
+        damaging[p][d]   = 0;
+        foreach (rule[p][d].pattern_bytes[k])
+        if (env.cfg.fec_enable || first_byte(rule[p][d].pattern_bytes[k]) < FlitFecOffset)
+          damaging[p][d]++;
         // Two clean flits between damaged ones keep runs of bad flits short
-        if (kind == "beyond") rule[p][d].every = 3;
+        if (replayed) rule[p][d].every = 3;
       end
     end
     start = now();
@@ -1344,20 +1351,20 @@ class ikr_tests_replay extends ikr_tests_perf;
           env.partner[p].uncorrectable_flits - partner_bad[p]);
       if (!rule[p][Upstream].done() || !rule[p][Downstream].done())
         error($sformatf("port %0d: not every error pattern was applied", p));
-      if (kind == "beyond") begin
-        if (bad - bad_before[p] != rule[p][Upstream].hits)
+      if (replayed) begin
+        if (bad - bad_before[p] != damaging[p][Upstream])
           error($sformatf(
                 "port %0d counted %0d uncorrectable flits for %0d flits beyond correction",
                 p,
                 bad - bad_before[p],
-                rule[p][Upstream].hits
+                damaging[p][Upstream]
                 ));
-        if (env.partner[p].uncorrectable_flits - partner_bad[p] != rule[p][Downstream].hits)
+        if (env.partner[p].uncorrectable_flits - partner_bad[p] != damaging[p][Downstream])
           error($sformatf(
                 "partner %0d caught %0d of %0d flits of port %0d beyond correction",
                 p,
                 env.partner[p].uncorrectable_flits - partner_bad[p],
-                rule[p][Downstream].hits,
+                damaging[p][Downstream],
                 p
                 ));
         if (naks(p, Downstream, NakSelective, start) + naks(p, Downstream, NakGoBackN, start) == 0)
@@ -1389,6 +1396,12 @@ class ikr_tests_replay extends ikr_tests_perf;
     end
     check_all();
   endtask
+
+  static function int unsigned first_byte(int unsigned bytes[$]);
+    int unsigned lowest = FlitBytes;
+    foreach (bytes[k]) if (bytes[k] < lowest) lowest = bytes[k];
+    return lowest;
+  endfunction
 
   function void add_pattern(ikr_fault_rule rule, int unsigned bytes[$], bit [7:0] values[$]);
     rule.pattern_bytes.push_back(bytes);
