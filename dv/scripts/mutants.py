@@ -174,7 +174,7 @@ def run_one(row, args):
         log = open(log_path).read() if log_path else ""
         if "wall-clock limit" in log:
             return "TIMEOUT", "wall-clock limit reached, which is no kill"
-        ran = re.search(r"^(TEST \S+ (PASSED|FAILED)|\d+ passed, \d+ failed)|Time: \d+", log, re.M)
+        ran = re.search(r"^(TEST \S+ (PASSED|FAILED)|\d+ passed, \d+ failed|ERROR)|Time: \d+", log, re.M)
         if not ran:
             return "BUILD", "the mutant does not build, so the row leaves the table"
         if result.returncode != 0:
