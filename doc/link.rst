@@ -159,10 +159,6 @@ reported once per entry.
 * A good TS1 arrives with from_detect, disable and hot reset all clear, which means the partner has
   entered recovery.
 
-A TS2 received in L0 is ignored. It is the tail of the partner's own config or recovery, which can
-end a few flits after the port's, and a partner always starts recovery, disable or a new training
-with TS1.
-
 Recovery has two steps. In the lock step the port sends TS1 and waits for 8 consecutive counted
 TS1 or TS2. In the config step it sends TS2 and waits for 8 consecutive counted TS2 and 16 TS2
 sent since the first counted TS2 was received. It then returns to L0 and pulses
@@ -170,6 +166,36 @@ sent since the first counted TS2 was received. It then returns to L0 and pulses
 ignored, because the credit state carries on from before recovery. The packer finishes the flit it
 is sending before it sends the first TS1, and the link control of a training flit carries no ack,
 NAK or credit update.
+
+Ending the handshake
+~~~~~~~~~~~~~~~~~~~~
+
+The two sides leave the config step independently, so lost training flits can leave one side in
+L0 while the other still waits for its run of 8 TS2. Two rules make the handshake converge
+whichever training flits are lost. Each one sends the waiting side back through the lock step,
+where a fresh run of training flits is exchanged.
+
+* In L0, a TS2 is normally the tail of the partner's config step, which can end after the port's,
+  so it does not start recovery. The port counts the good TS2 it receives in L0 until the first
+  good payload or NOP flit. A partner that has completed sends at most its own 16 TS2 and one
+  round trip (100 flits in the round-trip budget) of TS2 after the port's L0 entry. When the
+  count reaches 128 the partner is taken to be stuck in its config step, and the port enters
+  recovery as if a TS1 had arrived. Its TS1 then break the partner's run, and the partner's TS2
+  complete the port's lock step.
+* In the config step of recovery, a good payload or NOP flit that arrives before the run of 8 TS2
+  has been reached means that the partner has returned to L0 without the port. The port goes back
+  to the lock step and sends TS1, which take the partner into recovery again.
+
+The recovery timer is not restarted by a return from the config step to the lock step, so a
+partner that never completes still ends in surprise link down. A return from L0 through the first
+rule is a new recovery and is reported as one.
+
+Example: the port receives its 8 TS2 and sends its 16, so it returns to L0. Two of its TS2 were
+lost on the way, so the partner never saw 8 in a row and keeps sending TS2. After 128 of them
+the port enters recovery, the partner's TS2 complete the port's lock step, and the port's new
+TS2 give the partner its run. If the partner now returns to L0 before the port has seen 8 TS2
+in a row, its first NOP takes the port back to the lock step, and the next TS1 takes the partner
+into a full recovery.
 
 Surprise link down
 ------------------
@@ -218,7 +244,7 @@ Timeouts
    * - Polling, config
      - 16,384 cycles each
      - detect quiet
-   * - Recovery (both steps together)
+   * - Recovery (both steps together, with any return from config to lock)
      - RECOVERY_TIMEOUT cycles (reset 4,000, 10 us)
      - surprise link down
    * - Lane idle or lock loss in L0 or recovery

@@ -53,6 +53,10 @@ module ikr_link_training
   localparam int unsigned SentWidth = $clog2(SentTarget + 1);
   localparam int unsigned LossWidth = $clog2(LossCycles);
   localparam int unsigned BadRunWidth = 8;
+  // TS2 a partner that has left its config step can still send after our L0 entry, one round
+  // trip of 100 flits and its own 16, rounded up
+  localparam int unsigned TailLimit = 128;
+  localparam int unsigned TailWidth = $clog2(TailLimit + 1);
 
   typedef enum logic [3:0] {
     StateQuiet,
@@ -156,6 +160,10 @@ module ikr_link_training
   logic bad_run_reached;
   logic state_change;
   logic timer_keep;
+  logic [TailWidth-1:0] tail_q;
+  logic partner_in_l0_q;
+  logic tail_exceeded;
+  logic partner_skipped;
 
   assign run_completes = rx_counted && !run_break && (run_q == RunWidth'(RunTarget - 1));
   assign sent_done = (state_q == StateDisableSend) ? (sent_q == SentWidth'(DisableFlits))
@@ -165,8 +173,16 @@ module ikr_link_training
 
   assign state_change = (state_next != state_q);
 
-  // The recovery timer spans both recovery steps
-  assign timer_keep = (state_q == StateRecoveryLock) && (state_next == StateRecoveryConfig);
+  // The recovery timer spans both recovery steps and a retry from config to lock
+  assign timer_keep = (state_q inside {StateRecoveryLock, StateRecoveryConfig})
+      && (state_next inside {StateRecoveryLock, StateRecoveryConfig});
+
+  // A partner still sending TS2 this long after our L0 entry never finished its config step
+  assign tail_exceeded = (state_q == StateL0) && !partner_in_l0_q && training_valid && rx_ts2
+      && (tail_q == TailWidth'(TailLimit - 1));
+
+  // Payload or NOP before our run of TS2 means the partner left without us
+  assign partner_skipped = (state_q == StateRecoveryConfig) && flit_other && !run_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,12 +192,16 @@ module ikr_link_training
       sent_q <= '0;
       timer_q <= '0;
       bad_run_q <= '0;
+      tail_q <= '0;
+      partner_in_l0_q <= 1'b0;
     end else if (state_change) begin
       run_q <= '0;
       run_done_q <= 1'b0;
       ts2_seen_q <= 1'b0;
       sent_q <= '0;
       bad_run_q <= '0;
+      tail_q <= '0;
+      partner_in_l0_q <= 1'b0;
       if (!timer_keep) begin
         timer_q <= '0;
       end else if (timer_q != '1) begin
@@ -215,6 +235,14 @@ module ikr_link_training
       end else if (flit_bad && bad_run_q != '1) begin
         bad_run_q <= bad_run_q + 1'b1;
       end
+
+      // TS2 tail in L0, until the partner's first payload or NOP flit
+      if (flit_other) begin
+        partner_in_l0_q <= 1'b1;
+      end
+      if (state_q == StateL0 && !partner_in_l0_q && training_valid && rx_ts2) begin
+        tail_q <= tail_q + 1'b1;
+      end
     end
   end
 
@@ -240,7 +268,7 @@ module ikr_link_training
   assign surprise_down = !go_disable && link_active
       && (lane_down || (rx_acts && rx_partner_lost) || recovery_overrun);
   assign enter_recovery = !go_disable && !surprise_down && (state_q == StateL0)
-      && (rx_acts || bad_run_reached);
+      && (rx_acts || bad_run_reached || tail_exceeded);
 
   always_comb begin
     state_next = state_q;
@@ -294,7 +322,9 @@ module ikr_link_training
           end
         end
         StateRecoveryConfig: begin
-          if (run_done_q && sent_done) begin
+          if (partner_skipped) begin
+            state_next = StateRecoveryLock;
+          end else if (run_done_q && sent_done) begin
             state_next = StateL0;
           end
         end
@@ -445,7 +475,7 @@ module ikr_link_training
   a_from_recovery_config :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StateRecoveryConfig |=> state_q inside {StateRecoveryConfig, StateL0,
-      StateQuiet, StateDisableSend});
+      StateRecoveryLock, StateQuiet, StateDisableSend});
   a_from_disable_send :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StateDisableSend |=> state_q inside {StateDisableSend, StateDisabled});
@@ -469,6 +499,18 @@ module ikr_link_training
   a_contained_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
       contained |-> ##[0:2] (state_q inside {StateDisableSend, StateDisabled}));
+  // Handshake convergence
+  a_tail_reenters_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_exceeded |=> state_q inside {StateRecoveryLock, StateQuiet, StateDisableSend});
+  a_tail_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(tail_q) < TailLimit);
+  a_skipped_config_retries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      partner_skipped && !go_disable && !surprise_down |=> state_q == StateRecoveryLock);
+  a_l0_needs_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateRecoveryConfig && state_next == StateL0 |-> run_done_q && sent_done);
   a_idle_when_silent :
   assert property (@(posedge clk) disable iff (!rst_n) !transmit_enable |-> pipe_elec_idle);
 `endif
