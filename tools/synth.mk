@@ -44,12 +44,12 @@ synth: tools-check-synth synth-files
 	@cat $(BUILD)/synth/ikr_top/units.rpt
 
 # Place and route of one block under the stock flow, then equivalence of the routed netlist
-# The port clock of the constraints follows the clock tree (PNR_ALIGN_VIRTUAL_CLOCKS).
+# The port clock of the constraints follows the clock tree from the floorplan hook on.
 PNR_BLOCK  ?= ikr_replay_engine
 PNR_DIR     = $(abspath $(BUILD))/pnr/$(PNR_BLOCK)
 PNR_RESULTS = $(PNR_DIR)/orfs/results/asap7/$(PNR_BLOCK)/base
 PNR_REPORTS = $(PNR_DIR)/orfs/reports/asap7/$(PNR_BLOCK)/base
-PNR_FLOW    = PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+PNR_FLOW    = POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(PNR_DIR)/orfs OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(JOBS) \
   IKR_BLOCK=$(PNR_BLOCK) IKR_NETLIST=$(PNR_DIR)/synth/$(PNR_BLOCK).v IKR_SYN_DIR=$(CURDIR)/syn
 
