@@ -121,7 +121,7 @@ class ikr_scoreboard;
       tlp.length++;
       for (int k = 0; k < 4; k++) begin
         longint index = longint'(dword + longint'(k)) - longint'(transfer.address);
-        tlp.payload.push_back(enables[k] ? transfer.data[int'(index)] : 8'h00);
+        tlp.payload.push_back(enables[k] ? transfer.data[index] : 8'h00);
       end
 
       // A partial DW after the first ends the TLP
