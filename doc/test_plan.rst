@@ -203,7 +203,7 @@ the cover points above are reached by construction of the tests rather than meas
 Results
 -------
 
-The table gives the last run of each test on the committed RTL, with the simulator, as
+The table gives the last run of each test, with the simulator, as
 ``python3 dv/scripts/run_tests.py --only NAME``. A known issue keeps the test in the list, and its
 reason is in ``dv/tests/list.txt``.
 
@@ -241,13 +241,13 @@ reason is in ``dv/tests/list.txt``.
    * - the other ``err_`` tests
      - known issue
      - their own checks pass, and the PHY model reports the flit cut by PHY reset after
-       containment; ``err_credit_overflow`` also trips a credit manager assertion
+       containment
    * - ``perf_latency``, ``perf_writes_rt8``, ``perf_writes_rt100``, ``perf_writes_rt8_noisy``,
        ``perf_writes_rt100_noisy``
      - pass
      - figures below
 
-.. list-table:: Measured figures (both ports gave the same values within 1%)
+.. list-table:: Measured figures
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -265,27 +265,27 @@ reason is in ``dv/tests/list.txt``.
      - 85%
    * - Transmit payload share, 100-flit round trip
      - 49.6%
-     - 49.6%
+     - 49.5%
      - 85%
    * - Receive payload share, 100-flit round trip
      - 89.4%
      - 89.4%
      - 85%
    * - Transmit payload share, 8 flits, one flit in 100 uncorrectable
-     - 49.6%
-     - 49.6%
+     - 49.5%
+     - 49.7%
      - 84%
    * - Receive payload share, 8 flits, one flit in 100 uncorrectable
-     - 85.6%
-     - 88.8%
+     - 88.3%
+     - 88.5%
      - 84%
    * - Transmit payload share, 100 flits, one flit in 100 uncorrectable
-     - 26.7%
-     - 26.2%
+     - 27.0%
+     - 27.2%
      - reported only
    * - Receive payload share, 100 flits, one flit in 100 uncorrectable
-     - 39.9%
-     - 32.6%
+     - 41.0%
+     - 39.3%
      - reported only
    * - Host write, AXI accept to first PIPE beat (worst of 8)
      - 21 cycles
@@ -296,12 +296,12 @@ reason is in ``dv/tests/list.txt``.
      - 14 cycles
      - 40 cycles
    * - Last host response after containment (worst over the error tests)
-     - 436 cycles
+     - 1,271 cycles
      -
      - 2,000 cycles
    * - Healthy port rate after an error on the other port (lowest)
      -
-     - 97.0%
+     - 99.3%
      - 95%
 
 The transmit share is bounded near 50% because both ports share the host slave's one W channel,
