@@ -30,8 +30,6 @@ class ikr_scoreboard;
   int unsigned b_count[PortCount];
   int unsigned b_bucket[PortCount][BucketCount];
   int unsigned ar_count[PortCount];
-  longint unsigned b_cycle[PortCount][$];
-  longint unsigned aw_cycle[PortCount][$];
 
   // Partner-side invariants
   int unsigned received_seen[PortCount];
@@ -267,8 +265,6 @@ class ikr_scoreboard;
     b_count[port] = 0;
     for (int b = 0; b < BucketCount; b++) b_bucket[port][b] = 0;
     ar_count[port] = 0;
-    b_cycle[port].delete();
-    aw_cycle[port].delete();
     requests_seen[port] = env.completer[port].requests.size();
     epoch_memory[port]  = env.memory[port].memory;
     resync_owed(port);
@@ -308,7 +304,6 @@ class ikr_scoreboard;
     if (resp.b_valid && req.b_ready) begin
       write = partner_write(port, b_count[port]);
       b_count[port]++;
-      b_cycle[port].push_back(cycle);
       if (write != null) b_bucket[port][write.requester_id[2:0]]++;
     end
 
@@ -341,7 +336,6 @@ class ikr_scoreboard;
                 aw_count[port] - b_count[port]
                 ));
       end
-      aw_cycle[port].push_back(cycle);
       aw_count[port]++;
     end
 
