@@ -47,8 +47,9 @@ rule that applies decides. Byte count 0 is taken as 4096.
 =============================================== ================ ===============================
 Condition                                       Event            Action
 =============================================== ================ ===============================
-requester ID is not control.requester_id, or    ErrUnexpectedCpl drop
-the tag has no outstanding request
+requester ID is not the one the request was     ErrUnexpectedCpl drop
+granted with, or the tag has no outstanding
+request
 status is not success                           ErrCplStatus     end the request with error
 a Cpl with success for a read, or a CplD        ErrCplLength     end with error, quarantine
 for a CfgWr
@@ -60,6 +61,10 @@ otherwise                                       none             write the paylo
                                                                  request with success when the
                                                                  byte count is used up
 =============================================== ================ ===============================
+
+The requester ID of a request is control.requester_id in the cycle of its grant, and it is kept
+with the tag's state. A presetn that returns REQUESTER_ID to zero therefore does not turn the
+completions of requests already sent into unexpected ones, and they complete as usual.
 
 A successful Cpl ends a CfgWr, and the byte count and lower address of a CfgWr's completion are
 not checked. A completion that ends a request with success is the one whose
@@ -108,8 +113,8 @@ request, so it does not quarantine. The quarantine starts when the failed reques
 returned to the host bridge and lasts one more timeout period, measured the same way as the
 timeout. Completions for a quarantined tag find no outstanding request and are dropped as
 unexpected before any buffer write. A quarantined tag goes back to the free list when its period
-ends, or at retrain, because a retrain from detect follows a port reset, which clears the
-tracker.
+ends, or at a port reset, which clears the tracker. A request ended by a flush (see Containment
+and link loss below) also quarantines its tag.
 
 At every cycle after the free list is filled, free, outstanding and quarantined tags sum to 256.
 
@@ -145,13 +150,30 @@ otherwise                                        b_count_total has reached the s
 The tag goes back to the free list, or into quarantine, when the last beat of its request is
 accepted on host_return. Its chunks are freed when their last read is issued.
 
-Containment
------------
+Containment and link loss
+-------------------------
 
-When the port is contained the tracker grants no new tags and ends every outstanding request,
-finished or not, with error. Requests are returned in grant order at one beat a cycle without
-waiting for their stamps. A request whose beats had already started continues as it was. The
-receive checker forwards no completions while the port is contained.
+The tracker flushes its requests when the port is contained and when the link is out of service,
+which means any link state other than L0 and recovery. A link that leaves L0 or recovery for
+detect or disabled without containment (DISABLE_LINK, or a surprise link down whose error is
+masked or not uncorrectable) can never deliver the completions of the requests it carried, so
+they end at once instead of at their timeout. While the port is flushing the tracker grants no
+new tags and ends every outstanding request, finished or not, with error. Requests are returned
+in grant order at one beat a cycle without waiting for their stamps. A request whose beats had
+already started continues as it was. The receive checker forwards no completions while the port
+is contained.
+
+A flush clears the outstanding state of every tag, so a completion that still arrives for one of
+these requests is dropped as unexpected. It lasts as long as its cause and in any case until every
+request granted before it has been fetched for return. The tags of requests that had not finished
+go into quarantine, because after a link loss the partner may still answer them once the link
+has trained again. Ended requests return at the same rate as on containment, so the bound of
+2,000 cycles for outstanding responses applies to them too. The port is not available for new
+requests until the link is back in L0, because a link out of service counts as not trained for
+the host bridge.
+
+Clearing ENABLE alone, as presetn does, leaves a link in L0 or recovery in service (see Link
+training and recovery), so it does not flush. Requests already sent then complete normally.
 
 The tracker reports idle when no request is outstanding and no completion is being processed.
 Quarantined tags do not count as outstanding.

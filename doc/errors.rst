@@ -103,7 +103,7 @@ its counter. Severity codes are 0 correctable, 1 advisory, 2 non-fatal and 3 unc
      - see Link training and recovery, section Surprise link down
      - uncorrectable
      - no
-     - link leaves L0 or recovery
+     - link leaves L0 or recovery, outstanding host requests of the port end with SLVERR
    * - 11
      - FEC correction
      - flit receiver

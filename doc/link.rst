@@ -146,7 +146,10 @@ L0
 
 In L0 ``link_up`` is high and the packer sends payload and NOP flits. ``link_trained`` is set on
 the first entry to L0 and stays set until the port is reset, through recovery, disabled and a
-return to detect.
+return to detect. The port is available to the host only while the link is in L0 or recovery. A
+link that leaves them for detect or disabled takes its outstanding requests with it, and the tag
+tracker ends them with error at once (see Tags and completions, section Containment and link
+loss).
 
 Recovery
 --------

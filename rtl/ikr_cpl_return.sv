@@ -289,7 +289,8 @@ module ikr_cpl_return
       ) + 1)'(request_bytes - beat_end);
       data_item.ret.beat.data <= '0;
       data_item.release_tag <= (beat_index == beats - 1'b1);
-      data_item.quarantine <= fetched.record.quarantine && !fetched.flushed;
+      // A request ended by a link loss can still be answered after the link retrains
+      data_item.quarantine <= fetched.record.quarantine || fetched.flushed;
     end
     if (data_real) begin
       previous_chunk <= chunk_data;

@@ -90,6 +90,7 @@ module ikr_port
   ikr_link_state_e link_state;
   logic link_up;
   logic link_trained;
+  logic link_in_service;
   logic recovery_exit;
   logic contained;
 
@@ -347,7 +348,7 @@ module ikr_port
       .rst_n            (port_rst_n),
       .control          (control),
       .tick_us          (tick_us),
-      .contained        (contained),
+      .contained        (contained || !link_in_service),
       .tag_request_valid(tag_request_valid),
       .tag_request_ready(tag_request_ready),
       .tag_request      (tag_request),
@@ -639,9 +640,13 @@ module ikr_port
   assign status.partner_non_posted = partner_non_posted;
   assign status.partner_completion = partner_completion;
 
+  // A link that went back to detect or to disabled has lost its outstanding requests, so the
+  // tracker ends them as on containment and the port refuses requests until the link retrains.
+  assign link_in_service = (link_state == LinkL0) || (link_state == LinkRecovery);
+
   assign port_in_reset = !port_rst_n;
   assign port_contained = contained;
-  assign port_available = port_rst_n && link_trained && !contained && control.enable
-      && !control.disable_link;
+  assign port_available = port_rst_n && link_trained && link_in_service && !contained
+      && control.enable && !control.disable_link;
 
 endmodule

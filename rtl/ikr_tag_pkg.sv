@@ -27,6 +27,7 @@ package ikr_tag_pkg;
     tag_op_kind_e          op;
     logic [TagWidth-1:0]   tag;
     logic [SlotWidth-1:0]  slot;
+    logic [IdWidth-1:0]    requester_id;
     ikr_tag_request_t      request;
     logic [ChunkWidth-1:0] chunk_base;
     ikr_tlp_hdr_t          header;
@@ -36,6 +37,7 @@ package ikr_tag_pkg;
   // Tag state table entry, valid while the tag's waiting flag is set
   typedef struct packed {
     logic [SlotWidth-1:0]      slot;
+    logic [IdWidth-1:0]        requester_id;
     ikr_wait_kind_e            kind;
     logic                      ro;
     logic                      ido;

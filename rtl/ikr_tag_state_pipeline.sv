@@ -10,7 +10,7 @@ module ikr_tag_state_pipeline
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [IdWidth-1:0] requester_id,
+    input logic flush,
 
     input logic    op_valid,
     input tag_op_t op,
@@ -85,6 +85,7 @@ module ikr_tag_state_pipeline
   tag_entry_t current_entry;
   logic       current_waiting;
 
+  // A flush ends every request, so nothing waits while it lasts
   always_comb begin
     current_entry   = table_entry;
     current_waiting = waiting[read_op.tag];
@@ -94,6 +95,9 @@ module ikr_tag_state_pipeline
     end else if (last_valid && last_tag == read_op.tag) begin
       current_entry   = last_entry;
       current_waiting = last_waiting;
+    end
+    if (flush) begin
+      current_waiting = 1'b0;
     end
   end
 
@@ -131,7 +135,7 @@ module ikr_tag_state_pipeline
   assign needed = byte_count + RemainingWidth'(header.lower_address[1:0]);
   assign has_data = (header.kind == KindCplData);
   assign is_read = (current_entry.kind != WaitCfgWrite);
-  assign foreign = (header.requester_id != requester_id) || !current_waiting;
+  assign foreign = (header.requester_id != current_entry.requester_id) || !current_waiting;
   assign bad_status = (header.status != CplSuccess);
   assign wrong_kind = is_read ? !has_data : has_data;
   assign duplicate = is_read && (byte_count > current_entry.remaining);
@@ -170,6 +174,7 @@ module ikr_tag_state_pipeline
     unique case (read_op.op)
       OpGrant: begin
         next_entry.slot = read_op.slot;
+        next_entry.requester_id = read_op.requester_id;
         next_entry.kind = read_op.request.kind;
         next_entry.ro = read_op.request.ro;
         next_entry.ido = read_op.request.ido;
@@ -268,7 +273,9 @@ module ikr_tag_state_pipeline
       length_error <= read_valid && next_length_error;
       timeout <= read_valid && next_timeout;
       last_valid <= write_valid && write_enable;
-      if (write_valid && write_enable) begin
+      if (flush) begin
+        waiting <= '0;
+      end else if (write_valid && write_enable) begin
         waiting[write_tag] <= write_waiting;
       end
     end
@@ -302,6 +309,8 @@ module ikr_tag_state_pipeline
   finish_clears_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
       descriptor_valid && descriptor.finish |-> write_enable && !write_waiting);
+  nothing_waits_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(flush) |-> waiting == '0);
   completion_fits_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid && read_op.op == OpCompletion && next_descriptor.write

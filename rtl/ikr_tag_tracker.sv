@@ -72,6 +72,25 @@ module ikr_tag_tracker
   end
 
   // ---------------------------------------------------------------------------
+  // Flush on containment or link loss
+  // ---------------------------------------------------------------------------
+  // The flush is held until every request granted before it has been fetched, because a
+  // request whose waiting flag the flush cleared would otherwise never be fetched.
+  logic               flush_hold;
+  logic               flushing;
+  logic [SlotWidth:0] pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_hold <= 1'b0;
+    end else begin
+      flush_hold <= contained || (flush_hold && pending != '0);
+    end
+  end
+
+  assign flushing = contained || flush_hold;
+
+  // ---------------------------------------------------------------------------
   // Free list, filled by logic after reset
   // ---------------------------------------------------------------------------
   logic [CountWidth-1:0] fill_count;
@@ -222,7 +241,6 @@ module ikr_tag_tracker
   logic           [SlotWidth-1:0] grant_slot;
   logic                           fetch;
   logic           [SlotWidth-1:0] fetch_slot;
-  logic           [  SlotWidth:0] pending;
   logic           [  SlotWidth:0] probe_ahead;
   logic           [SlotWidth-1:0] probe_slot;
   logic                           probe_room;
@@ -307,7 +325,7 @@ module ikr_tag_tracker
   logic            [              HeaderWidth-1:0] event_header;
 
   assign descriptor_room = (32'(descriptor_count) + 32'(pipeline_busy) < DescriptorDepth);
-  assign grant_possible = filled && !contained && free_valid
+  assign grant_possible = filled && !flushing && free_valid
       && (chunks_available >= (ChunkWidth + 1)'(request_chunks));
 
   assign requests[SourceCompletion] = cpl_hdr_valid && descriptor_room;
@@ -356,6 +374,7 @@ module ikr_tag_tracker
     op.header = cpl_hdr;
     op.stamp = cpl_stamp;
     op.chunk_base = chunk_tail;
+    op.requester_id = control.requester_id;
     unique case (winner)
       SourceGrant: begin
         op.op   = OpGrant;
@@ -379,7 +398,7 @@ module ikr_tag_tracker
   ) u_state (
       .clk             (clk),
       .rst_n           (rst_n),
-      .requester_id    (control.requester_id),
+      .flush           (flushing),
       .op_valid        (op_valid),
       .op              (op),
       .descriptor_valid(descriptor_push),
@@ -471,7 +490,7 @@ module ikr_tag_tracker
   ) u_return (
       .clk               (clk),
       .rst_n             (rst_n),
-      .contained         (contained),
+      .contained         (flushing),
       .grant_valid       (grant),
       .grant_slot        (grant_slot),
       .grant_entry       (grant_entry),
@@ -570,6 +589,11 @@ module ikr_tag_tracker
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> tag_request_valid);
   no_grant_when_contained :
   assert property (@(posedge clk) disable iff (!rst_n) contained |-> !tag_request_ready);
+  no_grant_while_flushing :
+  assert property (@(posedge clk) disable iff (!rst_n) flushing |-> !grant);
+  flush_ends_when_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_hold && !contained && pending == '0 |=> !flush_hold);
   config_fits :
   assert property (@(posedge clk) TagCount <= (1 << TagWidth)
       && ChunkCount <= (1 << ChunkWidth) && ChunkCount % 2 == 0);
