@@ -52,7 +52,7 @@ class ikr_pipe_phy;
     ikr_pipe_tx_t tx;
     tx = vif.tx;
     // PHY reset or electrical idle ends the transmit stream, so a flit it cut is dropped
-    if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1) capture_beat = 0;
+    if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1) capture_beat = -1;
     if (tx.phy_reset_n === 1'b1 && tx.elec_idle === 1'b0 && tx.data_valid !== 1'b1 && capture_beat > 0) begin
       transmit_gaps++;
       if (transmit_gaps <= 4)
