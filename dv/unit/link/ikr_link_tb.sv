@@ -91,6 +91,7 @@ module ikr_link_tb;
   logic [7:0] p_link;
   bit partner_silent, partner_from_detect_in_recovery, partner_force_recovery;
   bit partner_send_from_detect;
+  int partner_wrong_link;
   int corrupt_count;
   int p_sent_target = 16;
   bit lane_loss;
@@ -213,7 +214,12 @@ module ikr_link_tb;
           flit_control <= '0;
           flit_control.flit_type <= ts ? FlitTraining : FlitNop;
           if (ts && corrupt_count == 0) begin
-            training_set_rx <= partner_set(ts2, fd);
+            automatic ikr_training_set_t sent_set = partner_set(ts2, fd);
+            if (ts2 && partner_wrong_link > 0) begin
+              sent_set.link_number = ~p_link;
+              partner_wrong_link--;
+            end
+            training_set_rx <= sent_set;
           end
           if (ts2 && p_ts2_seen) p_sent_ts2++;
           if (corrupt_count > 0) corrupt_count--;
@@ -255,6 +261,34 @@ module ikr_link_tb;
     end
   end
 
+  // TS2 sent since the first counted TS2 of each config step, checked at every L0 entry
+  bit config_step;
+  bit counted_ts2_seen;
+  int ts2_sent_since;
+  int l0_entries;
+  ikr_link_state_e state_before;
+  always @(negedge clk) begin
+    if (rst_n && link_state == LinkL0 && state_before inside {LinkConfig, LinkRecovery}) begin
+      l0_entries++;
+      check(ts2_sent_since >= 16, $sformatf(
+            "L0 entered %0d TS2 after the first counted TS2", ts2_sent_since));
+    end
+    config_step = rst_n && (link_state inside {LinkConfig, LinkRecovery})
+        && training_set_tx.kind == TrainingTs2;
+    if (!config_step) begin
+      counted_ts2_seen = 0;
+      ts2_sent_since   = 0;
+    end else begin
+      if (counted_ts2_seen && training_sent) ts2_sent_since++;
+      if (training_valid && training_set_rx.kind == TrainingTs2 && training_set_rx.lane_count == 8
+          && training_set_rx.link_number == control.link_number
+          && !training_set_rx.control.disable_link && !training_set_rx.control.hot_reset) begin
+        counted_ts2_seen = 1;
+      end
+    end
+    state_before = link_state;
+  end
+
   // quiet step holds PHY reset for at least 16 cycles
   int reset_low;
   always @(posedge clk) begin
@@ -274,6 +308,7 @@ module ikr_link_tb;
     partner_silent = 0;
     partner_send_from_detect = 0;
     partner_force_recovery = 0;
+    partner_wrong_link = 0;
     corrupt_count = 0;
     lane_loss = 0;
     contained = 0;
@@ -326,12 +361,14 @@ module ikr_link_tb;
         link_state == LinkDetect && !pipe_phy_reset_n && pipe_elec_idle
           && pipe_power_down == PipePowerOff,
         "quiet without enable");
+    check(!link_trained, "not trained before the first L0");
     control.enable = 1;
 
     // training from detect
     wait_state(LinkPolling, 200, "reach polling");
     check(pipe_power_down == PipePowerOn && pipe_phy_reset_n && !pipe_elec_idle,
           "PHY on in polling");
+    check(!link_trained, "not trained in polling");
     check(
         training_set_tx.kind == TrainingTs1 && training_set_tx.link_number == 8'h5A
           && training_set_tx.lane_count == 8 && training_set_tx.posted == advertised_posted,
@@ -339,6 +376,7 @@ module ikr_link_tb;
     wait_state(LinkConfig, 200, "reach config");
     check(training_set_tx.kind == TrainingTs2 && training_set_tx.control.from_detect,
           "TS2 content");
+    check(!link_trained, "not trained in config");
     train("first training");
     check(credit_valid_pulses == 1, "one credit pulse");
     check(
@@ -478,11 +516,22 @@ module ikr_link_tb;
           "late recovery tail ignored");
     p_sent_target = 16;
 
+    // TS2 with another link number do not count, so the sent TS2 count starts at the first match
+    restart();
+    p_sent_target = 40;
+    partner_wrong_link = 20;
+    train("TS2 with a wrong link number first");
+    check(partner_wrong_link == 0, "wrong link TS2 all sent");
+    p_sent_target = 16;
+
     // reset in L0
     rst_n = 0;
     @(negedge clk);
     check(!link_up && !link_trained && link_state == LinkDetect && !pipe_phy_reset_n, "reset");
     rst_n = 1;
+    repeat (3) @(negedge clk);
+    check(!link_trained && link_state == LinkDetect, "not trained after reset");
+    check(l0_entries >= 10, $sformatf("TS2 count checked at %0d L0 entries", l0_entries));
 
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     if (errors != 0) $error("%s failed", "ikr_link_tb");

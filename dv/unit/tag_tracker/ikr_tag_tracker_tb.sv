@@ -117,6 +117,8 @@ module ikr_tag_tracker_tb;
   longint unsigned first_beat_cycle = 0;
   longint unsigned last_beat_cycle = 0;
   int unsigned beats_seen = 0;
+  logic [HeaderWidth-1:0] logged_headers[$];
+  int unsigned headerless_reports = 0;
 
   task automatic check(input bit condition, input string what);
     if (condition) begin
@@ -138,10 +140,59 @@ module ikr_tag_tracker_tb;
       last_timeout_cycle = cycle;
     end
     if (report.events[ErrCplFlood]) count_flood++;
+
+    // Header with every completion event, none with a timeout
+    if (report.events[ErrUnexpectedCpl] || report.events[ErrCplLength]
+        || report.events[ErrCplStatus]) begin
+      if (report.header_valid) logged_headers.push_back(report.header);
+      else headerless_reports++;
+    end else if (report.events[ErrCplTimeout]) begin
+      check(!report.header_valid && report.header == '0, "timeout report without a header");
+    end
     if (watch_tag && tag_request_valid && tag_request_ready && tag_grant == watched_tag) begin
       watched_grants++;
     end
   end
+
+  // Wire header of a completion as the error log holds it, from the reference TLP model
+  function automatic logic [HeaderWidth-1:0] expected_log(ikr_tlp_hdr_t header);
+    ikr_model_pkg::ikr_tlp tlp = new();
+    tlp.kind = header.kind;
+    tlp.ro = header.ro;
+    tlp.ido = header.ido;
+    tlp.ns = header.ns;
+    tlp.length = header.length;
+    tlp.requester_id = header.requester_id;
+    tlp.completer_id = header.completer_id;
+    tlp.tag = header.tag;
+    tlp.status = header.status;
+    tlp.byte_count = header.byte_count;
+    tlp.lower_address = header.lower_address;
+    return tlp.header_log();
+  endfunction
+
+  // Headers reported since the last call, against the completions that should have raised them
+  task automatic check_logged(input ikr_tlp_hdr_t expected[$], input string what);
+    check(headerless_reports == 0, $sformatf(
+          "%s: %0d reports without a header", what, headerless_reports));
+    check(logged_headers.size() == expected.size(), $sformatf(
+          "%s: %0d headers reported, expected %0d", what, logged_headers.size(), expected.size()));
+    foreach (expected[i]) begin
+      if (i < logged_headers.size()) begin
+        check(logged_headers[i] == expected_log(expected[i]), $sformatf(
+              "%s: header %0d is %h, expected %h",
+              what,
+              i,
+              logged_headers[i],
+              expected_log(
+                  expected[i]
+              )
+              ));
+      end
+    end
+    logged_headers.delete();
+    headerless_reports = 0;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -453,9 +504,12 @@ module ikr_tag_tracker_tb;
     int unsigned before_count;
     completion_t parts[$];
     completion_t stray;
+    ikr_tlp_hdr_t reported[$];
 
     // A tag with no request
     before_count = count_unexpected;
+    logged_headers.delete();
+    headerless_reports = 0;
     stray.header = '0;
     stray.stamp = '0;
     stray.payload = new[32];
@@ -465,6 +519,7 @@ module ikr_tag_tracker_tb;
     stray.header.length = 8;
     stray.header.byte_count = 32;
     send(stray);
+    reported.push_back(stray.header);
     drain_completions();
     wait_cycles(10);
     check(count_unexpected == before_count + 1, "completion for a free tag not flagged");
@@ -477,6 +532,7 @@ module ikr_tag_tracker_tb;
     stray.header.length = 16;
     stray.payload = new[64];
     send(stray);
+    reported.push_back(stray.header);
     issue(WaitMemRead, 48, 32'h1000, ExpectData, index);
     begin
       completion_t pieces[$];
@@ -502,6 +558,7 @@ module ikr_tag_tracker_tb;
       foreach (second.payload[i]) second.payload[i] = request.data[64+i];
       send(first);
       send(first);
+      reported.push_back(first.header);
       send(second);
     end
     send_all(parts);
@@ -509,6 +566,7 @@ module ikr_tag_tracker_tb;
     wait_returned();
     check(count_unexpected == before_count + 3, $sformatf(
           "foreign and duplicate completions, %0d events", count_unexpected - before_count));
+    check_logged(reported, "unexpected and duplicate");
   endtask
 
   task automatic test_wrong_length_and_reuse();
@@ -669,6 +727,9 @@ module ikr_tag_tracker_tb;
     completion_t failure;
     int unsigned before_status = count_status;
     int unsigned before_length = count_length;
+    ikr_tlp_hdr_t reported[$];
+    logged_headers.delete();
+    headerless_reports = 0;
     issue(WaitMemRead, 8, 32'h10, ExpectError, index);
     split(index, parts, 1);
     failure = parts[0];
@@ -677,6 +738,7 @@ module ikr_tag_tracker_tb;
     failure.header.status = CplUnsupported;
     failure.payload = new[0];
     send(failure);
+    reported.push_back(failure.header);
     issue(WaitMemRead, 8, 32'h10, ExpectError, index);
     split(index, parts, 1);
     failure = parts[0];
@@ -684,11 +746,13 @@ module ikr_tag_tracker_tb;
     failure.header.length = 0;
     failure.payload = new[0];
     send(failure);
+    reported.push_back(failure.header);
     drain_completions();
     wait_returned();
     wait_cycles(10);
     check(count_status == before_status + 1, "status error not flagged");
     check(count_length == before_length + 1, "Cpl without data for a read not flagged");
+    check_logged(reported, "status and kind");
   endtask
 
   task automatic test_release_order();
@@ -723,6 +787,39 @@ module ikr_tag_tracker_tb;
     check(grant_order.size() == 1, "ID-ordered read passed its bucket");
     @(negedge clk);
     b_count_bucket[3] = 16'd7;
+    wait_returned(100);
+
+    // RO on only one of request and completion waits for every earlier write
+    for (int which = 0; which < 2; which++) begin
+      issue(WaitMemRead, 4, 32'h0, ExpectData, index, which == 0, 1'b0);
+      split(index, parts, 1);
+      parts[0].header.ro   = (which == 1);
+      parts[0].stamp.total = 16'(300 + 100 * which);
+      send_all(parts);
+      drain_completions();
+      wait_cycles(40);
+      check(
+          grant_order.size() == 1, $sformatf(
+          "read with RO on the %s only passed earlier writes", which == 0 ? "request" : "completion"
+          ));
+      @(negedge clk);
+      b_count_total = 16'(300 + 100 * which);
+      wait_returned(100);
+    end
+
+    // RO and IDO on the request, IDO alone on the completion, waits on its bucket
+    issue(WaitMemRead, 4, 32'h0, ExpectData, index, 1'b1, 1'b1);
+    split(index, parts, 1);
+    parts[0].header.ro = 1'b0;
+    parts[0].stamp.total = 16'd500;
+    parts[0].stamp.bucket = 3'd5;
+    parts[0].stamp.bucket_count = 16'd9;
+    send_all(parts);
+    drain_completions();
+    wait_cycles(40);
+    check(grant_order.size() == 1, "read with IDO and RO on the request only passed its bucket");
+    @(negedge clk);
+    b_count_bucket[5] = 16'd9;
     wait_returned(100);
   endtask
 
