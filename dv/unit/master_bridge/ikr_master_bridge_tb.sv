@@ -106,6 +106,7 @@ module ikr_master_bridge_tb;
   read_c reads_sent[$];
   int unsigned aw_count;
   int unsigned b_count;
+  int unsigned plain_overlaps;
   int unsigned bucket_b[BucketCount];
   int unsigned writes_bucket[BucketCount];
   int unsigned ar_count;
@@ -325,6 +326,9 @@ module ikr_master_bridge_tb;
         if (write.fenced && (b_count != aw_count)) begin
           fail($sformatf(
                "fenced write %0d issued with %0d B outstanding", aw_count, aw_count - b_count));
+        end
+        if (!write.fenced && !write.hdr.ro && (b_count != aw_count)) begin
+          plain_overlaps++;
         end
         aw_queue.push_back(axi_req.aw);
         aw_count++;
@@ -576,6 +580,7 @@ module ikr_master_bridge_tb;
     b_due.delete();
     aw_count = 0;
     b_count = 0;
+    plain_overlaps = 0;
     beat = 0;
     read_index = 0;
     ar_count = 0;
@@ -608,6 +613,10 @@ module ikr_master_bridge_tb;
            reads_checked,
            reads
            ));
+    end
+    // Without the fence a write without RO waits for no earlier B
+    if (!fence && writes != 0 && plain_overlaps == 0) begin
+      fail("no write without RO issued while an earlier B was outstanding");
     end
     if (reserved_beats != written_beats) begin
       fail($sformatf("reserved %0d beats, wrote %0d", reserved_beats, written_beats));
