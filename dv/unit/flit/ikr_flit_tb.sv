@@ -1125,6 +1125,27 @@ module ikr_flit_tb;
       wait_drained("idle read request");
       $display("latency: read request header taken to first PIPE beat %0d cycles",
                first_start_cycle - first_header_cycle);
+
+      // A region closes only in the last cycle of a slot, so two short requests offered back to
+      // back at each of the four slot phases share one payload flit at least once
+      begin
+        automatic int shared = 0;
+        for (int phase = 0; phase < 4; phase++) begin
+          automatic int flits_before = tx_payload_flits;
+          while (cycle % 4 != phase) @(negedge clk);
+          repeat (2) begin
+            tlp = new();
+            tlp.randomize_tlp(0);
+            while (tlp.header.kind != KindMemRead) tlp.randomize_tlp(0);
+            source_queue.push_back(tlp);
+          end
+          wait_drained("two short requests");
+          check(tx_payload_flits - flits_before inside {1, 2}, $sformatf(
+                "two short requests took %0d payload flits", tx_payload_flits - flits_before));
+          if (tx_payload_flits - flits_before == 1) shared++;
+        end
+        check(shared != 0, "two short requests offered back to back never shared a flit");
+      end
       header_gap_percent = 30;
     end
 
