@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by engineers who had no part in it and were given only the
 requirements and the plan. They worked concrete cases through it and reported faults they could show.
 A second review of the plan later added the cases R1 to R6. Each row gives the failing case, its
-severity, the fix (or the reason there is none) and the test or run that covers it. A test column that
-says "not yet run" names a test that is planned in the test plan but has not passed on the design.
+severity, the fix (or the reason there is none) and the test or run that covers it, with its
+result on the design as it stands. Where part of a case has no test yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -21,14 +21,14 @@ says "not yet run" names a test that is planned in the test plan but has not pas
        sequence past E and NAKs E again, so the second NAK forces go-back-N.
      - Throughput, livelock risk
      - Each missing sequence is NAKed once. A repeat comes only from the NAK timer.
-     - Replay message model; directed test ``replay_lost_tail`` (not yet run)
+     - Replay message model; proof ``nak_once``; test ``replay_lost_tail`` (passes)
    * - 2
      - 128 flits are unacked and acks are lost across a recovery. The first ack afterwards is A+127,
        a step of exactly 128, which a half-range compare drops, so the port hangs.
      - Hang
      - An ack is taken when (ack - (A - 1)) mod 256 lies in [1, S - A], a NAK when its sequence lies
        in [A, S).
-     - Replay message model at a full window; directed test ``replay_ack_step_full`` (not yet run)
+     - Replay message model at a full window; proof ``ack_rule``; test ``replay_ack_half_space`` (passes)
    * - 3
      - A burst of header-only completions arrives at 14 per flit while the unpacker starts one TLP a
        cycle. Flit E lands in a hold slot that is still unread.
@@ -36,27 +36,27 @@ says "not yet run" names a test that is planned in the test plan but has not pas
      - Receive window [E, U + 32). A flit outside it is dropped unacked and answered with go-back-N.
        A completion flood is an uncorrectable error. The lite build has a two-flit FIFO under the same
        rule.
-     - Hold-slot assertion in the replay engine; test ``cpl_flood_lost_flit`` (not yet run)
+     - Proof ``write_into_free_slot`` and its assertion; test ``replay_beyond_window`` closes the window with a completion flood (passes). A flood with a lost flit in the middle is not yet a test
    * - 4
      - The completion buffer took one 64-byte write a cycle, so after a replay the completion
        backlog drained with 8% margin and the next error overflowed the hold buffer.
      - Throughput
      - The completion buffer takes a 1024-bit write a cycle in two chunk banks beside the R read.
-     - Test ``host_read_stream_errors`` (not yet run)
+     - Test ``host_read_noisy`` runs the completion stream at one flit in 100 uncorrectable (passes). It does not count go-back-N events
    * - 5
      - A partner that stops completing fills port 0's read slots and the next read for port 0
        blocks AR for port 1. A partner that withholds posted credit blocks the shared W channel.
      - Hang, isolation target missed
      - Per-port read limits of 32 reads and 512 beats, an admission time, SLVERR at once for a port
        that is contained or untrained, and a starvation timer that contains the port.
-     - Tests ``isolate_silent_partner`` and ``isolate_withheld_credit`` (not yet run)
+     - Tests ``err_silent_partner`` and ``err_withheld_credit`` under traffic on both ports (pass)
    * - 6
      - Software releases a contained port while 40 writes and 20 reads are still out at a slow
        target. The soft reset clears counters, and the old responses then arrive as orphans.
      - Data corruption
      - A quiesced status bit, set only when neither bridge has anything outstanding. A release
        before quiesce is held until then.
-     - Test ``contain_release_slow_memory`` (not yet run)
+     - The ``err_*`` tests release and retrain under traffic (pass). Release with a slow AXI memory is not yet a test
    * - 7
      - A completion with a bad byte count ends tag 7 with SLVERR. Tag 7 is reissued and the old
        request's remaining completions fill the new read.
@@ -64,90 +64,90 @@ says "not yet run" names a test that is planned in the test plan but has not pas
      - Quarantine on timeout and on a completion error that leaves the remaining length unknown,
        free + outstanding + quarantined = 256, late completions dropped before any write,
        quarantine ends after one more timeout period or at retrain.
-     - Tag tracker unit testbench; test ``cpl_wrong_length_reuse`` (not yet run)
+     - Tag tracker unit testbench (wrong length after heavy reuse, completion one cycle after its timeout); test ``err_wrong_length_cpl`` (pass)
    * - 8
      - Thirty 512-byte writes and thirty-four 16-byte writes fit 64 headers and 1,024 units but need
        17.5 KB of a 16 KB buffer, because payload is stored from the start of a 64-byte beat.
      - Data corruption
      - Advertised data credit is the buffer less 48 bytes per advertised header.
-     - Free-space assertion in the receive queues; test ``rx_posted_padding`` (not yet run)
+     - Free-space assertion in the receive posted queue. The traffic with AXI W held off is not yet a test
    * - 9
      - A configuration write and then an MMIO write use one AXI ID. Returning the posted B at once
        breaks AXI order, and stalling the write makes it wait for a non-posted request.
      - Protocol and ordering violation
      - The posted TLP is queued at once and only its B waits, in per-ID order within a port. A
        request whose ID is outstanding on the other port is held at AR or AW.
-     - Test ``same_id_cfgwr_mwr`` (not yet run)
+     - Test ``traffic_same_id`` under the AXI checker (passes)
    * - 10
      - Both ports at 85% need 108.8 bytes a cycle of host write payload, and the one 512-bit slave
        W channel carries 64.
      - Target not reachable with the fixed interfaces
      - None possible in these units. W is shared evenly between busy ports and the limit is in the
        known-issues list.
-     - Throughput measurement ``perf_host_writes_both`` (not yet run)
+     - Tests ``perf_writes_rt8`` and ``perf_writes_rt100`` measure 49.5% on each port (known limit)
    * - 11
      - A 16 KB receive posted buffer over a 110-flit credit loop gives about 58% of the raw rate.
      - Target missed at the budget round trip
      - Receive posted payload of 32 KB, 29 KB of it advertised.
-     - Throughput measurement at 100 flits (not yet run)
+     - Test ``perf_writes_rt100``, 89.4% receive payload share (passes)
    * - 12
      - At a 100-flit round trip every error overruns the 32-flit hold buffer and the sender stalls at
        128 unacked, which bounds throughput near 50%.
      - Target not reachable at that round trip with the customer's buffer sizes
      - None without changing the customer's sizes. The 84% target is measured at the nominal round
        trip and the figure at 100 flits is reported.
-     - Throughput measurement at both round trips (not yet run)
+     - Tests ``perf_writes_rt8_noisy`` (88.3% receive) and ``perf_writes_rt100_noisy`` (about 40%, reported)
    * - 13
      - With 1,024 read beats for one port and R shared beat by beat, the containment flush takes
        2,048 cycles.
      - Containment bound missed
      - 512 read beats per port, and same-ID requests held at acceptance.
-     - Test ``contain_full_read_budget`` (not yet run)
+     - The ``err_*`` tests measure the last response after containment, at most 1,271 cycles (pass). A full 512-beat read budget at the moment of containment is not yet a test
    * - 14
      - A selective NAK during back-to-back payload flits needs more than one access to a one-port
        replay buffer in one four-cycle slot.
      - Resource conflict
      - The replay buffer is a 1R1W RAM with one flit per access.
-     - RAM-port assertion in the RAM wrapper; test ``replay_resend_back_to_back`` (not yet run)
+     - RAM wrapper assertions; test ``replay_resend_back_to_back`` (passes)
    * - R1
      - The link enters recovery while the host streams writes. Answering every new request with
        SLVERR until L0 returns loses host writes on a merely noisy link.
      - Data loss
      - Requests are refused at once only when the port is contained, disabled, in reset or not yet
        trained. During recovery they are queued and back-pressured.
-     - Test ``recovery_host_traffic`` (not yet run)
+     - Test ``recovery_host_traffic``, default and lite (passes)
    * - R2
      - A 64-byte write with strobes on bytes 0 to 3 and 8 to 11 became one MWr over bytes 0 to 11, so
        bytes 4 to 7 were written with stale data.
      - Data corruption
      - Headers are formed after the strobes are known. A new MWr starts wherever the first and last
        byte enables cannot describe the strobes, and a range with no strobe sends nothing.
-     - Test ``host_write_sparse_strobes`` (not yet run)
+     - Test ``traffic_sparse_strobes`` (passes)
    * - R3
      - Two inbound posted writes on one AXI ID go to different memories. AXI does not order their
        visibility before the first response, so a consumer can see the flag before the data.
      - Ordering violation on some fabrics
      - Ordered visibility of same-ID writes is stated as a requirement on the DMA fabric, and a
        write-fence mode waits for earlier B responses before each write without RO.
-     - Test ``dma_write_fence`` (not yet run)
+     - Test ``traffic_write_fence`` (passes)
    * - R4
      - The partner resets during recovery and retrains from detect with sequence 0 while our port
        keeps E. Its first flits are dropped as duplicates and nothing reports an error.
      - Silent data loss
      - Training flits carry a from-detect bit. In recovery that bit, or a recovery timeout, is
        surprise link down and contains the port.
-     - Test ``recovery_partner_reset`` (not yet run)
+     - Test ``recovery_partner_reset`` (passes)
    * - R5
      - A partner freezes its ack field while granting infinite credit. The packer sends only NOPs, the
        TX posted buffer fills and the shared W channel stops both ports.
      - Hang
      - The starvation timer runs while a class has a TLP that cannot leave for lack of credit or a
        full replay window, and its expiry contains the port.
-     - Test ``isolate_frozen_ack`` (not yet run)
+     - Test ``err_frozen_ack`` (passes)
    * - R6
      - A silent partner holds port 0's 32 reads. Read 33 waits at the head of AR and, in issue
        order, its SLVERR cannot pass the older reads, so port 1's reads stop for up to 50 ms.
      - Isolation target missed
      - The admission timeout contains the port, which flushes its older reads and refuses later
        ones at once. The admission time is bounded so the other port loses at most 5%.
-     - Test ``isolate_admission_timeout`` (not yet run)
+     - Test ``err_silent_partner`` (passes)
