@@ -1,0 +1,92 @@
+# Ikaite-RC
+
+Ikaite-RC is a two-port flit-mode root complex. Each port has eight lanes at 25.6 Gb/s behind a
+PIPE-style interface and carries 256-byte flits with CRC-64 and three interleaved Reed-Solomon
+codewords. The ports sit between one AXI4 host slave, two AXI4 DMA masters and an APB4 register
+port, all on one 400 MHz clock.
+
+```
+                 +-----------------------------------------------------------------+
+  APB4 --------->| registers                                                       |
+                 |                                                                 |
+  AXI4 host ---->| host bridge --+--> port 0: ordering queues, tag tracker,       |<--> PIPE 0
+  slave          |               |           receive checker, credit manager,     |
+                 |               |           flit packer and receiver, replay,    |
+                 |               |           link training, error unit   -------->|---> AXI4 DMA 0
+                 |               +--> port 1: (same)                    -------->|---> AXI4 DMA 1
+                 |                                                                 |<--> PIPE 1
+                 +-----------------------------------------------------------------+
+```
+
+## Features
+
+These work in simulation at the top level, over the testbench's link partner model, on both ports
+at once (`make test`).
+
+- Host MMIO writes split at the maximum payload size, at 4 KB and wherever the write strobes leave a
+  gap, configuration reads and writes, host reads split at the maximum read request size with up to
+  64 outstanding and 256 tags per port, R in issue order per port and B in per-ID order.
+- Partner DMA writes, reads with completion assembly, and MSIs that wait for earlier writes, with a
+  write-fence mode for fabrics that do not order same-ID writes.
+- The ordering table with relaxed and ID-based ordering, in both directions.
+- Flits with CRC-64 and three interleaved RS(255,253) codewords that correct any error within three
+  consecutive bytes, TLPs spanning flits, NOP flits carrying acks and credits.
+- Selective replay with the 32-flit hold buffer, falling back to go-back-N, and the ack and NAK
+  timers. The replay protocol is model-checked (`make model`) and its sequence and ack logic is
+  proved at 3-bit sequence numbers (`make formal`).
+- Credits per class with overflow detection and a starvation timer that also covers a full replay
+  window.
+- Link training, recovery after a programmable run of uncorrectable flits, disable and surprise link
+  down, including a partner that retrains from detect during recovery.
+- Containment of each error of use case 2, with the first failing header logged, every outstanding
+  AXI transaction of the port answered, release after quiesce and retraining.
+- The lite build (`rtl/ikr_lite.f`, top `ikr_top_lite`) without FEC and selective replay.
+
+## Measured results
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| Posted write payload share, link to host, both ports, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
+| Posted write payload share, host to link, both ports at once | 49.5 to 49.6% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
+| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host | 88.3 to 88.5% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
+| The same at the 100-flit round trip, link to host | 39.3 to 41.0% | reported only | `make test ONLY='^perf_writes_rt100_noisy$'` |
+| Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
+| Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
+| Last outstanding response after containment | at most 1,271 cycles | 2,000 | `make test ONLY='^err_'` |
+| Other port's throughput during containment | at least 99.3% | 95% | `make test ONLY='^err_'` |
+
+Each test prints its figures as `MEASURE` lines in its log under `build/tests/`.
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | SystemVerilog sources, the `ikr_default.f` and `ikr_lite.f` file lists, lint waivers |
+| `dv/` | testbench, reference model and link partner, unit testbenches, test list, mutant table, scripts, test inputs |
+| `doc/` | specification (reStructuredText), starting at `doc/interface.rst`, with the design review and test plan |
+| `formal/` | proofs of the replay sequence and ack logic |
+| `model/` | Murphi models of the replay protocol |
+| `sw/` | C register header |
+| `syn/` | constraints and layout settings |
+| `tools/` | the vendor tool commands and versions, see `tools/README.rst` |
+
+## Test command
+
+```
+make ci
+```
+
+This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
+elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
+unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds) and `formal`. `make model`
+runs the replay protocol models and is not part of CI. Which tool runs each step is in
+`tools/README.rst`.
+
+## Known issues
+
+| Item | Reason |
+| --- | --- |
+| Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). |
+| 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). |
+| Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
+| Coverage, mutants and layout are not in CI yet | See the sections below as they are added. |
