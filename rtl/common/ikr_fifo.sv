@@ -1,4 +1,7 @@
-// Flop FIFO with registered full and empty flags
+// Flop FIFO whose head item is a register, so that pop_item leaves straight from a flop.
+// A push into an empty FIFO, or into one whose head leaves while nothing waits behind it, goes
+// directly into the head register; every other push goes into the storage behind it. A pushed
+// item is visible one cycle after its push in both cases.
 module ikr_fifo #(
     parameter type         item_t = logic,
     parameter int unsigned Depth  = 4
@@ -18,23 +21,39 @@ module ikr_fifo #(
     output logic [$clog2(Depth+1)-1:0] count
 );
 
-  localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned StorageDepth = (Depth > 1) ? Depth - 1 : 1;
+  localparam int unsigned PointerWidth = (StorageDepth > 1) ? $clog2(StorageDepth) : 1;
+  localparam int unsigned StorageCountWidth = $clog2(StorageDepth + 1);
 
-  item_t storage[Depth];
+  // Packed, so that synthesis keeps it as registers whatever its size
+  item_t [StorageDepth-1:0] storage;
+  item_t head;
+  logic head_valid;
   logic [PointerWidth-1:0] write_pointer;
   logic [PointerWidth-1:0] read_pointer;
+  logic [StorageCountWidth-1:0] stored;
   logic push;
   logic pop;
+  logic head_free;
+  logic refill;
+  logic bypass;
+  logic store;
 
   assign push_ready = (count != CountWidth'(Depth));
-  assign pop_valid = (count != '0);
-  assign pop_item = storage[read_pointer];
+  assign pop_valid = head_valid;
+  assign pop_item = head;
   assign push = push_valid && push_ready;
-  assign pop = pop_valid && pop_ready;
+  assign pop = head_valid && pop_ready;
+
+  // Head routing
+  assign head_free = !head_valid || pop;
+  assign refill = head_free && (stored != '0);
+  assign bypass = head_free && (stored == '0) && push;
+  assign store = push && !bypass;
 
   function automatic logic [PointerWidth-1:0] advance(logic [PointerWidth-1:0] pointer);
-    if (pointer == PointerWidth'(Depth - 1)) begin
+    if (pointer == PointerWidth'(StorageDepth - 1)) begin
       return '0;
     end
     return pointer + 1'b1;
@@ -42,20 +61,36 @@ module ikr_fifo #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_valid    <= 1'b0;
       write_pointer <= '0;
       read_pointer  <= '0;
+      stored        <= '0;
       count         <= '0;
     end else if (flush) begin
+      head_valid    <= 1'b0;
       write_pointer <= '0;
       read_pointer  <= '0;
+      stored        <= '0;
       count         <= '0;
     end else begin
-      if (push) begin
+      if (refill || bypass) begin
+        head_valid <= 1'b1;
+      end else if (pop) begin
+        head_valid <= 1'b0;
+      end
+
+      if (store) begin
         write_pointer <= advance(write_pointer);
       end
-      if (pop) begin
+      if (refill) begin
         read_pointer <= advance(read_pointer);
       end
+      if (store && !refill) begin
+        stored <= stored + 1'b1;
+      end else if (refill && !store) begin
+        stored <= stored - 1'b1;
+      end
+
       if (push && !pop) begin
         count <= count + 1'b1;
       end else if (pop && !push) begin
@@ -64,9 +99,14 @@ module ikr_fifo #(
     end
   end
 
-  // Data array needs no reset
+  // Data registers need no reset
   always_ff @(posedge clk) begin
-    if (push) begin
+    if (refill) begin
+      head <= storage[read_pointer];
+    end else if (bypass) begin
+      head <= push_item;
+    end
+    if (store) begin
       storage[write_pointer] <= push_item;
     end
   end
@@ -76,6 +116,11 @@ module ikr_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && !push_ready |-> !push);
   count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountWidth'(Depth));
+  count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count == CountWidth'(stored) + CountWidth'(head_valid));
+  head_before_storage :
+  assert property (@(posedge clk) disable iff (!rst_n) stored != '0 |-> head_valid);
   pop_holds_item :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       pop_valid && !pop_ready |=> pop_valid && $stable(

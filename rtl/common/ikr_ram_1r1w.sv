@@ -15,9 +15,8 @@ module ikr_ram_1r1w #(
     output logic [    Width-1:0] read_data
 );
 
-  localparam int unsigned FlopMaxBits = 4096;
-
 `ifdef IKR_RAM_MACROS
+  localparam int unsigned FlopMaxBits = 4096;
   localparam bit UseMacros = (Width * Depth) > FlopMaxBits;
 `else
   localparam bit UseMacros = 1'b0;
