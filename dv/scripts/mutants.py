@@ -11,6 +11,9 @@ import sys
 import tempfile
 
 TABLE = "dv/mutants/table.tsv"
+WAIVERS = "dv/mutants/waivers.txt"
+EQUIV = "dv/mutants/equiv"
+MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "build"]
 
 # Fixed list of operators, tried in this order on a drawn line
@@ -153,6 +156,8 @@ def run_one(row, args):
                 shutil.copytree(source, target)
             else:
                 shutil.copy(source, target)
+        # Unmutated sources for an equivalence proof
+        shutil.copytree(os.path.join(args.repo, "rtl"), os.path.join(work, "gold", "rtl"))
         path = os.path.join(work, row["file"])
         with open(path) as handle:
             lines = handle.read().split("\n")
@@ -179,6 +184,16 @@ def run_one(row, args):
             return "BUILD", "the mutant does not build, so the row leaves the table"
         if result.returncode != 0:
             return "KILLED", f"by {row['test']}"
+        proof = os.path.abspath(os.path.join(args.repo, EQUIV, f"{row['id']}.eqy"))
+        if os.path.exists(proof):
+            # The proof reads gold/rtl and the mutated rtl of this copy
+            check = subprocess.run(["eqy", "-f", "-d", "eqy", proof], cwd=work,
+                                   capture_output=True, text=True)
+            if check.returncode == 0:
+                return "EQUIVALENT", f"proved by {EQUIV}/{row['id']}.eqy"
+            return "SURVIVED", f"{EQUIV}/{row['id']}.eqy failed, rc {check.returncode}"
+        if row["id"] in args.waivers:
+            return "WAIVED", args.waivers[row["id"]]
         return "SURVIVED", f"{row['file']}:{index + 1} {row['new']}"
     finally:
         shutil.rmtree(work, ignore_errors=True)
@@ -192,18 +207,35 @@ def glob_log(work):
     return os.path.join(logs, names[0]) if names else None
 
 
+def read_waivers(path):
+    waivers = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                fields = raw.strip().split(None, 1)
+                if fields and not fields[0].startswith("#"):
+                    waivers[fields[0]] = fields[1] if len(fields) > 1 else ""
+    return waivers
+
+
 def run(args):
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
+    args.waivers = read_waivers(os.path.join(args.repo, WAIVERS))
+    if len(args.waivers) > MAX_WAIVERS or not all(args.waivers.values()):
+        print(f"{WAIVERS}: at most {MAX_WAIVERS} waivers, each with a reason")
+        return 1
     enabled = set(args.units_enabled.split(",")) if args.units_enabled else None
-    selected = [row for row in rows if enabled is None or row["unit"] in enabled]
+    selected = [row for row in rows if (enabled is None or row["unit"] in enabled)
+                and re.search(args.ids, row["id"])]
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, (verdict, detail) in zip(selected, pool.map(lambda r: run_one(r, args), selected)):
             counts[verdict] = counts.get(verdict, 0) + 1
             print(f"{verdict} {row['id']} {row['unit']}: {detail}", flush=True)
-    killed = counts.get("KILLED", 0)
-    others = len(selected) - killed
+    # A waived survivor counts neither as a kill nor as a failure
+    killed = counts.get("KILLED", 0) + counts.get("EQUIVALENT", 0)
+    others = len(selected) - killed - counts.get("WAIVED", 0)
     print("mutants: " + ", ".join(f"{verdict.lower()} {count}" for verdict, count in sorted(counts.items())))
     print(f"{killed} passed, {others} failed")
     return 1 if others else 0
@@ -221,6 +253,7 @@ def main():
     run_parser.add_argument("--list", default="dv/tests/list.txt")
     run_parser.add_argument("--repo", default=".")
     run_parser.add_argument("--units-enabled", default="")
+    run_parser.add_argument("--ids", default="", help="regular expression on row ids")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
