@@ -74,7 +74,7 @@ pnr: tools-check-pnr synth-files
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq/net/net.v
 	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/eq/stages
 	@printf '%s\n' \
-	  "input_paths: [['ref/ref.v', 'ref/ref.v.boxes'], ['net/net.v', 'ref/ref.v.boxes']]" \
+	  "input_paths:" "  - ['ref/ref.v', 'ref/ref.v.boxes']" "  - ['net/net.v', 'ref/ref.v.boxes']" \
 	  "verilog_design1_top: '$(PNR_BLOCK)'" "verilog_design2_top: '$(PNR_BLOCK)'" \
 	  "liberty_files: [$(shell echo $(SYNTH_LIBS) | sed 's/ /, /g')]" \
 	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
