@@ -17,6 +17,7 @@ class ikr_axi_memory;
   string name;
   virtual ikr_axi_if vif;
   int unsigned ready_rate = 800;  // per 1,000 cycles
+  int unsigned latency_min = 1;
   int unsigned latency_max = 20;
   bit [1:0] write_resp = AxiRespOkay;
 
@@ -88,7 +89,7 @@ class ikr_axi_memory;
     if (req.ar_valid && resp.ar_ready) begin
       burst.ax   = req.ar;
       burst.beat = 0;
-      burst.due  = cycle + longint'($urandom_range(latency_max, 1));
+      burst.due  = cycle + longint'($urandom_range(latency_max, latency_min));
       reads.push_back(req.ar);
       r_queue.push_back(burst);
     end
@@ -127,7 +128,7 @@ class ikr_axi_memory;
         error($sformatf("W last on beat %0d of %0d", aw_queue[0].beat, aw_queue[0].ax.len + 1));
       if (w.last) begin
         burst = aw_queue.pop_front();
-        burst.due = cycle + longint'($urandom_range(latency_max, 1));
+        burst.due = cycle + longint'($urandom_range(latency_max, latency_min));
         b_queue.push_back(burst);
       end
     end

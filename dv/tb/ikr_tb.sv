@@ -119,12 +119,26 @@ module ikr_tb;
   initial begin
     ikr_env env;
     ikr_tests tests;
-    ikr_tests_replay more_tests;
+    ikr_tests_review more_tests;
     bit found;
     int unsigned reset_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_up";
+    // Assert the resets with an edge, so that a two-state random start state sees it at once. A
+    // reset derived inside the design (a port reset) that starts at 0 makes no edge, so its flops
+    // take reset only at the first clock edge: assertions are off until that edge has passed.
+    $assertoff;
+    rst_n = 1'b1;
+    presetn = 1'b1;
+    #0.1;
     rst_n = 1'b0;
     presetn = 1'b0;
+    fork
+      begin
+        @(posedge clk);
+        #0.1;
+        $asserton;
+      end
+    join_none
     env = new(Cfg, pipe_if[0], pipe_if[1], apb_if, host_if, dma_if[0], dma_if[1]);
     tests = new(env);
     env.start();

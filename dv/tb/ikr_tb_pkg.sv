@@ -13,4 +13,5 @@ package ikr_tb_pkg;
   `include "ikr_tests_errors.svh"
   `include "ikr_tests_perf.svh"
   `include "ikr_tests_replay.svh"
+  `include "ikr_tests_review.svh"
 endpackage

@@ -75,10 +75,21 @@ class ikr_tests_errors extends ikr_tests_traffic;
     if (value[15:0] == 0) error($sformatf("port %0d ERROR_COUNT%0d is zero", port, error_number));
     read_port(port, ikr_env::PortLinkStatus, value);
     if (header == null) begin
-      if ((value & StatusHeaderLogValid) != 0)
+      if ((value & StatusHeaderLogValid) != 0) begin
+        bit [31:0] status;
+        read_port(port, ikr_env::PortErrorStatus, status);
+        for (int d = 0; d < 4; d++) begin
+          read_port(port, PortHeaderLog + 16'(4 * d), value);
+          logged[HeaderWidth-1-32*d-:32] = value;
+        end
         error($sformatf(
-              "port %0d header log filled by error %0d, which carries no header", port, error_number
+              "port %0d header log filled after error %0d, which carries no header: ERROR_STATUS %04h, log %032h",
+              port,
+              error_number,
+              status[15:0],
+              logged
               ));
+      end
       return;
     end
     if ((value & StatusHeaderLogValid) == 0) begin

@@ -415,8 +415,8 @@ class ikr_tests_replay extends ikr_tests_perf;
             control
         ) - partner_acked[port]) >= SeqWidth'(next - partner_acked[port])) begin
       stale_naks[port]++;
-      $display("port %0d NAK of %0d outside [A, S) = [%0d, %0d)", port, naked_sequence(control),
-               partner_acked[port], next);
+      $display("port %0d NAK (kind %0d) of %0d outside [A, S) = [%0d, %0d) at cycle %0d", port,
+               control.nak_kind, naked_sequence(control), partner_acked[port], next, now());
     end
   endfunction
 
