@@ -2,6 +2,7 @@
 
 SIMULATOR       ?= poppy
 SIM_RUN         ?= $(SIMULATOR) sim --timescale 1ns/1ps
+SIM_RANDOM_START ?= --two-state=random:{seed} --two-state-module ikr_top
 ELAB_CHECK      ?= gatesyn lint --rules chip --no-latches
 SYNTHESIS       ?= gatesyn
 EQUIVALENCE     ?= eqcheck
