@@ -42,7 +42,7 @@ elab: tools-check-elab
 
 test: tools-check-test
 	python3 dv/scripts/run_tests.py --sim "$(SIM_RUN)" --list dv/tests/list.txt \
-	  --logs $(BUILD)/tests --jobs $(JOBS) --only '$(ONLY)'
+	  --logs $(BUILD)/tests --jobs $(JOBS) --only '$(ONLY)' --random-start "$(SIM_RANDOM_START)"
 
 model:
 	$(MAKE) -C model

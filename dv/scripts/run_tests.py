@@ -39,7 +39,12 @@ def command_for(test, args):
         return sim + UNIT_BUILDS[test["build"]] + [
             "-f", f"dv/unit/{unit}/files.f", "--top", f"ikr_{unit}_tb", "--seed", str(test["seed"])]
     defines = ["-DIKR_LITE"] if test["build"] == "lite" else []
-    return sim + defines + ["-f", f"rtl/ikr_{test['build']}.f", "-f", "dv/tb/files.f",
+    rtl_build = test["build"]
+    if test["build"] == "random":
+        # Default build from a random start state, drawn from the test's seed
+        defines = shlex.split(args.random_start.replace("{seed}", str(test["seed"])))
+        rtl_build = "default"
+    return sim + defines + ["-f", f"rtl/ikr_{rtl_build}.f", "-f", "dv/tb/files.f",
                             "--top", "ikr_tb", "--seed", str(test["seed"]),
                             f"+test={test['name']}"]
 
@@ -76,6 +81,8 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--random-start", default="",
+                        help="simulator options for a random start state, {seed} is replaced")
     args = parser.parse_args()
 
     os.makedirs(args.logs, exist_ok=True)

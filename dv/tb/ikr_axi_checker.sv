@@ -137,9 +137,14 @@ module ikr_axi_checker
   // Nothing accepted or offered by the design in reset
   int unsigned reset_cycles;
 
+  // The first clock edge of the run is skipped: from a two-state start state, resets derived
+  // inside the design take effect only at that edge
+  bit first_edge_seen;
+
   always @(posedge clk) begin
+    first_edge_seen <= 1'b1;
     if (rst_n) reset_cycles <= 0;
-    else begin
+    else if (first_edge_seen) begin
       reset_cycles <= reset_cycles + 1;
       if (DesignIsMaster) begin
         if (req.aw_valid || req.w_valid || req.ar_valid)
