@@ -194,8 +194,8 @@ Reads
 -----
 
 An MMIO read becomes MRds of at most the maximum read request size ``128 << MAX_READ_REQUEST``
-bytes on boundaries of that size. Values above 4 are taken as 4 (2,048 bytes), which keeps the
-length within 512 DW. The first MRd starts at ``addr & ~3`` and its first DW byte enables start at
+bytes on boundaries of that size. The register holds at most 2 (512 bytes, see "Registers"), so
+an MRd asks for at most 128 DW. The bridge would also take any value above 4 as 4 (2,048 bytes). The first MRd starts at ``addr & ~3`` and its first DW byte enables start at
 ``addr[1:0]``. The last MRd ends with the DW holding the burst's last byte and its last DW byte
 enables end at that byte. Each MRd asks the port's tag tracker for a tag with kind WaitMemRead, its
 length in DW, its byte count (the bytes from its first to its last enabled byte) and the lower
