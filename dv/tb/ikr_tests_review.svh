@@ -227,6 +227,8 @@ class ikr_tests_review extends ikr_tests_replay;
   task review_host_read_stream_errors();
     bit ok;
     ikr_fault_rule loss[PortCount][2];
+    int unsigned every;
+    if (!$value$plusargs("loss_every=%d", every)) every = 100;
     for (int p = 0; p < PortCount; p++) begin
       env.downstream[p].latency_flits = 4;
       env.upstream[p].latency_flits   = 4;
@@ -246,8 +248,8 @@ class ikr_tests_review extends ikr_tests_replay;
       env.upstream[p].correctable_rate = 500;
       for (int d = 0; d < 2; d++) begin
         loss[p][d] = add_rule(p, 1'(d), ActCorrupt);
-        loss[p][d].every = 100;
-        loss[p][d].phase = $urandom_range(99);
+        loss[p][d].every = every;
+        loss[p][d].phase = $urandom_range(every - 1);
         loss[p][d].count = Forever;
       end
     end
