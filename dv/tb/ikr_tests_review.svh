@@ -3,13 +3,11 @@
 // Trace records and port numbers are read only in part.
 // verilator lint_off UNUSEDSIGNAL
 class ikr_tests_review extends ikr_tests_replay;
-  localparam bit [15:0] PortFloodLimit = 16'h024;
   localparam bit [15:0] PortPostedDropped = 16'h038;
   localparam bit [31:0] StatusQuiesced = 32'h0000_0040;
   localparam int unsigned SeverityAdvisory = 1;
   localparam int unsigned FloodWindowCycles = 400;  // one microsecond
   localparam int unsigned FloodLimit = 16;  // FLOOD_LIMIT reset value
-  localparam int unsigned HoldFlits = 32;
   localparam int unsigned NakTimeoutCycles = 800;  // NAK_TIMEOUT reset value
   localparam int unsigned CauseWindow = 1000;  // under one sequence wrap at full rate
   localparam int unsigned PostedHeaders = 64;
