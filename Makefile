@@ -13,10 +13,10 @@ TOP_lite    := ikr_top_lite
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module
 SLANG          := slang --quiet
 
-.PHONY: all ci lint elab test model tools-check-% clean
+.PHONY: all ci lint elab test mutants model tools-check-% clean
 
 all: ci
-ci: lint elab test formal
+ci: lint elab test formal mutants
 
 tools-check-%:
 	@for tool in $(TOOLS_$*); do \
@@ -43,6 +43,10 @@ elab: tools-check-elab
 test: tools-check-test
 	python3 dv/scripts/run_tests.py --sim "$(SIM_RUN)" --list dv/tests/list.txt \
 	  --logs $(BUILD)/tests --jobs $(JOBS) --only '$(ONLY)' --random-start "$(SIM_RANDOM_START)"
+
+mutants: tools-check-test
+	@command -v eqy > /dev/null || { echo "missing tool: eqy"; exit 1; }
+	python3 dv/scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS)
 
 model:
 	$(MAKE) -C model
