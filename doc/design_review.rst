@@ -36,13 +36,13 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Receive window [E, U + 32). A flit outside it is dropped unacked and answered with go-back-N.
        A completion flood is an uncorrectable error. The lite build has a two-flit FIFO under the same
        rule.
-     - Proof ``write_into_free_slot`` and its assertion; test ``replay_beyond_window`` closes the window with a completion flood (passes). A flood with a lost flit in the middle is not yet a test
+     - Proof ``write_into_free_slot`` and its assertion; test ``replay_beyond_window`` closes the window with a completion flood (passes). Test ``review_cpl_flood_lost_flit`` loses a flit in the middle of a flood and counts every completion once as unexpected, with at most one flood event per microsecond. It is a known issue, because after the release that follows the flood the port sends a go-back-N NAK of sequence 0 before the partner has sent a payload flit
    * - 4
      - The completion buffer took one 64-byte write a cycle, so after a replay the completion
        backlog drained with 8% margin and the next error overflowed the hold buffer.
      - Throughput
      - The completion buffer takes a 1024-bit write a cycle in two chunk banks beside the R read.
-     - Test ``host_read_noisy`` runs the completion stream at one flit in 100 uncorrectable (passes). It does not count go-back-N events
+     - Test ``host_read_noisy`` runs the completion stream at one flit in 100 uncorrectable (passes). Test ``review_host_read_stream_errors`` counts the go-back-N NAKs on the wire at the 8-flit round trip and finds none caused by the hold buffer filling behind a single loss (passes)
    * - 5
      - A partner that stops completing fills port 0's read slots and the next read for port 0
        blocks AR for port 1. A partner that withholds posted credit blocks the shared W channel.
@@ -56,7 +56,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Data corruption
      - A quiesced status bit, set only when neither bridge has anything outstanding. A release
        before quiesce is held until then.
-     - The ``err_*`` tests release and retrain under traffic (pass). Release with a slow AXI memory is not yet a test
+     - The ``err_*`` tests release and retrain under traffic (pass). Test ``review_contain_slow_memory`` writes RELEASE at once with 40 writes and 20 reads outstanding at a memory that answers after 3,000 to 4,000 cycles. The release is held until the last response, no response follows it, and traffic passes after retraining (passes)
    * - 7
      - A completion with a bad byte count ends tag 7 with SLVERR. Tag 7 is reissued and the old
        request's remaining completions fill the new read.
@@ -70,7 +70,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
        17.5 KB of a 16 KB buffer, because payload is stored from the start of a 64-byte beat.
      - Data corruption
      - Advertised data credit is the buffer less 48 bytes per advertised header.
-     - Free-space assertion in the receive posted queue. The traffic with AXI W held off is not yet a test
+     - Free-space assertion in the receive posted queue. Test ``review_rx_posted_padding`` holds AW and W off while the partner sends the thirty 512-byte and thirty-four 16-byte writes, and then 64 writes of 464 bytes that use every advertised unit. Nothing overflows or is dropped, and every write lands intact once W resumes (passes)
    * - 9
      - A configuration write and then an MMIO write use one AXI ID. Returning the posted B at once
        breaks AXI order, and stalling the write makes it wait for a non-posted request.
@@ -102,7 +102,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
        2,048 cycles.
      - Containment bound missed
      - 512 read beats per port, and same-ID requests held at acceptance.
-     - The ``err_*`` tests measure the last response after containment, at most 1,271 cycles (pass). A full 512-beat read budget at the moment of containment is not yet a test
+     - The ``err_*`` tests measure the last response after containment, at most 1,271 cycles (pass). Test ``review_contain_full_read_budget`` contains port 0 with 32 reads and 512 beats outstanding while port 1 reads at full rate, and the last response comes 705 cycles after the error arrives (passes)
    * - 14
      - A selective NAK during back-to-back payload flits needs more than one access to a one-port
        replay buffer in one four-cycle slot.

@@ -109,10 +109,10 @@ the point but does not yet pass.
      - ``reset_presetn``
    * - Soft reset of one port in mid-traffic, access right after it ends
      - Interface, resets
-     - ``reset_soft``
+     - ``reset_soft`` (default and lite)
    * - Malformed TLP
      - TLP headers, errors
-     - ``err_malformed``
+     - ``err_malformed`` (default and lite)
    * - Unexpected completion
      - Tags and completions
      - ``err_unexpected_cpl``
@@ -130,10 +130,10 @@ the point but does not yet pass.
      - ``err_cpl_flood``
    * - Completion timeout
      - Tags and completions
-     - ``err_cpl_timeout``
+     - ``err_cpl_timeout`` (default and lite)
    * - Surprise link down
      - Link training and recovery
-     - ``err_link_down``
+     - ``err_link_down`` (default and lite)
    * - Frozen acks
      - Flow control, credit starvation
      - ``err_frozen_ack``
@@ -155,6 +155,21 @@ the point but does not yet pass.
    * - Idle-link write latency in both directions
      - Requirements, targets
      - ``perf_latency``
+   * - Flood of header-only completions with one flit lost in the middle
+     - Replay, tags and completions
+     - ``review_cpl_flood_lost_flit``
+   * - Host read completion stream at one flit in 100 lost, go-back-N sorted by cause
+     - Replay
+     - ``review_host_read_stream_errors``
+   * - RX posted buffer filled to the advertised credit with AXI AW and W held off
+     - Flow control
+     - ``review_rx_posted_padding``
+   * - RELEASE written before quiesce, slow AXI memory with 40 writes and 20 reads outstanding
+     - Errors and containment
+     - ``review_contain_slow_memory``
+   * - Containment with 32 reads and 512 beats outstanding, other port reading at full rate
+     - Host AXI4 slave, errors and containment
+     - ``review_contain_full_read_budget``
 
 Error tests
 -----------
@@ -176,6 +191,43 @@ and every other read returns its data.
 
 The silent-partner test measures port 1 over 74,000 cycles from the injection, because the
 admission timeout holds the shared AR channel for up to 3,200 cycles before containment.
+
+Design review tests
+-------------------
+
+The ``review_`` tests cover cases of the design review table that had no test. Each runs under the
+scoreboard and checks the outcome that the specification gives.
+
+``review_cpl_flood_lost_flit`` makes the completion flood advisory and has the partner send 48
+flits of header-only completions back to back, with eight DMA writes among them and the 25th flit
+lost once. Every completion must be counted once in ERROR_COUNT1, the flood count must lie between
+one and the number of microsecond windows the burst can touch, and every write must land once. The
+same burst at the default severity must then contain the port, log the first completion's header,
+and the released port must carry traffic again. The design's assertions check that no hold slot is
+written while unread.
+
+``review_host_read_stream_errors`` runs host reads on both ports at the 8-flit round trip and
+loses exactly one flit in 100 in each direction. Every go-back-N NAK the port puts on the wire is
+sorted by its cause. A fall-back after a lost NAK or a lost resend of E counts as a second loss,
+one after a selective NAK of E older than NAK_TIMEOUT as the NAK timer, and any other as the hold
+buffer filling behind a single loss, of which there must be none.
+
+``review_rx_posted_padding`` holds the DMA master's AW and W off on both ports while the partner
+sends thirty 512-byte and thirty-four 16-byte writes (64 headers, 994 units), and then 64 writes of
+464 bytes (64 headers, 1,856 units, 48 bytes of padding each, so the buffer is exactly full). The
+partner must be able to send them all, must never hold more room than was advertised, and the
+port must raise no error and drop nothing. Once W resumes every write must land once with its data.
+
+``review_contain_slow_memory`` gives port 0 a memory that answers B and R after 3,000 to 4,000
+cycles, puts 20 DMA reads and then 40 DMA writes on AXI, contains the port with a malformed TLP and
+writes RELEASE at once. CONTAINED must stay set and QUIESCED clear while the memory owes responses,
+the release must act once they are all in, no AXI transaction or response may follow it, and the
+retrained port must pass the scoreboard.
+
+``review_contain_full_read_budget`` withholds the completions of 32 host reads of 1 KB on port 0
+(512 beats) while port 1 reads at full rate, then contains port 0 with a malformed TLP. Every port
+0 read must end with SLVERR within 2,000 cycles of the cycle the malformed TLP reaches the port, and
+port 1's reads must all return their data.
 
 Measurements
 ------------
@@ -246,6 +298,20 @@ reason is in ``dv/tests/list.txt``.
        ``perf_writes_rt100_noisy``
      - pass
      - figures below
+   * - ``review_host_read_stream_errors``, ``review_rx_posted_padding``,
+       ``review_contain_slow_memory``, ``review_contain_full_read_budget``
+     - pass
+     - figures below
+   * - ``review_cpl_flood_lost_flit``
+     - known issue
+     - its flood checks pass, and after the release the port sends a go-back-N NAK of sequence 0
+       before the partner has sent a payload flit
+   * - ``err_malformed``, ``err_cpl_timeout``, ``reset_soft`` (lite)
+     - pass
+     -
+   * - ``err_link_down`` (lite)
+     - pass on seed 148, known issue on seed 161
+     - an unexpected completion flushed by the link loss fills the header log
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -303,6 +369,22 @@ reason is in ``dv/tests/list.txt``.
      -
      - 99.3%
      - 95%
+   * - Last host response after containment with 32 reads and 512 beats outstanding
+     - 705 cycles
+     -
+     - 2,000 cycles
+   * - Go-back-N fall-backs in the host read stream, one flit in 100 lost (hold buffer full)
+     - 0 (0)
+     - 0 (0)
+     - 0 hold buffer
+   * - Completion flood events for 944 completions in one burst
+     - 3
+     -
+     - 1 to 4
+   * - Release held after containment with a 3,000 to 4,000-cycle memory
+     - 3,819 cycles
+     -
+     - until quiesced
 
 The transmit share is bounded near 50% because both ports share the host slave's one W channel,
 the limit recorded in the design review. At 100 flits with errors the 32-flit hold buffer overruns,
