@@ -243,6 +243,23 @@ A missed target does not fail a performance test, because their purpose is the f
 tests print the response time after containment and port 1's rate relative to before the error in
 the same form, and there a miss fails the test.
 
+Coverage
+--------
+
+``make coverage`` builds the same testbench and file lists with Verilator, with line and branch
+coverage and the covergroups, runs every listed test of both builds and every unit testbench, and
+merges the data of the runs that pass. Tests listed with a known issue are skipped, and the summary
+names each one. Verilator seeds its random generator in its own way, so a seed gives different
+stimulus there than in ``make test``.
+
+The summary in ``build/coverage/summary.txt`` gives the line and branch figures of each RTL file
+and of the whole RTL, the covergroup bins hit and missed, and each cover point above as reached
+when every test it names passed in that run. A line or branch can be excluded in
+``dv/coverage/exclusions.txt`` by file and line range, with a reason on the same line. The target
+fails when a build, a run or the summary fails. It prints ``coverage below target`` when lines or
+branches are under 90% or a cover point is not reached, and fails on the figures only below
+``COVERAGE_MIN`` percent, which is 0 by default.
+
 What is not covered
 -------------------
 
