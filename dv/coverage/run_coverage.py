@@ -53,6 +53,21 @@ def build_command(test, obj_dir, jobs):
         "--top-module", "ikr_tb", "-f", f"rtl/ikr_{test['build']}.f", "-f", "dv/tb/files.f"]
 
 
+def source_files(command):
+    """Source files named by the -f lists of a build command."""
+    files = set()
+    lists = [command[i + 1] for i, word in enumerate(command) if word == "-f"]
+    while lists:
+        with open(lists.pop()) as handle:
+            for raw in handle:
+                words = raw.split("//")[0].split()
+                if len(words) == 2 and words[0] == "-f":
+                    lists.append(words[1])
+                elif len(words) == 1 and not words[0].startswith(("+", "-")):
+                    files.add(os.path.normpath(words[0]))
+    return files
+
+
 def build(key, test, args):
     obj_dir = os.path.join(args.build, "obj", key)
     log_path = os.path.join(args.build, "logs", f"build_{key}.log")
@@ -196,7 +211,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def rtl_report(line_info, branch_info, exclusions, out):
+def rtl_report(line_info, branch_info, exclusions, compiled_files, out):
     lines, _ = read_info(line_info)
     branch_lines, branches = read_info(branch_info)
     for key, count in branch_lines.items():
@@ -228,13 +243,15 @@ def rtl_report(line_info, branch_info, exclusions, out):
     out(f"{'total':44} {totals[0]:5}/{totals[1]:<5} {line_percent:5.1f}%"
         f" {totals[2]:6}/{totals[3]:<6} {branch_percent:5.1f}%")
 
-    # RTL files in no build's coverage
-    compiled = set(per_file)
+    # Files without points hold only packages, instances and continuous assignments, or are in
+    # no build at all
     for root, _, files in os.walk("rtl"):
         for name in sorted(files):
             path = os.path.join(root, name)
-            if name.endswith(".sv") and not name.endswith("_pkg.sv") and path not in compiled:
-                out(f"{path:44} no coverage points in any build")
+            if not name.endswith(".sv") or name.endswith("_pkg.sv") or path in per_file:
+                continue
+            where = "no line or branch points" if path in compiled_files else "in no build"
+            out(f"{path:44} {where}")
     return line_percent, branch_percent
 
 
@@ -275,11 +292,49 @@ def functional_report(data_path, out):
     return total_bins
 
 
+def plan_report(plan_path, passed_names, listed, out):
+    """Cover points of the test plan, each reached when every test it names passed here."""
+    if not os.path.exists(plan_path):
+        raise ReportError(f"no test plan {plan_path}, so its cover points cannot be reported")
+    with open(plan_path) as handle:
+        text = handle.read()
+    section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~^]{3,}\n|\Z)", text, re.M | re.S)
+    if not section:
+        raise ReportError(f"{plan_path}: no section 'Cover points'")
+    rows = re.findall(r"^   \* - (.*?)\n     - (.*?)\n     - (.*?)\n(?=   \* - |\s*$|\S)",
+                      section.group(1) + "\n", re.M | re.S)
+    if len(rows) < 2:
+        raise ReportError(f"{plan_path}: cannot parse the cover point table")
+    reached = missed = 0
+    lines = []
+    for point, _, tests in rows[1:]:
+        point = " ".join(point.split())
+        names = re.findall(r"``(\w+)``", tests)
+        if not names:
+            lines.append(f"  unmeasured {point} (names no test: {' '.join(tests.split())})")
+            continue
+        missing = [name for name in names if name not in passed_names]
+        if missing:
+            missed += 1
+            why = ", ".join(f"{name} {'did not pass here' if name in listed else 'is not listed'}"
+                            for name in missing)
+            lines.append(f"  missed  {point} ({why})")
+        else:
+            reached += 1
+            lines.append(f"  reached {point}")
+    unmeasured = len(rows) - 1 - reached - missed
+    out(f"test plan cover points: {reached} reached, {missed} missed, {unmeasured} name no test")
+    for line in lines:
+        out(line)
+    return missed + unmeasured
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--plan", default="doc/test_plan.rst")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -301,7 +356,13 @@ def main():
 
 def report(args, out):
     failures = 0
-    tests = [t for t in load_list_parser()(args.list) if re.search(args.only, t["name"])]
+    listed = load_list_parser()(args.list)
+    tests = [t for t in listed if re.search(args.only, t["name"])]
+    try:
+        read_exclusions(args.exclusions)
+    except (ReportError, OSError) as error:
+        out(f"exclusions: {error}")
+        return 1
     if not tests:
         out("no tests selected")
         return 1
@@ -318,36 +379,43 @@ def report(args, out):
         else:
             runnable.append(test)
 
-    # One executable per build
+    # One executable per build, the top-level builds first, and each build's tests as it is ready
     builds = collections.OrderedDict()
-    for test in runnable:
+    for test in sorted(runnable, key=lambda t: t["build"] in UNIT_BUILDS):
         builds.setdefault(build_key(test), test)
-    built = set()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(4, args.jobs))) as pool:
-        for key, ok, warnings, errors, seconds, log_path in pool.map(
-                lambda item: build(item[0], item[1], args), builds.items()):
-            if ok:
-                built.add(key)
-                out(f"BUILT {key} {seconds:.0f} s, {warnings} warnings ({log_path})")
-            else:
-                failures += 1
-                out(f"BUILD FAILED {key} ({log_path})")
-                for error in errors:
-                    out(f"  {error}")
-
-    # Tests
     data_files = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = pool.map(lambda t: run(t, args), [t for t in runnable if build_key(t) in built])
-        for test, label, passed, has_data, seconds, log_path, data_path in results:
-            if passed:
-                data_files.append(data_path)
-                out(f"PASS {label} {seconds:.0f} s")
-            else:
-                failures += 1
-                note = "" if has_data else ", no coverage data"
-                out(f"FAIL {label} {seconds:.0f} s{note} ({log_path})")
-    not_run = len(runnable) - len([t for t in runnable if build_key(t) in built])
+    passed_names = set()
+    compiled_files = set()
+    not_run = 0
+    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(4, args.jobs)))
+    test_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    pending = [build_pool.submit(build, key, test, args) for key, test in builds.items()]
+    runs = []
+    for future in concurrent.futures.as_completed(pending):
+        key, ok, warnings, errors, seconds, log_path = future.result()
+        tests_of_build = [t for t in runnable if build_key(t) == key]
+        if ok:
+            compiled_files |= source_files(build_command(tests_of_build[0], "", 1))
+            out(f"BUILT {key} {seconds:.0f} s, {warnings} warnings ({log_path})")
+            runs += [test_pool.submit(run, t, args) for t in tests_of_build]
+        else:
+            failures += 1
+            not_run += len(tests_of_build)
+            out(f"BUILD FAILED {key} {seconds:.0f} s ({log_path})")
+            for error in errors:
+                out(f"  {error}")
+    build_pool.shutdown()
+    for future in concurrent.futures.as_completed(runs):
+        test, label, passed, has_data, seconds, log_path, data_path = future.result()
+        if passed:
+            data_files.append(data_path)
+            passed_names.add(test["name"])
+            out(f"PASS {label} {seconds:.0f} s")
+        else:
+            failures += 1
+            note = "" if has_data else ", no coverage data"
+            out(f"FAIL {label} {seconds:.0f} s{note} ({log_path})")
+    test_pool.shutdown()
     if not_run:
         out(f"NOT RUN {not_run} tests of builds that failed")
 
@@ -368,20 +436,23 @@ def report(args, out):
         exclusions = read_exclusions(args.exclusions)
         out("")
         out(f"coverage of {len(data_files)} passing runs")
-        line_percent, branch_percent = rtl_report(line_info, branch_info, exclusions, out)
+        line_percent, branch_percent = rtl_report(line_info, branch_info, exclusions,
+                                                    compiled_files, out)
         for exclusion in exclusions:
             out(f"excluded {exclusion['file']}:{exclusion['first']}-{exclusion['last']} "
                 f"({exclusion['points']} points): {exclusion['reason']}")
         out("")
         functional_report(merged, out)
+        out("")
+        plan_missed = plan_report(args.plan, passed_names, {t["name"] for t in listed}, out)
     except (ReportError, subprocess.CalledProcessError, OSError) as error:
         out(f"report failed: {error}")
         return 1
 
     out("")
-    if min(line_percent, branch_percent) < TARGET_PERCENT:
+    if min(line_percent, branch_percent) < TARGET_PERCENT or plan_missed:
         out(f"coverage below target: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
-            f"target {TARGET_PERCENT:.0f}%")
+            f"target {TARGET_PERCENT:.0f}%, {plan_missed} test plan cover points not reached")
     if min(line_percent, branch_percent) < args.min:
         out(f"coverage below the set minimum of {args.min:.1f}%")
         failures += 1
