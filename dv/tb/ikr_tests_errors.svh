@@ -82,6 +82,9 @@ class ikr_tests_errors extends ikr_tests_traffic;
           read_port(port, PortHeaderLog + 16'(4 * d), value);
           logged[HeaderWidth-1-32*d-:32] = value;
         end
+        // A completion already on its way when the flush ran is dropped as unexpected and logged
+        // (Tags and completions, "Containment and link loss")
+        if (status[ErrUnexpectedCpl] && logged[HeaderWidth-1-:8] inside {TlpCpl, TlpCplD}) return;
         error($sformatf(
               "port %0d header log filled after error %0d, which carries no header: ERROR_STATUS %04h, log %032h",
               port,
