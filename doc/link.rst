@@ -137,6 +137,8 @@ which the port takes from that flit and announces with a one-cycle ``partner_cre
 (once per training from detect). The port moves to L0 when it has received those 8 TS2 and has
 sent 16 TS2 since it received the first counted TS2. A run of 8 that has been reached stays
 reached, so payload or NOP flits from a partner that is already in L0 do not hold the port back.
+The replay engine takes payload and NOP flits only in L0, so these flits and any flits of the
+partner's old stream that arrive in polling are dropped (see Replay, section Receiver).
 
 A training flit with the disable or hot reset bit does not count in polling or config. If polling
 or config has not finished after 16,384 cycles, the link goes back to detect quiet.

@@ -121,6 +121,15 @@ keeps a valid bit and a NAK state of idle, pending or sent.
    * - NOP with next sequence N
      - Every free slot in [E, N) that lies in the window and whose NAK state is idle becomes pending. (N - E) mod 256 lies in [0, 128], and 128 means a whole window was lost, so the value 128 counts as ahead.
 
+The receiver applies these rules only in L0 and drops every payload and NOP flit
+that arrives in training or recovery. After a port reset the partner goes on
+sending its old stream until it sees the port's training flits, and those
+sequence numbers belong to the state the reset cleared. Taken in polling, they
+would start go-back-N or mark holes, and the first flits after L0 would NAK
+sequences the partner never sent. A partner that reaches L0 first may send new
+flits while the port is still in config. The port drops those as well, and they
+are recovered as lost flits once a later flit or NOP reveals them in L0.
+
 At each flit boundary of its own transmitter the receiver sends ack E - 1 and at
 most one NAK, chosen from the NAK table as the oldest pending sequence in the
 window. The chosen sequence turns from pending to sent. A pending NAK is sent
@@ -175,8 +184,10 @@ Recovery and the lite build
 
 Recovery keeps A, S, E, U, the replay buffer and the hold buffer contents in
 [U, E). It clears the held flits, the NAK table, both timers and the go-back-N
-state, since the link may have lost anything in flight. After recovery the
-transmitter goes back from A. To the replay rules a recovery is a loss of every
+state, since the link may have lost anything in flight. A payload flit that
+arrives during recovery is dropped, and the partner sends it again when it goes
+back from A after its own recovery. After recovery the transmitter goes back
+from A. To the replay rules a recovery is a loss of every
 flit in flight, which the models cover.
 
 The lite build has no hold buffer and never sends a selective NAK. Its two-flit

@@ -108,7 +108,9 @@ module ikr_replay_receive
   logic  take_renak;
   seq_t  mark_count;
 
-  assign arrival = flit_valid && !flit_half && flit_good &&
+  // Flits received outside L0 are dropped. After a port reset the partner may still send its old
+  // stream until it sees the training flits, and a flit in flight in recovery is resent from A.
+  assign arrival = link_up && flit_valid && !flit_half && flit_good &&
       (flit_type inside {FlitNop, FlitPayload});
   assign arrival_payload = (flit_type == FlitPayload);
   assign ahead = flit_sequence - expected;
@@ -393,6 +395,10 @@ module ikr_replay_receive
   one_fall_back_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(take_go_back && timer_go_back) && !(recovery_apply && (enter_go_back || take_write)));
+  sequence_state_only_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_up |-> !take_write && !take_expected && !take_go_back && !take_renak &&
+      (mark_count == '0));
   read_only_available :
   assert property (@(posedge clk) disable iff (!rst_n) hold_read_enable |-> hold_available);
   release_only_available :
