@@ -9,6 +9,19 @@ typedef enum int {
   PartnerRecoveryConfig
 } ikr_partner_state_e;
 
+// Flits and TLPs as the partner sees them, for functional coverage
+// verilator lint_off DECLFILENAME
+// verilator lint_off UNUSEDSIGNAL
+virtual class ikr_partner_observer;
+  pure virtual function void flit_seen(int unsigned port, ikr_flit_t flit,
+                                       ikr_codeword_status_e status[FecCodewords]);
+  pure virtual function void flit_lost(int unsigned port);
+  pure virtual function void tlp_sent(int unsigned port, ikr_tlp tlp);
+  pure virtual function void tlp_received(int unsigned port, ikr_tlp tlp);
+endclass
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on DECLFILENAME
+
 class ikr_link_partner;
   localparam int unsigned ClassCount = 3;
   localparam int unsigned SeqSpace = 256;
@@ -21,6 +34,7 @@ class ikr_link_partner;
   ikr_channel rx_channel;
   ikr_completer completer;
   ikr_requester requester;
+  ikr_partner_observer observer;
 
   // Training
   ikr_partner_state_e state = PartnerDetect;
@@ -225,6 +239,7 @@ class ikr_link_partner;
         if (tlp == null) break;
         consume_credit(tlp);
         if ($urandom_range(9999) < knobs.malformed_rate) tlp.raw_type = 8'h7F;
+        if (observer != null) observer.tlp_sent(port, tlp);
         bytes = tlp.to_bytes();
         foreach (bytes[i]) tx_stream.push_back(bytes[i]);
       end
@@ -353,10 +368,12 @@ class ikr_link_partner;
     ikr_link_control_t control;
     if (!ikr_flit_codec::decode(flit, fec_enable, status)) begin
       uncorrectable_flits++;
+      if (observer != null) observer.flit_lost(port);
       break_runs();
       return;
     end
     foreach (status[i]) if (status[i] == CodewordCorrected) corrected_flits++;
+    if (observer != null) observer.flit_seen(port, flit, status);
     control = ikr_flit_codec::get_control(flit);
 
     if (control.flit_type == FlitTraining) begin
@@ -590,6 +607,7 @@ class ikr_link_partner;
     bytes = rx_stream;
     void'(ikr_tlp::parse(bytes, 0, tlp, consumed));
     received.push_back(tlp);
+    if (observer != null) observer.tlp_received(port, tlp);
     release_credit(tlp);
     if (tlp.kind inside {KindCpl, KindCplData}) begin
       if (requester != null) requester.take_completion(tlp, now);

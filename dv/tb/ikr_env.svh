@@ -43,6 +43,7 @@ class ikr_env;
   ikr_apb_driver apb;
   ikr_axi_host host;
   ikr_axi_memory memory[PortCount];
+  ikr_coverage coverage;
   int unsigned errors;
 
   function new(ikr_cfg_t cfg, virtual ikr_pipe_if pipe0, virtual ikr_pipe_if pipe1,
@@ -91,6 +92,8 @@ class ikr_env;
         downstream[p].latency_flits = upstream[p].latency_flits;
       void'($value$plusargs("gaps=%d", phy[p].gap_rate));
     end
+    coverage = new(this);
+    for (int p = 0; p < PortCount; p++) partner[p].observer = coverage;
   endfunction
 
   function void error(string what);
@@ -105,6 +108,7 @@ class ikr_env;
       memory[1].run();
       phy[0].run();
       phy[1].run();
+      coverage.run();
     join_none
     apb.idle();
   endtask
@@ -225,5 +229,6 @@ class ikr_env;
         partner[p].naks_received,
         partner[p].received.size()
     );
+    coverage.report();
   endfunction
 endclass

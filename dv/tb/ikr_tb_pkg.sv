@@ -3,6 +3,8 @@ package ikr_tb_pkg;
   import ikr_pkg::*;
   import ikr_model_pkg::*;
 
+  typedef class ikr_coverage;
+
   `include "ikr_apb_driver.svh"
   `include "ikr_axi_host.svh"
   `include "ikr_axi_memory.svh"
@@ -14,4 +16,5 @@ package ikr_tb_pkg;
   `include "ikr_tests_perf.svh"
   `include "ikr_tests_replay.svh"
   `include "ikr_tests_review.svh"
+  `include "ikr_coverage.svh"
 endpackage

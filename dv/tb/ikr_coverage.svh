@@ -1,0 +1,785 @@
+// Functional coverage of the top-level tests, sampled at the ports and the link partners
+
+// Lint sees the covergroups' generated members as hidden and unused, and the port snapshots are
+// read only in part.
+// verilator lint_off VARHIDDEN
+// verilator lint_off UNUSEDSIGNAL
+class ikr_coverage extends ikr_partner_observer;
+  // Coverpoint values are bin indices; the names below give the bins in index order
+  localparam int unsigned HostMwr = 0;
+  localparam int unsigned HostMrd = 1;
+  localparam int unsigned HostCfgRd = 2;
+  localparam int unsigned HostCfgWr = 3;
+  localparam int unsigned DmaWrite = 0;
+  localparam int unsigned DmaMsi = 1;
+  localparam int unsigned DmaRead = 2;
+  localparam int unsigned AxiAddress = 0;
+  localparam int unsigned AxiData = 1;
+  localparam int unsigned ToDesign = 0;
+  localparam int unsigned ToPartner = 1;
+  localparam int unsigned FromWire = 0;
+  localparam int unsigned FromRegister = 1;
+  localparam int unsigned FlitNopBin = 0;
+  localparam int unsigned FlitPayloadBin = 1;
+  localparam int unsigned FlitTrainingBin = 2;
+  localparam int unsigned FlitLostBin = 3;
+  localparam int unsigned ContainContained = 0;
+  localparam int unsigned ContainQuiesced = 1;
+  localparam int unsigned ContainHeaderLog = 2;
+  localparam int unsigned ContainRelease = 3;
+  localparam int unsigned ContainReleaseEarly = 4;
+  localparam int unsigned ContainReleased = 5;
+  localparam int unsigned ResetRstN = 0;
+  localparam int unsigned ResetPresetn = 1;
+  localparam int unsigned ResetSoft = 2;
+  localparam int unsigned NoState = 7;
+  localparam bit [15:0] PortCommand = 16'h004;
+  localparam bit [31:0] ControlSoftReset = 32'h0000_0002;
+  localparam bit [31:0] CommandRelease = 32'h0000_0001;
+
+  ikr_env env;
+
+  // Own tally of the same bins, since the coverage query of one simulator returns 0
+  string group_order[$];
+  string group_keys[string][$];
+  string point_bins[string][$];
+  bit bin_hit[string];
+  int unsigned group_hits[string];
+
+  // Port state the monitors keep
+  int unsigned wire_state[PortCount];
+  int unsigned register_state[PortCount];
+  bit [SeqWidth-1:0] last_payload[PortCount];
+  bit payload_seen[PortCount];
+  int unsigned cpl_count[2][bit [IdWidth+TagWidth-1:0]];
+  bit [31:0] control_written[PortCount];
+  bit contained[PortCount];
+  bit quiesced[PortCount];
+  bit release_pending[PortCount];
+  bit hold_rst_n;
+  bit hold_presetn;
+
+  covergroup host_request_cg with function sample (
+      int unsigned kind_index,
+      int unsigned size_index,
+      int unsigned start_index,
+      int unsigned enables_index
+  );
+    kind: coverpoint kind_index {
+      bins mwr = {HostMwr};
+      bins mrd = {HostMrd};
+      bins cfgrd = {HostCfgRd};
+      bins cfgwr = {HostCfgWr};
+    }
+    write_size: coverpoint size_index iff (kind_index == HostMwr) {
+      bins bytes_1 = {0};
+      bins bytes_2_3 = {1};
+      bins bytes_4 = {2};
+      bins bytes_5_15 = {3};
+      bins bytes_16_63 = {4};
+      bins bytes_64 = {5};
+      bins bytes_65_127 = {6};
+      bins bytes_128_255 = {7};
+      bins bytes_256_511 = {8};
+      bins bytes_512 = {9};
+    }
+    read_size: coverpoint size_index iff (kind_index == HostMrd) {
+      bins bytes_1 = {0};
+      bins bytes_2_3 = {1};
+      bins bytes_4 = {2};
+      bins bytes_5_15 = {3};
+      bins bytes_16_63 = {4};
+      bins bytes_64 = {5};
+      bins bytes_65_127 = {6};
+      bins bytes_128_255 = {7};
+      bins bytes_256_511 = {8};
+      bins bytes_512 = {9};
+    }
+    start_offset: coverpoint start_index iff (kind_index inside {HostMwr, HostMrd}) {
+      bins beat_aligned = {0};
+      bins dword_aligned = {1};
+      bins byte_1 = {2};
+      bins byte_2 = {3};
+      bins byte_3 = {4};
+    }
+    enables: coverpoint enables_index iff (kind_index inside {HostMwr, HostMrd}) {
+      bins full = {0}; bins sparse = {1};
+    }
+  endgroup
+
+  covergroup host_axi_cg with function sample (
+      int unsigned sample_kind,
+      int unsigned direction_index,
+      int unsigned window_index,
+      int unsigned beats_index,
+      int unsigned offset_index,
+      int unsigned strobe_index
+  );
+    direction: coverpoint direction_index iff (sample_kind == AxiAddress) {
+      bins write = {0}; bins read = {1};
+    }
+    window: coverpoint window_index iff (sample_kind == AxiAddress) {
+      bins mmio_0 = {0}; bins mmio_1 = {1}; bins config_space = {2}; bins outside = {3};
+    }
+    beats: coverpoint beats_index iff (sample_kind == AxiAddress) {
+      bins beats_1 = {0};
+      bins beats_2_4 = {1};
+      bins beats_5_8 = {2};
+      bins beats_9_16 = {3};
+      bins beats_17_up = {4};
+    }
+    offset: coverpoint offset_index iff (sample_kind == AxiAddress) {
+      bins beat_aligned = {0}; bins dword_aligned = {1}; bins unaligned = {2};
+    }
+    strobe: coverpoint strobe_index iff (sample_kind == AxiData) {
+      bins full = {0}; bins contiguous = {1}; bins sparse = {2}; bins empty = {3};
+    }
+    direction_window: cross direction, window;
+  endgroup
+
+  covergroup dma_cg with function sample (
+      int unsigned kind_index,
+      int unsigned size_index,
+      int unsigned ro_index,
+      int unsigned ido_index
+  );
+    kind: coverpoint kind_index {
+      bins write = {DmaWrite}; bins msi = {DmaMsi}; bins read = {DmaRead};
+    }
+    size: coverpoint size_index {
+      bins bytes_1 = {0};
+      bins bytes_2_3 = {1};
+      bins bytes_4 = {2};
+      bins bytes_5_15 = {3};
+      bins bytes_16_63 = {4};
+      bins bytes_64 = {5};
+      bins bytes_65_127 = {6};
+      bins bytes_128_255 = {7};
+      bins bytes_256_511 = {8};
+      bins bytes_512 = {9};
+    }
+    ro: coverpoint ro_index {bins off = {0}; bins on = {1};}
+    ido: coverpoint ido_index {bins off = {0}; bins on = {1};}
+    kind_ro: cross kind, ro;
+    kind_ido: cross kind, ido;
+  endgroup
+
+  covergroup completion_cg with function sample (
+      int unsigned direction_index, int unsigned status_index, int unsigned count_index
+  );
+    direction: coverpoint direction_index {
+      bins to_design = {ToDesign}; bins to_partner = {ToPartner};
+    }
+    status: coverpoint status_index {bins success = {0}; bins unsupported = {1}; bins abort = {2};}
+    count: coverpoint count_index {
+      bins one = {0};
+      bins two = {1};
+      bins three_four = {2};
+      bins five_eight = {3};
+      bins nine_up = {4};
+    }
+    direction_status: cross direction, status;
+    direction_count: cross direction, count;
+  endgroup
+
+  covergroup flit_cg with function sample (
+      int unsigned flit_type_index,
+      int unsigned nak_index,
+      int unsigned credit_index,
+      int unsigned sequence_bin_index,
+      int unsigned fec_index
+  );
+    flit_type: coverpoint flit_type_index {
+      bins nop = {FlitNopBin};
+      bins payload = {FlitPayloadBin};
+      bins training = {FlitTrainingBin};
+      bins lost = {FlitLostBin};
+    }
+    nak: coverpoint nak_index iff (flit_type_index inside {FlitNopBin, FlitPayloadBin}) {
+      bins none = {NakNone}; bins selective = {NakSelective}; bins go_back_n = {NakGoBackN};
+    }
+    credit: coverpoint credit_index iff (flit_type_index inside {FlitNopBin, FlitPayloadBin}) {
+      bins posted = {ClassPosted};
+      bins non_posted = {ClassNonPosted};
+      bins completion = {ClassCpl};
+      bins none = {ClassNone};
+    }
+    sequence_number: coverpoint sequence_bin_index iff (flit_type_index == FlitPayloadBin) {
+      bins low_half = {0}; bins high_half = {1}; bins wrap = {2};
+    }
+    fec: coverpoint fec_index iff (flit_type_index != FlitLostBin) {
+      bins clean = {0}; bins corrected = {1};
+    }
+  endgroup
+
+  covergroup link_cg with function sample (int unsigned source_index, int unsigned state_index);
+    wire_state: coverpoint state_index iff (source_index == FromWire) {
+      bins detect = {LinkDetect};
+      bins polling = {LinkPolling};
+      bins configuration = {LinkConfig};
+      bins l0 = {LinkL0};
+      bins recovery = {LinkRecovery};
+      bins disabled = {LinkDisabled};
+    }
+    register_state: coverpoint state_index iff (source_index == FromRegister) {
+      bins detect = {LinkDetect};
+      bins polling = {LinkPolling};
+      bins configuration = {LinkConfig};
+      bins l0 = {LinkL0};
+      bins recovery = {LinkRecovery};
+      bins disabled = {LinkDisabled};
+    }
+  endgroup
+
+  covergroup error_cg with function sample (int unsigned error_bit_index, int unsigned port_index);
+    error_bit: coverpoint error_bit_index {
+      bins malformed = {ErrMalformed};
+      bins unexpected_cpl = {ErrUnexpectedCpl};
+      bins cpl_length = {ErrCplLength};
+      bins cpl_status = {ErrCplStatus};
+      bins cpl_timeout = {ErrCplTimeout};
+      bins credit_overflow = {ErrCreditOverflow};
+      bins credit_starvation = {ErrCreditStarvation};
+      bins cpl_flood = {ErrCplFlood};
+      bins admission_timeout = {ErrAdmissionTimeout};
+      bins unsupported_request = {ErrUnsupportedRequest};
+      bins surprise_down = {ErrSurpriseDown};
+      bins fec_corrected = {ErrFecCorrected};
+      bins flit_uncorrectable = {ErrFlitUncorrectable};
+      bins replay = {ErrReplay};
+      bins recovery = {ErrRecovery};
+      bins replay_stall = {ErrReplayStall};
+    }
+    port: coverpoint port_index {bins port_0 = {0}; bins port_1 = {1};}
+  endgroup
+
+  covergroup containment_cg with function sample (
+      int unsigned containment_event_index, int unsigned port_index
+  );
+    containment_event: coverpoint containment_event_index {
+      bins contained = {ContainContained};
+      bins quiesced = {ContainQuiesced};
+      bins header_log = {ContainHeaderLog};
+      bins release_written = {ContainRelease};
+      bins release_early = {ContainReleaseEarly};
+      bins released = {ContainReleased};
+    }
+    port: coverpoint port_index {bins port_0 = {0}; bins port_1 = {1};}
+  endgroup
+
+  covergroup reset_cg with function sample (int unsigned reset_kind_index, int unsigned busy_index);
+    reset_kind: coverpoint reset_kind_index {
+      bins rst_n = {ResetRstN}; bins presetn = {ResetPresetn}; bins soft_reset = {ResetSoft};
+    }
+    traffic: coverpoint busy_index {bins idle = {0}; bins busy_index = {1};}
+    kind_traffic: cross reset_kind, traffic;
+  endgroup
+
+  function new(ikr_env environment);
+    string size_bins[$] = {"bytes_1",
+                           "bytes_2_3",
+                           "bytes_4",
+                           "bytes_5_15",
+                           "bytes_16_63",
+                           "bytes_64",
+                           "bytes_65_127",
+                           "bytes_128_255",
+                           "bytes_256_511",
+                           "bytes_512"};
+    string state_bins[$] = {"detect", "polling", "configuration", "l0", "recovery", "disabled"};
+    string port_bins[$] = {"port_0", "port_1"};
+    string error_bins[$];
+    env = environment;
+    host_request_cg = new();
+    host_axi_cg = new();
+    dma_cg = new();
+    completion_cg = new();
+    flit_cg = new();
+    link_cg = new();
+    error_cg = new();
+    containment_cg = new();
+    reset_cg = new();
+
+    define_point("host_request_cg", "kind", {"mwr", "mrd", "cfgrd", "cfgwr"});
+    define_point("host_request_cg", "write_size", size_bins);
+    define_point("host_request_cg", "read_size", size_bins);
+    define_point("host_request_cg", "start_offset", {
+                 "beat_aligned", "dword_aligned", "byte_1", "byte_2", "byte_3"});
+    define_point("host_request_cg", "enables", {"full", "sparse"});
+
+    define_point("host_axi_cg", "direction", {"write", "read"});
+    define_point("host_axi_cg", "window", {"mmio_0", "mmio_1", "config_space", "outside"});
+    define_point("host_axi_cg", "beats", {
+                 "beats_1", "beats_2_4", "beats_5_8", "beats_9_16", "beats_17_up"});
+    define_point("host_axi_cg", "offset", {"beat_aligned", "dword_aligned", "unaligned"});
+    define_point("host_axi_cg", "strobe", {"full", "contiguous", "sparse", "empty"});
+    define_cross("host_axi_cg", "direction_window", "direction", "window");
+
+    define_point("dma_cg", "kind", {"write", "msi", "read"});
+    define_point("dma_cg", "size", size_bins);
+    define_point("dma_cg", "ro", {"off", "on"});
+    define_point("dma_cg", "ido", {"off", "on"});
+    define_cross("dma_cg", "kind_ro", "kind", "ro");
+    define_cross("dma_cg", "kind_ido", "kind", "ido");
+
+    define_point("completion_cg", "direction", {"to_design", "to_partner"});
+    define_point("completion_cg", "status", {"success", "unsupported", "abort"});
+    define_point("completion_cg", "count", {"one", "two", "three_four", "five_eight", "nine_up"});
+    define_cross("completion_cg", "direction_status", "direction", "status");
+    define_cross("completion_cg", "direction_count", "direction", "count");
+
+    define_point("flit_cg", "flit_type", {"nop", "payload", "training", "lost"});
+    define_point("flit_cg", "nak", {"none", "selective", "go_back_n"});
+    define_point("flit_cg", "credit", {"posted", "non_posted", "completion", "none"});
+    define_point("flit_cg", "sequence_number", {"low_half", "high_half", "wrap"});
+    define_point("flit_cg", "fec", {"clean", "corrected"});
+
+    define_point("link_cg", "wire_state", state_bins);
+    define_point("link_cg", "register_state", state_bins);
+
+    for (int e = 0; e < ErrorCount; e++) error_bins.push_back(error_name(e));
+    define_point("error_cg", "error_bit", error_bins);
+    define_point("error_cg", "port", port_bins);
+
+    define_point(
+        "containment_cg", "containment_event", {
+        "contained", "quiesced", "header_log", "release_written", "release_early", "released"});
+    define_point("containment_cg", "port", port_bins);
+
+    define_point("reset_cg", "reset_kind", {"rst_n", "presetn", "soft_reset"});
+    define_point("reset_cg", "traffic", {"idle", "busy"});
+    define_cross("reset_cg", "kind_traffic", "reset_kind", "traffic");
+
+    for (int p = 0; p < PortCount; p++) begin
+      wire_state[p] = NoState;
+      register_state[p] = NoState;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Own tally
+  // ---------------------------------------------------------------------------
+  function void define_point(string group, string point, string names[$]);
+    if (!group_hits.exists(group)) begin
+      group_order.push_back(group);
+      group_hits[group] = 0;
+    end
+    point_bins[{group, ".", point}] = names;
+    foreach (names[i]) group_keys[group].push_back({group, ".", point, ".", names[i]});
+  endfunction
+
+  // Cross bins are named as the coverage data names them, first_x_second
+  function void define_cross(string group, string cross_name, string first, string second);
+    string first_bins [$] = point_bins[{group, ".", first}];
+    string second_bins[$] = point_bins[{group, ".", second}];
+    foreach (first_bins[i])
+    foreach (second_bins[j])
+    group_keys[group].push_back({group, ".", cross_name, ".", first_bins[i], "_x_", second_bins[j]
+                                });
+  endfunction
+
+  function void mark(string group, string point, int unsigned index);
+    string names[$] = point_bins[{group, ".", point}];
+    if (index < names.size()) mark_key(group, {group, ".", point, ".", names[index]});
+  endfunction
+
+  function void mark_cross(string group, string cross_name, string first, int unsigned first_index,
+                           string second, int unsigned second_index);
+    string first_bins [$] = point_bins[{group, ".", first}];
+    string second_bins[$] = point_bins[{group, ".", second}];
+    if (first_index < first_bins.size() && second_index < second_bins.size())
+      mark_key(
+          group, {
+          group, ".", cross_name, ".", first_bins[first_index], "_x_", second_bins[second_index]});
+  endfunction
+
+  function void mark_key(string group, string key);
+    if (bin_hit.exists(key)) return;
+    bin_hit[key] = 1;
+    group_hits[group]++;
+  endfunction
+
+  // One line per covergroup; +cover_missed adds the bins never hit
+  function void report();
+    bit list_missed = $test$plusargs("cover_missed");
+    foreach (group_order[g]) begin
+      string group = group_order[g];
+      string missed = "";
+      string keys[$] = group_keys[group];
+      if (list_missed)
+        foreach (keys[k])
+        if (!bin_hit.exists(keys[k]))
+          missed = {missed, " ", keys[k].substr(group.len() + 1, keys[k].len() - 1)};
+      $display("COVERGROUP %s %0d/%0d bins hit%s%s", group, group_hits[group], keys.size(),
+               missed.len() != 0 ? ", missed:" : "", missed);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bin indices
+  // ---------------------------------------------------------------------------
+  static function string error_name(int e);
+    string names[ErrorCount] = '{
+        "malformed",
+        "unexpected_cpl",
+        "cpl_length",
+        "cpl_status",
+        "cpl_timeout",
+        "credit_overflow",
+        "credit_starvation",
+        "cpl_flood",
+        "admission_timeout",
+        "unsupported_request",
+        "surprise_down",
+        "fec_corrected",
+        "flit_uncorrectable",
+        "replay",
+        "recovery",
+        "replay_stall"
+    };
+    return names[e];
+  endfunction
+
+  static function int unsigned size_bin(int unsigned bytes);
+    if (bytes <= 1) return 0;
+    if (bytes <= 3) return 1;
+    if (bytes == 4) return 2;
+    if (bytes <= 15) return 3;
+    if (bytes <= 63) return 4;
+    if (bytes == 64) return 5;
+    if (bytes <= 127) return 6;
+    if (bytes <= 255) return 7;
+    if (bytes <= 511) return 8;
+    return 9;
+  endfunction
+
+  static function int unsigned beats_bin(int unsigned beats);
+    if (beats <= 1) return 0;
+    if (beats <= 4) return 1;
+    if (beats <= 8) return 2;
+    if (beats <= 16) return 3;
+    return 4;
+  endfunction
+
+  static function int unsigned count_bin(int unsigned count);
+    if (count <= 1) return 0;
+    if (count == 2) return 1;
+    if (count <= 4) return 2;
+    if (count <= 8) return 3;
+    return 4;
+  endfunction
+
+  // Bytes from the first to the last enabled byte, and whether any byte between is off
+  static function void enabled_span(ikr_tlp tlp, output int unsigned first,
+                                    output int unsigned count, output bit sparse);
+    ikr_completer::read_span(tlp, first, count);
+    sparse = 0;
+    for (int unsigned k = first; k < first + count; k++)
+    if (!ikr_completer::byte_enabled(tlp, int'(k))) sparse = 1;
+  endfunction
+
+  static function int unsigned start_bin(bit [AddrWidth-1:0] address);
+    if (address[5:0] == 0) return 0;
+    if (address[1:0] == 0) return 1;
+    return 1 + int'(address[1:0]);
+  endfunction
+
+  static function int unsigned strobe_bin(bit [BeatBytes-1:0] strobe);
+    int first;
+    int last;
+    if (strobe == '0) return 3;
+    if (strobe == '1) return 0;
+    first = -1;
+    for (int k = 0; k < BeatBytes; k++)
+    if (strobe[k]) begin
+      if (first < 0) first = k;
+      last = k;
+    end
+    for (int k = first; k <= last; k++) if (!strobe[k]) return 2;
+    return 1;
+  endfunction
+
+  // A completion carries the rest of its request when the byte count fits in its payload
+  static function bit last_completion(ikr_tlp cpl);
+    int unsigned remaining;
+    if (cpl.kind == KindCpl || cpl.status != CplSuccess) return 1'b1;
+    remaining = cpl.byte_count == 0 ? 4096 : int'(cpl.byte_count);
+    return remaining + int'(cpl.lower_address[1:0]) <= 4 * int'(cpl.length);
+  endfunction
+
+  static function int unsigned status_bin(ikr_cpl_status_e status);
+    unique case (status)
+      CplSuccess: return 0;
+      CplUnsupported: return 1;
+      default: return 2;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Samples
+  // ---------------------------------------------------------------------------
+  function void sample_host_request(ikr_tlp tlp);
+    int unsigned kind;
+    int unsigned first;
+    int unsigned count;
+    bit sparse;
+    unique case (tlp.kind)
+      KindMemWrite: kind = HostMwr;
+      KindMemRead: kind = HostMrd;
+      KindCfgRead: kind = HostCfgRd;
+      default: kind = HostCfgWr;
+    endcase
+    enabled_span(tlp, first, count, sparse);
+    host_request_cg.sample(kind, size_bin(count), start_bin(tlp.address + AddrWidth'(first)),
+                           int'(sparse));
+    mark("host_request_cg", "kind", kind);
+    if (kind == HostMwr) mark("host_request_cg", "write_size", size_bin(count));
+    if (kind == HostMrd) mark("host_request_cg", "read_size", size_bin(count));
+    if (kind inside {HostMwr, HostMrd}) begin
+      mark("host_request_cg", "start_offset", start_bin(tlp.address + AddrWidth'(first)));
+      mark("host_request_cg", "enables", int'(sparse));
+    end
+  endfunction
+
+  function void sample_host_address(bit write, ikr_axi_ax_t ax);
+    int unsigned window;
+    int unsigned beats;
+    int unsigned offset;
+    window = 3;
+    for (int p = 0; p < PortCount; p++)
+    if (ax.addr >= ikr_env::MmioBase[p] && ax.addr < ikr_env::MmioBase[p] + ikr_env::MmioSize)
+      window = p;
+    if (ax.addr >= ikr_env::ConfigBase && ax.addr < ikr_env::ConfigBase + 64'h2000_0000) window = 2;
+    beats  = beats_bin(int'(ax.len) + 1);
+    offset = ax.addr[5:0] == 0 ? 0 : ax.addr[1:0] == 0 ? 1 : 2;
+    host_axi_cg.sample(AxiAddress, int'(!write), window, beats, offset, 0);
+    mark("host_axi_cg", "direction", int'(!write));
+    mark("host_axi_cg", "window", window);
+    mark("host_axi_cg", "beats", beats);
+    mark("host_axi_cg", "offset", offset);
+    mark_cross("host_axi_cg", "direction_window", "direction", int'(!write), "window", window);
+  endfunction
+
+  function void sample_host_strobe(bit [BeatBytes-1:0] strobe);
+    host_axi_cg.sample(AxiData, 0, 0, 0, 0, strobe_bin(strobe));
+    mark("host_axi_cg", "strobe", strobe_bin(strobe));
+  endfunction
+
+  function void sample_dma(ikr_tlp tlp);
+    int unsigned kind;
+    int unsigned first;
+    int unsigned count;
+    bit sparse;
+    kind = tlp.kind == KindMemRead ? DmaRead : DmaWrite;
+    if (kind == DmaWrite && tlp.address >= ikr_env::MsiBase && tlp.address <= ikr_env::MsiLimit)
+      kind = DmaMsi;
+    enabled_span(tlp, first, count, sparse);
+    dma_cg.sample(kind, size_bin(count), int'(tlp.ro), int'(tlp.ido));
+    mark("dma_cg", "kind", kind);
+    mark("dma_cg", "size", size_bin(count));
+    mark("dma_cg", "ro", int'(tlp.ro));
+    mark("dma_cg", "ido", int'(tlp.ido));
+    mark_cross("dma_cg", "kind_ro", "kind", kind, "ro", int'(tlp.ro));
+    mark_cross("dma_cg", "kind_ido", "kind", kind, "ido", int'(tlp.ido));
+  endfunction
+
+  // Completions counted per request, sampled with the last one
+  function void sample_completion(int unsigned direction, ikr_tlp cpl);
+    bit [IdWidth+TagWidth-1:0] key = {cpl.requester_id, cpl.tag};
+    int unsigned count;
+    if (!cpl_count[direction].exists(key)) cpl_count[direction][key] = 0;
+    cpl_count[direction][key]++;
+    if (!last_completion(cpl)) return;
+    count = cpl_count[direction][key];
+    cpl_count[direction].delete(key);
+    completion_cg.sample(direction, status_bin(cpl.status), count_bin(count));
+    mark("completion_cg", "direction", direction);
+    mark("completion_cg", "status", status_bin(cpl.status));
+    mark("completion_cg", "count", count_bin(count));
+    mark_cross("completion_cg", "direction_status", "direction", direction, "status", status_bin(
+               cpl.status));
+    mark_cross("completion_cg", "direction_count", "direction", direction, "count", count_bin(count
+               ));
+  endfunction
+
+  function void sample_link(int unsigned source, int p, ikr_link_state_e state);
+    if (source == FromWire) begin
+      if (wire_state[p] == int'(state)) return;
+      wire_state[p] = int'(state);
+      mark("link_cg", "wire_state", int'(state));
+    end else begin
+      if (register_state[p] == int'(state)) return;
+      register_state[p] = int'(state);
+      mark("link_cg", "register_state", int'(state));
+    end
+    link_cg.sample(source, int'(state));
+  endfunction
+
+  function void sample_containment(int unsigned containment_event, int p);
+    containment_cg.sample(containment_event, p);
+    mark("containment_cg", "containment_event", containment_event);
+    mark("containment_cg", "port", p);
+  endfunction
+
+  // Traffic is in flight while the host waits for a response or a partner has TLPs unacked
+  function bit busy();
+    if (env.host.outstanding != 0) return 1'b1;
+    for (int p = 0; p < PortCount; p++) if (!env.partner[p].idle()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void sample_reset(int unsigned reset_kind);
+    reset_cg.sample(reset_kind, int'(busy()));
+    mark("reset_cg", "reset_kind", reset_kind);
+    mark("reset_cg", "traffic", int'(busy()));
+    mark_cross("reset_cg", "kind_traffic", "reset_kind", reset_kind, "traffic", int'(busy()));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Partner hooks
+  // ---------------------------------------------------------------------------
+  virtual function void flit_seen(int unsigned port, ikr_flit_t flit,
+                                  ikr_codeword_status_e status[FecCodewords]);
+    ikr_link_control_t control = ikr_flit_codec::get_control(flit);
+    int unsigned flit_type;
+    int unsigned sequence_bin;
+    int unsigned fec;
+    fec = 0;
+    foreach (status[i]) if (status[i] == CodewordCorrected) fec = 1;
+
+    // Training sets name the design's state: TS1 and TS2 from detect, else recovery
+    if (control.flit_type == FlitTraining) begin
+      ikr_training_control_t training = ikr_training_control_t'(flit[3]);
+      flit_type = FlitTrainingBin;
+      if (training.disable_link) sample_link(FromWire, int'(port), LinkDisabled);
+      else if (!training.from_detect) sample_link(FromWire, int'(port), LinkRecovery);
+      else if (flit[0] == TrainingTs1) sample_link(FromWire, int'(port), LinkPolling);
+      else sample_link(FromWire, int'(port), LinkConfig);
+    end else begin
+      flit_type = control.flit_type == FlitPayload ? FlitPayloadBin : FlitNopBin;
+      sample_link(FromWire, int'(port), LinkL0);
+    end
+
+    // Sequence wrap: payload flit 0 right after payload flit 255
+    sequence_bin = 0;
+    if (flit_type == FlitPayloadBin) begin
+      sequence_bin = int'(control.sequence_number[SeqWidth-1]);
+      if (payload_seen[port] && control.sequence_number == 0 && last_payload[port] == '1)
+        sequence_bin = 2;
+      last_payload[port] = control.sequence_number;
+      payload_seen[port] = 1;
+    end
+
+    flit_cg.sample(flit_type, int'(control.nak_kind), int'(control.credit_class), sequence_bin,
+                   fec);
+    mark("flit_cg", "flit_type", flit_type);
+    mark("flit_cg", "fec", fec);
+    if (flit_type == FlitTrainingBin) return;
+    mark("flit_cg", "nak", int'(control.nak_kind));
+    mark("flit_cg", "credit", int'(control.credit_class));
+    if (flit_type == FlitPayloadBin) mark("flit_cg", "sequence_number", sequence_bin);
+  endfunction
+
+  virtual function void flit_lost(int unsigned port);
+    flit_cg.sample(FlitLostBin, 0, 0, 0, 0);
+    mark("flit_cg", "flit_type", FlitLostBin);
+  endfunction
+
+  virtual function void tlp_sent(int unsigned port, ikr_tlp tlp);
+    if (tlp.kind inside {KindCpl, KindCplData}) sample_completion(ToDesign, tlp);
+    else if (tlp.kind inside {KindMemWrite, KindMemRead}) sample_dma(tlp);
+  endfunction
+
+  virtual function void tlp_received(int unsigned port, ikr_tlp tlp);
+    if (tlp.kind inside {KindCpl, KindCplData}) sample_completion(ToPartner, tlp);
+    else sample_host_request(tlp);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Port monitors
+  // ---------------------------------------------------------------------------
+  function void monitor_host();
+    ikr_axi_req_t  req = env.host.vif.req;
+    ikr_axi_resp_t resp = env.host.vif.resp;
+    if (req.aw_valid === 1'b1 && resp.aw_ready === 1'b1) sample_host_address(1, req.aw);
+    if (req.ar_valid === 1'b1 && resp.ar_ready === 1'b1) sample_host_address(0, req.ar);
+    if (req.w_valid === 1'b1 && resp.w_ready === 1'b1) sample_host_strobe(req.w.strb);
+  endfunction
+
+  // Register accesses: status reads, RELEASE and SOFT_RESET writes
+  function void monitor_apb();
+    virtual ikr_apb_if vif = env.apb.vif;
+    int p;
+    bit [15:0] offset;
+    bit [31:0] value;
+    if (!(vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1)) return;
+    if (vif.paddr[15:8] == 0 || int'(vif.paddr[15:8]) > PortCount) return;
+    p = int'(vif.paddr[15:8]) - 1;
+    offset = {8'd0, vif.paddr[7:0]};
+    value = vif.pwrite ? vif.pwdata : vif.prdata;
+    if (vif.pslverr === 1'b1) return;
+
+    if (vif.pwrite) begin
+      if (offset == ikr_env::PortControl) begin
+        if ((value & ControlSoftReset) != 0 && (control_written[p] & ControlSoftReset) == 0)
+          sample_reset(ResetSoft);
+        control_written[p] = value;
+      end
+      if (offset == PortCommand && (value & CommandRelease) != 0) begin
+        sample_containment(ContainRelease, p);
+        if (contained[p] && !quiesced[p]) sample_containment(ContainReleaseEarly, p);
+        release_pending[p] = contained[p];
+      end
+      return;
+    end
+
+    if (offset == ikr_env::PortErrorStatus)
+      for (int e = 0; e < ErrorCount; e++)
+      if (value[e]) begin
+        error_cg.sample(e, p);
+        mark("error_cg", "error_bit", e);
+        mark("error_cg", "port", p);
+      end
+    if (offset == ikr_env::PortLinkStatus) begin
+      if (value[2:0] <= LinkDisabled) sample_link(FromRegister, p, ikr_link_state_e'(value[2:0]));
+      contained[p] = value[5];
+      quiesced[p]  = value[6];
+      if (value[5]) sample_containment(ContainContained, p);
+      if (value[6]) sample_containment(ContainQuiesced, p);
+      if (value[7]) sample_containment(ContainHeaderLog, p);
+      if (release_pending[p] && !value[5]) begin
+        sample_containment(ContainReleased, p);
+        release_pending[p] = 0;
+      end
+    end
+  endfunction
+
+  // Electrical idle or PHY reset on the design's transmit side is detect
+  function void monitor_pipe();
+    for (int p = 0; p < PortCount; p++) begin
+      ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
+      if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1) sample_link(FromWire, p, LinkDetect);
+    end
+  endfunction
+
+  // Resets the reset tests hold on their own
+  function void monitor_resets();
+    if (ikr_hold_rst_n && !hold_rst_n) sample_reset(ResetRstN);
+    if (ikr_hold_presetn && !hold_presetn) sample_reset(ResetPresetn);
+    hold_rst_n   = ikr_hold_rst_n;
+    hold_presetn = ikr_hold_presetn;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge env.pipe_vif[0].clk);
+      monitor_host();
+      monitor_apb();
+      monitor_pipe();
+      monitor_resets();
+    end
+  endtask
+endclass
+
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on VARHIDDEN
