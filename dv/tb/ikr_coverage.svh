@@ -38,6 +38,7 @@ class ikr_coverage extends ikr_partner_observer;
   localparam bit [31:0] CommandRelease = 32'h0000_0001;
 
   ikr_env env;
+  static ikr_coverage current;
 
   // Own tally of the same bins, since the coverage query of one simulator returns 0
   string group_order[$];
@@ -290,6 +291,7 @@ class ikr_coverage extends ikr_partner_observer;
     string port_bins[$] = {"port_0", "port_1"};
     string error_bins[$];
     env = environment;
+    current = this;
     host_request_cg = new();
     host_axi_cg = new();
     dma_cg = new();
@@ -770,15 +772,13 @@ class ikr_coverage extends ikr_partner_observer;
     hold_presetn = ikr_hold_presetn;
   endfunction
 
-  task run();
-    forever begin
-      @(posedge env.pipe_vif[0].clk);
-      monitor_host();
-      monitor_apb();
-      monitor_pipe();
-      monitor_resets();
-    end
-  endtask
+  // Called on every clock edge from outside the test's thread
+  function void sample_ports();
+    monitor_host();
+    monitor_apb();
+    monitor_pipe();
+    monitor_resets();
+  endfunction
 endclass
 
 // verilator lint_on UNUSEDSIGNAL

@@ -49,6 +49,7 @@ class ikr_env;
   function new(ikr_cfg_t cfg, virtual ikr_pipe_if pipe0, virtual ikr_pipe_if pipe1,
                virtual ikr_apb_if apb_vif, virtual ikr_axi_if host_vif, virtual ikr_axi_if dma0,
                virtual ikr_axi_if dma1);
+    string random_state;
     this.cfg = cfg;
     pipe_vif[0] = pipe0;
     pipe_vif[1] = pipe1;
@@ -92,7 +93,12 @@ class ikr_env;
         downstream[p].latency_flits = upstream[p].latency_flits;
       void'($value$plusargs("gaps=%d", phy[p].gap_rate));
     end
+
+    // A new object draws a seed from the thread's random stream: restore the stream, so that the
+    // test's stimulus stays as its seed gives it
+    random_state = process::self().get_randstate();
     coverage = new(this);
+    process::self().set_randstate(random_state);
     for (int p = 0; p < PortCount; p++) partner[p].observer = coverage;
   endfunction
 
@@ -108,7 +114,6 @@ class ikr_env;
       memory[1].run();
       phy[0].run();
       phy[1].run();
-      coverage.run();
     join_none
     apb.idle();
   endtask

@@ -156,4 +156,7 @@ module ikr_tb;
            env.errors + ikr_model_errors + env.host.protocol_errors + env.memory[0].protocol_errors +
            env.memory[1].protocol_errors);
   end
+
+  // Port coverage runs outside the test's thread, whose random stream a new fork would move
+  always @(posedge clk) if (ikr_coverage::current != null) ikr_coverage::current.sample_ports();
 endmodule
