@@ -2,6 +2,7 @@
 include tools/flow.mk
 include tools/synth.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
