@@ -53,9 +53,16 @@ at once (`make test`).
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
 | Last outstanding response after containment | at most 1,271 cycles | 2,000 | `make test ONLY='^err_'` |
+| The same with 32 reads and 512 beats outstanding on the port | 705 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
 | Other port's throughput during containment | at least 99.3% | 95% | `make test ONLY='^err_'` |
+| RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
+| Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
+| Replay proofs at 3-bit sequence numbers | all proved, unbounded | | `make formal` |
+| Full design, slow corner, worst setup slack after fan-out buffering | +191.6 ps | no negative slack | `make synth` |
 
-Each test prints its figures as `MEASURE` lines in its log under `build/tests/`.
+Each test prints its figures as `MEASURE` lines in its log under `build/tests/`. The synthesis
+figure was taken before the FIFO head register was added, on the RTL of that time, and
+`syn/README.rst` gives the layout results.
 
 ## Layout
 
@@ -78,9 +85,12 @@ make ci
 
 This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
-unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds) and `formal`. `make model`
-runs the replay protocol models and is not part of CI. Which tool runs each step is in
-`tools/README.rst`.
+unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and three runs from a random
+start state), `formal` (the replay proofs and their checkers in simulation) and `mutants` (the thirty
+deliberate test bugs of `dv/mutants/table.tsv`). Outside CI, `make coverage` measures line, branch
+and covergroup coverage under Verilator, `make model` runs the replay protocol models, `make synth`
+synthesizes and times the full design and `make pnr` lays out one unit. Which tool runs each step is
+in `tools/README.rst`.
 
 ## Known issues
 
@@ -88,5 +98,10 @@ runs the replay protocol models and is not part of CI. Which tool runs each step
 | --- | --- |
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). |
+| Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
+| Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
+| `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). No other unit has been laid out, and no routed netlist has been simulated from X. |
+| `make synth` has not been rerun on the final RTL | The last full synthesis ran before the FIFO head register change, which removes the over-limit flop array of the receive checker and the cross-unit path that missed by 105 ps in the synthesis estimate. |
+| One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
-| Coverage, mutants and layout are not in CI yet | See the sections below as they are added. |
+| The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
