@@ -272,7 +272,7 @@ class ikr_coverage extends ikr_partner_observer;
     reset_kind: coverpoint reset_kind_index {
       bins rst_n = {ResetRstN}; bins presetn = {ResetPresetn}; bins soft_reset = {ResetSoft};
     }
-    traffic: coverpoint busy_index {bins idle = {0}; bins busy_index = {1};}
+    traffic: coverpoint busy_index {bins idle = {0}; bins busy = {1};}
     kind_traffic: cross reset_kind, traffic;
   endgroup
 
