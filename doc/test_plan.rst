@@ -49,127 +49,166 @@ Three kinds of checker run in every top-level test.
 Cover points
 ------------
 
-Each cover point names the test that reaches it. A test that is listed with a known issue reaches
-the point but does not yet pass.
+Each cover point names the test that reaches it and the covergroup bin that records it. A test that
+is listed with a known issue reaches the point but does not yet pass. A point with no bin is
+reached by the construction of its test only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 25 30
+   :widths: 35 20 20 25
 
    * - Cover point
      - Chapter
      - Test
+     - Covergroup bin
    * - MMIO writes of random size and alignment, backpressure on B and R
      - Host AXI4 slave
      - ``traffic_host`` (default and lite)
+     - ``host_request_cg.write_size``, ``host_request_cg.start_offset``
    * - Sparse strobes, bytes 0 to 3 and 8 to 11 of a beat leave bytes 4 to 7 alone
      - Host AXI4 slave
      - ``traffic_sparse_strobes``
+     - ``host_axi_cg.strobe.sparse``, ``host_request_cg.enables.sparse``
    * - The MWr examples of the MMIO writes section
      - Host AXI4 slave
      - ``traffic_sparse_strobes``
+     - ``host_request_cg.enables.sparse``
    * - Configuration reads and writes on both ports
      - Host AXI4 slave, TLP headers
      - ``traffic_host``
+     - ``host_request_cg.kind.cfgrd``, ``host_request_cg.kind.cfgwr``
    * - Read after a write's B returns the written data
      - Host AXI4 slave
      - every traffic test
+     - none
    * - DMA writes and reads with completions, memory backpressure and latency
      - DMA AXI4 master
      - ``traffic_dma`` (default and lite)
+     - ``dma_cg.kind.write``, ``dma_cg.kind.read``, ``completion_cg.direction.to_partner``
    * - MSI behind earlier DMA writes
      - Ordering
      - ``traffic_dma``, ``traffic_ordering``
+     - ``dma_cg.kind.msi``
    * - Write fence
      - Ordering
      - ``traffic_write_fence``
+     - none
    * - Host reads split into several MRd with several completions each
      - Tags and completions
      - ``traffic_multi_cpl`` (default and lite)
+     - ``completion_cg.direction_count.to_design_x_two`` and above
    * - All 256 tags outstanding, 128-byte read requests, partner latency up to 4 us
      - Tags and completions
      - ``traffic_tags_256``
+     - none
    * - Completion for a host read waits for the partner's earlier writes
      - Ordering
      - ``traffic_ordering``
+     - none
    * - RO and IDO mixed into DMA reads and writes
      - Ordering
      - ``traffic_ordering`` (default and lite)
+     - ``dma_cg.kind_ro``, ``dma_cg.kind_ido``
    * - CfgWr then MWr on one ID to one port
      - Interface, requests that meet
      - ``traffic_same_id``
+     - none
    * - One ID on both ports
      - Interface, requests that meet
      - ``traffic_same_id``
+     - none
    * - ``rst_n`` alone in mid-traffic, access in the first cycle after release
      - Interface, resets
      - ``reset_rst_n``
+     - ``reset_cg.kind_traffic.rst_n_x_busy``
    * - ``presetn`` alone in mid-traffic, APB access in the first cycle after release
      - Interface, resets
      - ``reset_presetn``
+     - ``reset_cg.kind_traffic.presetn_x_busy``
    * - Soft reset of one port in mid-traffic, access right after it ends
      - Interface, resets
      - ``reset_soft`` (default and lite)
+     - ``reset_cg.kind_traffic.soft_reset_x_busy``
    * - Malformed TLP
      - TLP headers, errors
      - ``err_malformed`` (default and lite)
+     - ``error_cg.error_bit.malformed``, ``containment_cg.containment_event.released``
    * - Unexpected completion
      - Tags and completions
      - ``err_unexpected_cpl``
+     - ``error_cg.error_bit.unexpected_cpl``
    * - Duplicate completion
      - Tags and completions
      - ``err_duplicate_cpl``
+     - ``error_cg.error_bit.unexpected_cpl``
    * - Wrong-length completion, then the old request's remaining completions
      - Tags and completions
      - ``err_wrong_length_cpl``
+     - ``error_cg.error_bit.cpl_length``
    * - Credit overflow
      - Flow control
      - ``err_credit_overflow``
+     - ``error_cg.error_bit.credit_overflow``
    * - Completion flood
      - Tags and completions
      - ``err_cpl_flood``
+     - ``error_cg.error_bit.cpl_flood``
    * - Completion timeout
      - Tags and completions
      - ``err_cpl_timeout`` (default and lite)
+     - ``error_cg.error_bit.cpl_timeout``
    * - Surprise link down
      - Link training and recovery
      - ``err_link_down`` (default and lite)
+     - ``error_cg.error_bit.surprise_down``
    * - Frozen acks
      - Flow control, credit starvation
      - ``err_frozen_ack``
+     - ``error_cg.error_bit.credit_starvation``
    * - Withheld credits
      - Flow control, credit starvation
      - ``err_withheld_credit``
+     - ``error_cg.error_bit.credit_starvation``
    * - Silent partner and admission timeout
      - Host AXI4 slave
      - ``err_silent_partner``
+     - ``error_cg.error_bit.admission_timeout``
    * - Recovery forced during traffic, requests meanwhile accepted
      - Link training and recovery
      - ``recovery_traffic``
+     - ``link_cg.wire_state.recovery``
    * - Payload share of 512-byte posted writes at 8 and 100 flits of round trip
      - Requirements, targets
      - ``perf_writes_rt8``, ``perf_writes_rt100``
+     - ``host_request_cg.write_size.bytes_512``, ``dma_cg.size.bytes_512``
    * - Payload share with one flit in 100 uncorrectable
      - Requirements, targets
      - ``perf_writes_rt8_noisy``, ``perf_writes_rt100_noisy``
+     - ``flit_cg.flit_type.lost``, ``flit_cg.nak.selective``
    * - Idle-link write latency in both directions
      - Requirements, targets
      - ``perf_latency``
+     - none
    * - Flood of header-only completions with one flit lost in the middle
      - Replay, tags and completions
      - ``review_cpl_flood_lost_flit``
+     - ``error_cg.error_bit.cpl_flood``, ``flit_cg.flit_type.lost``
    * - Host read completion stream at one flit in 100 lost, go-back-N sorted by cause
      - Replay
      - ``review_host_read_stream_errors``
+     - ``flit_cg.nak.go_back_n``
    * - RX posted buffer filled to the advertised credit with AXI AW and W held off
      - Flow control
      - ``review_rx_posted_padding``
+     - none
    * - RELEASE written before quiesce, slow AXI memory with 40 writes and 20 reads outstanding
      - Errors and containment
      - ``review_contain_slow_memory``
+     - ``containment_cg.containment_event.release_early``
    * - Containment with 32 reads and 512 beats outstanding, other port reading at full rate
      - Host AXI4 slave, errors and containment
      - ``review_contain_full_read_budget``
+     - ``containment_cg.containment_event.contained``
 
 Error tests
 -----------
@@ -266,8 +305,7 @@ What is not covered
 The tests do not yet cover narrow multi-beat host bursts, FIXED and WRAP bursts, DECERR outside
 the windows (other than after ``presetn``), the admission timeout racing a freed slot, a
 completion in the cycle after its timeout, link down in the middle of a multi-completion read, or
-posted writes passing non-posted requests that wait for credit. There are no covergroups yet, so
-the cover points above are reached by construction of the tests rather than measured.
+posted writes passing non-posted requests that wait for credit.
 
 Results
 -------
