@@ -48,7 +48,7 @@ module ikr_replay_receive
   typedef logic [HoldDepth-1:0] slots_t;
   typedef logic [SlotWidth-1:0] slot_t;
 
-  // Slot vector helpers
+  // Slot vector functions
   function automatic slots_t rotate_left(slots_t value, slot_t amount);
     return (value << amount) | (value >> (HoldDepth - int'(amount)));
   endfunction

@@ -52,7 +52,7 @@ module ikr_replay_transmit
   typedef logic [ReplayDepth-1:0] slots_t;
   typedef logic [SlotWidth-1:0] slot_t;
 
-  // Slot vector helpers
+  // Slot vector functions
   function automatic slots_t rotate_right(slots_t value, slot_t amount);
     return (value >> amount) | (value << (ReplayDepth - int'(amount)));
   endfunction

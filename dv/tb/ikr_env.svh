@@ -1,4 +1,4 @@
-// Testbench environment: partners, PHYs, AXI and APB agents, bring-up helpers
+// Testbench environment: partners, PHYs, AXI and APB agents, bring-up tasks
 
 class ikr_env;
   localparam bit [AddrWidth-1:0] MmioBase[PortCount] = '{

@@ -28,7 +28,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Register helpers
+  // Register access
   // ---------------------------------------------------------------------------
   function bit [15:0] port_reg(int port, bit [15:0] offset);
     return env.port_register(port, offset);

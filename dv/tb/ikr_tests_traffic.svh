@@ -66,7 +66,7 @@ class ikr_tests_traffic;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Bring-up and helpers
+  // Bring-up and common tasks
   // ---------------------------------------------------------------------------
   task bring_up(output bit ok, input bit [31:0] control = ikr_env::ControlEnable);
     bit [31:0] id;
