@@ -1533,10 +1533,11 @@ class ikr_tests_replay extends ikr_tests_perf;
       return;
     end
 
-    // Requests while in recovery are queued, not refused
+    // Requests while in recovery are queued, not refused. The write goes to the write region,
+    // because the scoreboard checks earlier reads of the check region against final memory.
     during.push_back(
         sb.host_write(
-        port, ikr_env::MmioBase[port] + CheckRegion + 64'h40, random_bytes(128), port_id(port)));
+        port, ikr_env::MmioBase[port] + WriteRegion + 64'h40, random_bytes(128), port_id(port)));
     during.push_back(sb.host_read(
                      port, ikr_env::MmioBase[port] + ReadRegion + 64'h80, 256, port_id(port)));
     for (int unsigned i = 0; i < 400; i++) begin
