@@ -54,6 +54,8 @@ class ikr_coverage extends ikr_partner_observer;
   bit payload_seen[PortCount];
   int unsigned cpl_count[2][bit [IdWidth+TagWidth-1:0]];
   bit [31:0] control_written[PortCount];
+  bit [AddrWidth-1:0] msi_base[PortCount];
+  bit [AddrWidth-1:0] msi_limit[PortCount];
   bit contained[PortCount];
   bit quiesced[PortCount];
   bit release_pending[PortCount];
@@ -355,6 +357,8 @@ class ikr_coverage extends ikr_partner_observer;
     for (int p = 0; p < PortCount; p++) begin
       wire_state[p] = NoState;
       register_state[p] = NoState;
+      msi_base[p] = '1;
+      msi_limit[p] = '0;
     end
   endfunction
 
@@ -567,13 +571,14 @@ class ikr_coverage extends ikr_partner_observer;
     mark("host_axi_cg", "strobe", strobe_bin(strobe));
   endfunction
 
-  function void sample_dma(ikr_tlp tlp);
+  // MSI by the window software wrote to the port
+  function void sample_dma(int unsigned port, ikr_tlp tlp);
     int unsigned kind;
     int unsigned first;
     int unsigned count;
     bit sparse;
     kind = tlp.kind == KindMemRead ? DmaRead : DmaWrite;
-    if (kind == DmaWrite && tlp.address >= ikr_env::MsiBase && tlp.address <= ikr_env::MsiLimit)
+    if (kind == DmaWrite && tlp.address >= msi_base[port] && tlp.address <= msi_limit[port])
       kind = DmaMsi;
     enabled_span(tlp, first, count, sparse);
     dma_cg.sample(kind, size_bin(count), int'(tlp.ro), int'(tlp.ido));
@@ -689,7 +694,7 @@ class ikr_coverage extends ikr_partner_observer;
 
   virtual function void tlp_sent(int unsigned port, ikr_tlp tlp);
     if (tlp.kind inside {KindCpl, KindCplData}) sample_completion(ToDesign, tlp);
-    else if (tlp.kind inside {KindMemWrite, KindMemRead}) sample_dma(tlp);
+    else if (tlp.kind inside {KindMemWrite, KindMemRead}) sample_dma(port, tlp);
   endfunction
 
   virtual function void tlp_received(int unsigned port, ikr_tlp tlp);
@@ -727,6 +732,10 @@ class ikr_coverage extends ikr_partner_observer;
           sample_reset(ResetSoft);
         control_written[p] = value;
       end
+      if (offset == ikr_env::PortMsiBase) msi_base[p][31:0] = value;
+      if (offset == ikr_env::PortMsiBase + 16'd4) msi_base[p][63:32] = value;
+      if (offset == ikr_env::PortMsiLimit) msi_limit[p][31:0] = value;
+      if (offset == ikr_env::PortMsiLimit + 16'd4) msi_limit[p][63:32] = value;
       if (offset == PortCommand && (value & CommandRelease) != 0) begin
         sample_containment(ContainRelease, p);
         if (contained[p] && !quiesced[p]) sample_containment(ContainReleaseEarly, p);
