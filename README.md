@@ -58,11 +58,13 @@ at once (`make test`).
 | RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay proofs at 3-bit sequence numbers | all proved, unbounded | | `make formal` |
-| Full design, slow corner, worst setup slack after fan-out buffering | +191.6 ps | no negative slack | `make synth` |
+| Full design, slow corner, worst setup slack after fan-out buffering | +216.8 ps, no failing endpoint of 207,316 | no negative slack | `make synth` |
+| The same by the synthesis estimate with wires and clock tree | +10.8 ps, in the unpacker's TLP start loop | no negative slack | `make synth` |
+| Full design size | 823,491 cells, 201,400 um², 384 macros | | `make synth` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`. The synthesis
-figure was taken before the FIFO head register was added, on the RTL of that time, and
-`syn/README.rst` gives the layout results.
+figures were taken on the RTL shortly before the receive register stage of the replay engine was
+taken out again (see the known issues), and `syn/README.rst` gives the layout results.
 
 ## Layout
 
@@ -101,7 +103,6 @@ in `tools/README.rst`.
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
-| `make synth` has not been rerun on the final RTL | The last full synthesis ran before the FIFO head register change, which removes the over-limit flop array of the receive checker and the cross-unit path that missed by 105 ps in the synthesis estimate. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
