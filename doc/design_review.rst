@@ -36,7 +36,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Receive window [E, U + 32). A flit outside it is dropped unacked and answered with go-back-N.
        A completion flood is an uncorrectable error. The lite build has a two-flit FIFO under the same
        rule.
-     - Proof ``write_into_free_slot`` and its assertion; test ``replay_beyond_window`` closes the window with a completion flood (passes). Test ``review_cpl_flood_lost_flit`` loses a flit in the middle of a flood and counts every completion once as unexpected, with at most one flood event per microsecond. It is a known issue, because after the release that follows the flood the port sends a go-back-N NAK of sequence 0 before the partner has sent a payload flit
+     - Proof ``write_into_free_slot`` and its assertion; test ``replay_beyond_window`` closes the window with a completion flood (passes). Test ``review_cpl_flood_lost_flit`` loses a flit in the middle of a flood and counts every completion once as unexpected, with at most one flood event per microsecond. It passes since the receive side takes payload and NOP flits only in L0 (before that, the port sent a go-back-N NAK of sequence 0 after the release that follows the flood)
    * - 4
      - The completion buffer took one 64-byte write a cycle, so after a replay the completion
        backlog drained with 8% margin and the next error overflowed the hold buffer.

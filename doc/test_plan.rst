@@ -302,71 +302,18 @@ branches are under 90% or a cover point is not reached, and fails on the figures
 What is not covered
 -------------------
 
-The tests do not yet cover narrow multi-beat host bursts, FIXED and WRAP bursts, DECERR outside
-the windows (other than after ``presetn``), the admission timeout racing a freed slot, a
-completion in the cycle after its timeout, link down in the middle of a multi-completion read, or
-posted writes passing non-posted requests that wait for credit.
+The top-level tests do not yet cover narrow multi-beat host bursts, FIXED and WRAP bursts, DECERR
+outside the windows (other than after ``presetn``), the admission timeout racing a freed slot, or
+posted writes passing non-posted requests that wait for credit. A completion in the cycle after
+its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
+multi-completion read by ``replay_link_down_multi_cpl``.
 
 Results
 -------
 
-The table gives the last run of each test, with the simulator, as
-``python3 dv/scripts/run_tests.py --only NAME``. A known issue keeps the test in the list, and its
-reason is in ``dv/tests/list.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 15 50
-
-   * - Test
-     - Result
-     - Note
-   * - ``traffic_host`` (default, lite), ``traffic_sparse_strobes``
-     - pass
-     -
-   * - ``traffic_dma`` (default, lite), ``traffic_multi_cpl`` (default, lite)
-     - pass
-     -
-   * - ``traffic_tags_256``
-     - pass
-     - 256 tags outstanding on each port
-   * - ``traffic_ordering`` (default, lite), ``traffic_write_fence``, ``traffic_same_id``
-     - pass
-     -
-   * - ``reset_rst_n``
-     - pass
-     -
-   * - ``reset_presetn``
-     - known issue
-     - host reads outstanding across the pulse never get R
-   * - ``reset_soft``
-     - known issue
-     - the PHY model reports the flit cut by PHY reset
-   * - ``err_wrong_length_cpl``, ``err_link_down``, ``recovery_traffic``
-     - pass
-     -
-   * - the other ``err_`` tests
-     - known issue
-     - their own checks pass, and the PHY model reports the flit cut by PHY reset after
-       containment
-   * - ``perf_latency``, ``perf_writes_rt8``, ``perf_writes_rt100``, ``perf_writes_rt8_noisy``,
-       ``perf_writes_rt100_noisy``
-     - pass
-     - figures below
-   * - ``review_host_read_stream_errors``, ``review_rx_posted_padding``,
-       ``review_contain_slow_memory``, ``review_contain_full_read_budget``
-     - pass
-     - figures below
-   * - ``review_cpl_flood_lost_flit``
-     - known issue
-     - its flood checks pass, and after the release the port sends a go-back-N NAK of sequence 0
-       before the partner has sent a payload flit
-   * - ``err_malformed``, ``err_cpl_timeout``, ``reset_soft`` (lite)
-     - pass
-     -
-   * - ``err_link_down`` (lite)
-     - pass on seed 148, known issue on seed 161
-     - an unexpected completion flushed by the link loss fills the header log
+The last full run of ``make test`` on a clean clone, as CI runs it, passed every listed test, unit
+and top level, in both builds and from a random start state. No test is listed as a known issue.
+Each test alone runs as ``make test ONLY=NAME``.
 
 .. list-table:: Measured figures
    :header-rows: 1
