@@ -300,9 +300,11 @@ module ikr_flit_packer
       pipe_start_flit |-> pipe_data_valid ##1 pipe_data_valid [* 3]);
   region_taken_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) region_done |-> region_valid);
+  // The arbiter withdraws an untaken header when the link leaves L0 or the port is contained,
+  // and its own assertion allows that and nothing else; here the header must not change
   header_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tlp_hdr_valid && !tlp_hdr_ready |=> tlp_hdr_valid && $stable(
+      tlp_hdr_valid && !tlp_hdr_ready |=> !tlp_hdr_valid || $stable(
       tlp_hdr
   ));
   beat_holds :
