@@ -529,7 +529,11 @@ module ikr_tag_tracker
     end
   end
 
-  assign idle = (outstanding == '0) && (pipeline_busy == '0) && !writer_busy && return_idle;
+  // A completion cut by the link loss that contained the port leaves the writer waiting for
+  // payload that never comes; the port reset after release clears it, so quiesce waits only for
+  // the host side while contained
+  assign idle = (outstanding == '0) && return_idle
+      && (contained || ((pipeline_busy == '0) && !writer_busy));
 
   // ---------------------------------------------------------------------------
   // Completion flood
