@@ -24,7 +24,6 @@ module ikr_fifo #(
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned StorageDepth = (Depth > 1) ? Depth - 1 : 1;
   localparam int unsigned PointerWidth = (StorageDepth > 1) ? $clog2(StorageDepth) : 1;
-  localparam int unsigned StorageCountWidth = $clog2(StorageDepth + 1);
 
   // Packed, so that synthesis keeps it as registers whatever its size
   item_t [StorageDepth-1:0] storage;
@@ -32,7 +31,6 @@ module ikr_fifo #(
   logic head_valid;
   logic [PointerWidth-1:0] write_pointer;
   logic [PointerWidth-1:0] read_pointer;
-  logic [StorageCountWidth-1:0] stored;
   logic push;
   logic pop;
   logic head_free;
@@ -48,8 +46,9 @@ module ikr_fifo #(
 
   // Head routing
   assign head_free = !head_valid || pop;
-  assign refill = head_free && (stored != '0);
-  assign bypass = head_free && (stored == '0) && push;
+  // Items wait in storage exactly when the count exceeds the head's one
+  assign refill = head_free && (count > CountWidth'(1));
+  assign bypass = head_free && (count <= CountWidth'(1)) && push;
   assign store = push && !bypass;
 
   function automatic logic [PointerWidth-1:0] advance(logic [PointerWidth-1:0] pointer);
@@ -64,13 +63,11 @@ module ikr_fifo #(
       head_valid    <= 1'b0;
       write_pointer <= '0;
       read_pointer  <= '0;
-      stored        <= '0;
       count         <= '0;
     end else if (flush) begin
       head_valid    <= 1'b0;
       write_pointer <= '0;
       read_pointer  <= '0;
-      stored        <= '0;
       count         <= '0;
     end else begin
       if (refill || bypass) begin
@@ -85,12 +82,6 @@ module ikr_fifo #(
       if (refill) begin
         read_pointer <= advance(read_pointer);
       end
-      if (store && !refill) begin
-        stored <= stored + 1'b1;
-      end else if (refill && !store) begin
-        stored <= stored - 1'b1;
-      end
-
       if (push && !pop) begin
         count <= count + 1'b1;
       end else if (pop && !push) begin
@@ -116,11 +107,11 @@ module ikr_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && !push_ready |-> !push);
   count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountWidth'(Depth));
-  count_matches :
+  head_matches_count :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count != '0));
+  storage_pointers_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count == CountWidth'(stored) + CountWidth'(head_valid));
-  head_before_storage :
-  assert property (@(posedge clk) disable iff (!rst_n) stored != '0 |-> head_valid);
+      count <= CountWidth'(1) |-> write_pointer == read_pointer);
   pop_holds_item :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       pop_valid && !pop_ready |=> pop_valid && $stable(
