@@ -141,22 +141,85 @@ class ikr_tests_perf extends ikr_tests_errors;
       end
     $display("MEASURE tx_write_latency %0d cycles %0d", worst_tx, TxLatencyTarget);
     $display("MEASURE rx_write_latency %0d cycles %0d", worst_rx, RxLatencyTarget);
+    if (worst_tx > TxLatencyTarget)
+      error($sformatf(
+            "host write took %0d cycles from AXI accept to its first PIPE beat, target %0d",
+            worst_tx,
+            TxLatencyTarget
+            ));
+    if (worst_rx > RxLatencyTarget)
+      error($sformatf(
+            "partner write took %0d cycles from its last PIPE beat to AW, target %0d",
+            worst_rx,
+            RxLatencyTarget
+            ));
     stop_traffic(ok);
     check_all();
   endtask
 
-  // 512-byte posted writes both ways on both ports; round trip in flits, split over the two
-  // directions of the channel
-  task perf_writes(int unsigned round_trip, bit noisy);
-    bit ok;
-    longint unsigned tx_start[PortCount];
-    longint unsigned rx_start[PortCount];
-    string name = $sformatf("rt%0d%s", round_trip, noisy ? "_noisy" : "");
-    int unsigned target = noisy ? 84 : 85;
+  // A posted write's B can come before its MWr reaches the partner. After a lost last flit the
+  // MWr waits for a replay, which at the long round trip comes after the traffic has drained,
+  // so wait for every MWr at the partner before the scoreboard looks.
+  task wait_posted_delivered(int unsigned max_cycles = 20000);
+    for (int unsigned i = 0; i < max_cycles; i++) begin
+      bit delivered = 1;
+      for (int p = 0; p < PortCount; p++)
+      delivered &= env.completer[p].writes.size() - sb.completer_base[p] >= sb.mwr_total[p];
+      if (delivered) return;
+      @(posedge env.pipe_vif[0].clk);
+    end
+  endtask
+
+  // Host W channel use over a window: beats taken, and cycles with a beat offered but not taken
+  task count_w_beats(int unsigned cycles, output int unsigned taken, output int unsigned refused);
+    taken   = 0;
+    refused = 0;
+    repeat (cycles) begin
+      @(posedge env.pipe_vif[0].clk);
+      if (env.host.vif.req.w_valid && env.host.vif.resp.w_ready) taken++;
+      if (env.host.vif.req.w_valid && !env.host.vif.resp.w_ready) refused++;
+    end
+  endtask
+
+  // Payload share of one measurement window; a share under the target fails the test
+  function void check_share(string figure, longint unsigned bytes, int unsigned target);
+    real share = 100.0 * real'(bytes) / real'(RawBytesPerCycle * MeasureCycles);
+    $display("MEASURE %s %.1f percent %0d", figure, share, target);
+    if (share < real'(target))
+      error($sformatf("%s is %.1f%% of the raw link rate, target %0d%%", figure, share, target));
+  endfunction
+
+  // Round trip in flits, split over the two directions of the channel
+  function void set_round_trip(int unsigned round_trip);
     for (int p = 0; p < PortCount; p++) begin
       env.downstream[p].latency_flits = round_trip / 2;
       env.upstream[p].latency_flits   = round_trip - round_trip / 2;
     end
+  endfunction
+
+  // Closed-loop 512-byte posted writes only, no sparse strobes, no requests of other kinds
+  function void posted_writes_only();
+    fixed_write_bytes = 512;
+    sparse_rate = 0;
+    config_rate = 0;
+    msi_rate = 0;
+    for (int p = 0; p < PortCount; p++) begin
+      host_write_window[p] = 0;
+      host_read_window[p]  = 0;
+      dma_write_window[p]  = 0;
+      dma_read_window[p]   = 0;
+    end
+  endfunction
+
+  // 512-byte posted writes both ways on both ports at once. One run checks the link-to-host
+  // share and another the host-to-link share, so that the host-to-link miss of the shared W
+  // channel does not hide a regression of the other direction.
+  task perf_writes(int unsigned round_trip, bit noisy, bit transmit);
+    bit ok;
+    longint unsigned start[PortCount];
+    string name = $sformatf("rt%0d%s", round_trip, noisy ? "_noisy" : "");
+    int unsigned target = noisy ? 84 : 85;
+    set_round_trip(round_trip);
     bring_up(ok);
     if (!ok) return;
     backpressure(1000, 1000, 8);
@@ -165,32 +228,76 @@ class ikr_tests_perf extends ikr_tests_errors;
         env.downstream[p].set_noisy();
         env.upstream[p].set_noisy();
       end
-    fixed_write_bytes = 512;
-    sparse_rate = 0;
-    config_rate = 0;
-    msi_rate = 0;
+    posted_writes_only();
     for (int p = 0; p < PortCount; p++) begin
       host_write_window[p] = 48;
-      host_read_window[p]  = 0;
       dma_write_window[p]  = 96;
-      dma_read_window[p]   = 0;
     end
     start_traffic();
     env.wait_cycles(WarmupCycles);
-    for (int p = 0; p < PortCount; p++) begin
-      tx_start[p] = sb.tx_payload_bytes[p];
-      rx_start[p] = sb.rx_payload_bytes[p];
-    end
+    for (int p = 0; p < PortCount; p++)
+      start[p] = transmit ? sb.tx_payload_bytes[p] : sb.rx_payload_bytes[p];
     env.wait_cycles(MeasureCycles);
+    for (int p = 0; p < PortCount; p++)
+      if (transmit)
+        check_share($sformatf("tx_payload_share_%s_port%0d", name, p),
+                    sb.tx_payload_bytes[p] - start[p], target);
+      else
+        check_share($sformatf("rx_payload_share_%s_port%0d", name, p),
+                    sb.rx_payload_bytes[p] - start[p], target);
+    stop_traffic(ok, 400000);
+    wait_posted_delivered();
+    check_all();
+  endtask
+
+  // 512-byte host posted writes on one port at a time, the other port idle
+  task perf_host_writes(int unsigned round_trip, bit noisy);
+    bit ok;
+    longint unsigned start;
+    int unsigned flits;
+    int unsigned payload_flits;
+    int unsigned lost_flits;
+    int unsigned w_taken;
+    int unsigned w_refused;
+    string name = $sformatf("rt%0d%s", round_trip, noisy ? "_noisy" : "");
+    int unsigned target = noisy ? 84 : 85;
+    set_round_trip(round_trip);
+    bring_up(ok);
+    if (!ok) return;
+    backpressure(1000, 1000, 8);
+    if (noisy)
+      for (int p = 0; p < PortCount; p++) begin
+        env.downstream[p].set_noisy();
+        env.upstream[p].set_noisy();
+      end
+    posted_writes_only();
+    start_traffic();
     for (int p = 0; p < PortCount; p++) begin
-      real tx_share = 100.0 * real'(sb.tx_payload_bytes[p] - tx_start[p]) /
-          real'(RawBytesPerCycle * MeasureCycles);
-      real rx_share = 100.0 * real'(sb.rx_payload_bytes[p] - rx_start[p]) /
-          real'(RawBytesPerCycle * MeasureCycles);
-      $display("MEASURE tx_payload_share_%s_port%0d %.1f percent %0d", name, p, tx_share, target);
-      $display("MEASURE rx_payload_share_%s_port%0d %.1f percent %0d", name, p, rx_share, target);
+      for (int other = 0; other < PortCount; other++) port_traffic[other] = other == p;
+      host_write_window[p] = 48;
+      env.wait_cycles(WarmupCycles);
+      start = sb.tx_payload_bytes[p];
+      flits = env.downstream[p].flits;
+      lost_flits = env.downstream[p].uncorrectable_flits;
+      payload_flits = env.partner[p].payload_flits_received;
+      count_w_beats(MeasureCycles, w_taken, w_refused);
+      check_share($sformatf("tx_payload_share_one_port_%s_port%0d", name, p),
+                  sb.tx_payload_bytes[p] - start, target);
+
+      // Where the shortfall goes: flits without new payload, or room left in payload flits
+      flits = env.downstream[p].flits - flits;
+      lost_flits = env.downstream[p].uncorrectable_flits - lost_flits;
+      payload_flits = env.partner[p].payload_flits_received - payload_flits;
+      $display(
+          "port %0d: %0d flits sent, %0d uncorrectable, %0d new payload flits, %.1f payload bytes each",
+          p, flits, lost_flits, payload_flits,
+          payload_flits != 0 ? real'(sb.tx_payload_bytes[p] - start) / real'(payload_flits) : 0.0);
+      $display("port %0d: host W beats taken in %0d of %0d cycles, offered and refused in %0d", p,
+               w_taken, MeasureCycles, w_refused);
+      host_write_window[p] = 0;
     end
     stop_traffic(ok, 400000);
+    wait_posted_delivered();
     check_all();
   endtask
 
@@ -198,10 +305,18 @@ class ikr_tests_perf extends ikr_tests_errors;
     found = 1;
     case (name)
       "perf_latency": perf_latency();
-      "perf_writes_rt8": perf_writes(8, 0);
-      "perf_writes_rt100": perf_writes(100, 0);
-      "perf_writes_rt8_noisy": perf_writes(8, 1);
-      "perf_writes_rt100_noisy": perf_writes(100, 1);
+      "perf_writes_rt8": perf_writes(8, 0, 0);
+      "perf_writes_rt100": perf_writes(100, 0, 0);
+      "perf_writes_rt8_noisy": perf_writes(8, 1, 0);
+      "perf_writes_rt100_noisy": perf_writes(100, 1, 0);
+      "perf_writes_rt8_tx": perf_writes(8, 0, 1);
+      "perf_writes_rt100_tx": perf_writes(100, 0, 1);
+      "perf_writes_rt8_noisy_tx": perf_writes(8, 1, 1);
+      "perf_writes_rt100_noisy_tx": perf_writes(100, 1, 1);
+      "perf_host_writes_rt8": perf_host_writes(8, 0);
+      "perf_host_writes_rt100": perf_host_writes(100, 0);
+      "perf_host_writes_rt8_noisy": perf_host_writes(8, 1);
+      "perf_host_writes_rt100_noisy": perf_host_writes(100, 1);
       default: super.dispatch(name, found);
     endcase
   endtask
