@@ -46,19 +46,24 @@ class ikr_tests_errors extends ikr_tests_traffic;
     env.write_register(port_reg(port, PortSeverity), severity);
   endtask
 
-  // Poll LINK_STATUS until CONTAINED; returns the host cycle it was first seen
+  // Poll LINK_STATUS until CONTAINED. Returns the cycle the last poll that still read it clear
+  // began, which is no later than the containment, so bounds counted from it are not flattered
+  // by the poll time.
   task wait_contained(int port, int unsigned max_cycles, output bit ok,
                       output longint unsigned seen);
     bit [31:0] status;
     longint unsigned start = env.host.cycle;
+    longint unsigned clear_read = start;
     ok = 0;
     while (env.host.cycle - start < longint'(max_cycles)) begin
+      longint unsigned read_start = env.host.cycle;
       read_port(port, ikr_env::PortLinkStatus, status);
       if ((status & StatusContained) != 0) begin
         ok   = 1;
-        seen = env.host.cycle;
+        seen = clear_read;
         return;
       end
+      clear_read = read_start;
     end
     error($sformatf("port %0d not contained within %0d cycles", port, max_cycles));
   endtask
@@ -364,25 +369,25 @@ class ikr_tests_errors extends ikr_tests_traffic;
     env.wait_cycles(3000);
     measure_port(HealthyPort, WindowCycles, rate_before);
 
-    // Error, containment and the response bound. A long window starts at the injection, because
-    // an admission timeout costs the other port its AR channel before containment.
+    // Error, containment and the response bound. The other port's window starts at the
+    // injection, so that it covers the flush of the contained port's responses. A long window
+    // also covers an admission timeout, which costs the other port its AR channel before
+    // containment.
     inject(kind, header);
     measured = 0;
-    if (long_window)
-      fork
-        begin
-          measure_port(HealthyPort, window, after);
-          measured = 1;
-        end
-      join_none
+    fork
+      begin
+        measure_port(HealthyPort, window, after);
+        measured = 1;
+      end
+    join_none
     wait_contained(FaultyPort, detect_cycles, ok, contained);
     if (!ok) begin
       traffic_on = 0;
       return;
     end
     check_responses(FaultyPort, contained);
-    if (long_window) wait (measured);
-    else measure_port(HealthyPort, window, after);
+    wait (measured);
     $display("MEASURE %s_healthy_port_rate %.1f percent_of_before 95", kind,
              rate_before > 0 ? 100.0 * after / rate_before : 0.0);
     if (after < 0.95 * rate_before)

@@ -427,11 +427,25 @@ class ikr_tests_review extends ikr_tests_replay;
     int unsigned reads_done;
     int unsigned held_polls;
     int unsigned issued;
+    real rate_before;
+    real rate_after;
+    bit measured;
+    bit answered;
     bring_up(ok);
     if (!ok) return;
     backpressure(1000, 1000, 40);
     env.memory[port].latency_min = 3000;
     env.memory[port].latency_max = 4000;
+
+    // Host requests on port 0, whose read completions then wait behind the slow writes, and full
+    // traffic on port 1 for its rate before and after
+    dma_write_window[port] = 0;
+    dma_read_window[port] = 0;
+    host_write_window[port] = 4;
+    host_read_window[port] = 4;
+    start_traffic();
+    env.wait_cycles(3000);
+    measure_port(HealthyPort, WindowCycles, rate_before);
 
     // 20 reads on AR first, because reads wait for the B of every earlier write
     for (int i = 0; i < 20; i++)
@@ -458,11 +472,28 @@ class ikr_tests_review extends ikr_tests_replay;
     $display("MEASURE slow_memory_outstanding reads %0d writes %0d",
              env.memory[port].r_queue.size(), env.memory[port].b_queue.size());
 
-    // Containment, then status cleared and RELEASE written at once
+    // Containment, then status cleared and RELEASE written at once. The response bound and port
+    // 1's window run beside the release.
     header = malformed_write();
     env.partner[port].send(header);
+    fork
+      begin
+        measure_port(HealthyPort, WindowCycles, rate_after);
+        measured = 1;
+      end
+    join_none
     wait_contained(port, 4000, ok, contained);
-    if (!ok) return;
+    if (!ok) begin
+      traffic_on = 0;
+      return;
+    end
+    port_traffic[port] = 0;
+    fork
+      begin
+        check_responses(port, contained);
+        answered = 1;
+      end
+    join_none
     check_logged(port, ErrMalformed, header);
     env.write_register(port_reg(port, ikr_env::PortErrorStatus), 32'h0000_FFFF);
     set_port(port, PortCommand, 32'h2);
@@ -484,6 +515,7 @@ class ikr_tests_review extends ikr_tests_replay;
     end
     if (released == 0) begin
       error($sformatf("port %0d still contained after the memory finished", port));
+      traffic_on = 0;
       return;
     end
     if (memory_busy(port))
@@ -503,14 +535,43 @@ class ikr_tests_review extends ikr_tests_replay;
     sb.check_dma_writes(port);
     sb.check_dma_reads(port, 1);
     wait_port_up(port, 400, ok);
-    if (!ok) return;
+    if (!ok) begin
+      traffic_on = 0;
+      return;
+    end
     if (env.memory[port].writes_done != writes_done || env.memory[port].reads_done != reads_done ||
         env.memory[port].bursts.size() + env.memory[port].reads.size() != issued)
       error($sformatf("port %0d: AXI transactions or responses after the release", port));
 
+    // Port 1's rate, then both ports checked up to here
+    wait (answered && measured);
+    $display("MEASURE slow_memory_healthy_port_rate %.1f percent_of_before 95",
+             rate_before > 0 ? 100.0 * rate_after / rate_before : 0.0);
+    if (rate_after < 0.95 * rate_before)
+      error($sformatf(
+            "port %0d moved %.1f bytes a cycle after the error, %.1f before",
+            HealthyPort,
+            rate_after,
+            rate_before
+            ));
+    stop_traffic(ok);
+    sb.check_host_requests(port, 1);
+    sb.check_host_requests(HealthyPort);
+    for (int i = 0; i < sb.host_reads[HealthyPort].size(); i++)
+      check_read(sb.host_reads[HealthyPort][i], 0, 0);
+    for (int i = 0; i < sb.config_reads[HealthyPort].size(); i++)
+      check_read(sb.config_reads[HealthyPort][i], 0, 0);
+    sb.check_dma_writes(HealthyPort);
+    sb.check_dma_reads(HealthyPort);
+
     // Traffic again after retraining
     env.memory[port].latency_min = 1;
     env.memory[port].latency_max = 40;
+    dma_write_window[port] = 8;
+    dma_read_window[port] = 4;
+    host_write_window[port] = 8;
+    host_read_window[port] = 4;
+    port_traffic[port] = 1;
     for (int p = 0; p < PortCount; p++) sb.restart(p);
     traffic_run(8000);
   endtask
@@ -529,6 +590,9 @@ class ikr_tests_review extends ikr_tests_replay;
     longint unsigned last;
     int unsigned beats;
     int unsigned first_mrd;
+    real rate_before;
+    real rate_after;
+    bit measured;
     bring_up(ok);
     if (!ok) return;
     backpressure(1000, 1000, 20);
@@ -566,10 +630,18 @@ class ikr_tests_review extends ikr_tests_replay;
         error($sformatf("port %0d read %0d answered before containment", port, i));
     $display("MEASURE full_read_budget_outstanding reads %0d beats %0d MRd %0d", reads.size(),
              beats, env.completer[port].requests.size() - first_mrd);
+    measure_port(HealthyPort, WindowCycles, rate_before);
 
-    // Containment by a malformed TLP; the bound counts from its arrival at the port
+    // Containment by a malformed TLP; the bound counts from its arrival at the port, and port
+    // 1's window from the injection
     header = malformed_write();
     env.partner[port].send(header);
+    fork
+      begin
+        measure_port(HealthyPort, WindowCycles, rate_after);
+        measured = 1;
+      end
+    join_none
     while (env.partner[port].tx_queue[ClassPosted].size() != 0) @(posedge env.pipe_vif[0].clk);
     packed_at = env.host.cycle;
     arrival   = packed_at + longint'(FlitBeats * env.upstream[port].latency_flits);
@@ -605,6 +677,17 @@ class ikr_tests_review extends ikr_tests_replay;
             "port %0d: last of 32 reads answered %0d cycles after the error arrived",
             port,
             last - arrival
+            ));
+
+    wait (measured);
+    $display("MEASURE contain_full_read_budget_healthy_port_rate %.1f percent_of_before 95",
+             rate_before > 0 ? 100.0 * rate_after / rate_before : 0.0);
+    if (rate_after < 0.95 * rate_before)
+      error($sformatf(
+            "port %0d moved %.1f bytes a cycle after the error, %.1f before",
+            HealthyPort,
+            rate_after,
+            rate_before
             ));
 
     // Port 1 unharmed; port 0 requests checked with drops allowed
