@@ -109,7 +109,10 @@ module ikr_tb;
   endfunction
 
   initial begin
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 600000;
+    string name;
+    // The long run is bounded by its own epoch limit instead
+    if (!$value$plusargs("max_cycles=%d", max_cycles))
+      max_cycles = $value$plusargs("test=%s", name) && name == "uc1_long" ? 20000000 : 600000;
     wait (cycle >= max_cycles);
     $error("watchdog: %0d cycles passed", max_cycles);
     finish(test_name, 1);
@@ -119,7 +122,7 @@ module ikr_tb;
   initial begin
     ikr_env env;
     ikr_tests tests;
-    ikr_tests_review more_tests;
+    ikr_tests_long more_tests;
     bit found;
     int unsigned reset_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_up";
