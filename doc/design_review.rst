@@ -84,7 +84,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Target not reachable with the fixed interfaces
      - None possible in these units. W is shared evenly between busy ports and the limit is in the
        known-issues list.
-     - Tests ``perf_writes_rt8`` and ``perf_writes_rt100`` measure 49.5% on each port (known limit)
+     - Tests ``perf_writes_rt8_tx`` and ``perf_writes_rt100_tx`` measure 49.5 to 49.7% on each port (listed as known issues). Tests ``perf_host_writes_rt8`` and ``perf_host_writes_rt100`` measure 85.5 to 86.0% with one port busy (pass)
    * - 11
      - A 16 KB receive posted buffer over a 110-flit credit loop gives about 58% of the raw rate.
      - Target missed at the budget round trip
@@ -96,13 +96,13 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Target not reachable at that round trip with the customer's buffer sizes
      - None without changing the customer's sizes. The 84% target is measured at the nominal round
        trip and the figure at 100 flits is reported.
-     - Tests ``perf_writes_rt8_noisy`` (88.3% receive) and ``perf_writes_rt100_noisy`` (about 40%, reported)
+     - Tests ``perf_writes_rt8_noisy`` (84.9 to 88.0% receive, passes) and ``perf_writes_rt100_noisy`` (37.0 to 39.7% receive), ``perf_writes_rt100_noisy_tx`` and ``perf_host_writes_rt100_noisy`` (listed as known issues)
    * - 13
      - With 1,024 read beats for one port and R shared beat by beat, the containment flush takes
        2,048 cycles.
      - Containment bound missed
      - 512 read beats per port, and same-ID requests held at acceptance.
-     - The ``err_*`` tests measure the last response after containment, at most 1,271 cycles (pass). Test ``review_contain_full_read_budget`` contains port 0 with 32 reads and 512 beats outstanding while port 1 reads at full rate, and the last response comes 705 cycles after the error arrives (passes)
+     - The ``err_*`` tests measure the last response after containment, at most 1,229 cycles (pass). Test ``review_contain_full_read_budget`` contains port 0 with 32 reads and 512 beats outstanding while port 1 reads at full rate, and the last response comes 698 to 900 cycles after the error arrives (passes)
    * - 14
      - A selective NAK during back-to-back payload flits needs more than one access to a one-port
        replay buffer in one four-cycle slot.

@@ -6,7 +6,8 @@ driven by a host agent, each DMA master talks to an AXI4 memory model, and each 
 connects to a transaction-level link partner with its own flit encoder, decoder and channel model.
 Expected values come from the reference model and from the scoreboard's own reading of the
 specification, never from the design. Every test runs on a fixed seed and is listed in
-``dv/tests/list.txt``.
+``dv/tests/list.txt``. The long use case 1 run, ``uc1_long``, is listed in ``dv/tests/regress.txt``
+instead and runs outside CI.
 
 Checkers
 --------
@@ -177,14 +178,28 @@ reached by the construction of its test only.
      - Link training and recovery
      - ``recovery_traffic``
      - ``link_cg.wire_state.recovery``
-   * - Payload share of 512-byte posted writes at 8 and 100 flits of round trip
+   * - Payload share of 512-byte posted writes at 8 and 100 flits of round trip, both ports and
+       both directions busy
      - Requirements, targets
-     - ``perf_writes_rt8``, ``perf_writes_rt100``
+     - ``perf_writes_rt8``, ``perf_writes_rt100`` (link to host), ``perf_writes_rt8_tx``,
+       ``perf_writes_rt100_tx`` (host to link)
      - ``host_request_cg.write_size.bytes_512``, ``dma_cg.size.bytes_512``
    * - Payload share with one flit in 100 uncorrectable
      - Requirements, targets
-     - ``perf_writes_rt8_noisy``, ``perf_writes_rt100_noisy``
+     - ``perf_writes_rt8_noisy``, ``perf_writes_rt100_noisy`` (link to host),
+       ``perf_writes_rt8_noisy_tx``, ``perf_writes_rt100_noisy_tx`` (host to link)
      - ``flit_cg.flit_type.lost``, ``flit_cg.nak.selective``
+   * - Host-to-link payload share of one port at a time, 8 and 100 flits of round trip, with and
+       without errors
+     - Requirements, targets
+     - ``perf_host_writes_rt8``, ``perf_host_writes_rt100``, ``perf_host_writes_rt8_noisy``,
+       ``perf_host_writes_rt100_noisy``
+     - ``host_request_cg.write_size.bytes_512``
+   * - Use case 1 acceptance: mixed traffic on both ports through the noisy channel, at least
+       100,000 payload flits per port and direction, both builds
+     - Requirements, use case 1
+     - ``uc1_long`` (outside CI)
+     - ``flit_cg.flit_type.lost``, ``dma_cg.kind_ro``, ``dma_cg.kind_ido``
    * - Idle-link write latency in both directions
      - Requirements, targets
      - ``perf_latency``
@@ -217,9 +232,12 @@ Every error test but ``err_wrong_length_cpl`` runs the same sequence. Both ports
 (host writes, reads and configuration requests, DMA writes, MSIs and DMA reads). The error is
 injected on port 0, and the test polls LINK_STATUS until CONTAINED. It then checks that every host
 request open on port 0 is answered within 2,000 cycles, that port 1 moves at least 95% of the
-payload per cycle it moved before the error, that ERROR_STATUS and ERROR_COUNT hold the error, and
-that the header log holds the header of the first failing TLP (or stays empty for an error without
-a header). Port 0 is then released, retrains, and carries traffic again under the full scoreboard.
+payload per cycle it moved in the 12,000 cycles before the error, that ERROR_STATUS and ERROR_COUNT
+hold the error, and that the header log holds the header of the first failing TLP (or stays empty
+for an error without a header). The response time is counted from the start of the last poll that
+still read CONTAINED clear, which is no later than the containment, so the poll time never shortens
+it. Port 1's window of 12,000 cycles starts at the injection, so it contains the flush of port 0's
+responses. Port 0 is then released, retrains, and carries traffic again under the full scoreboard.
 Port 1 is checked by the full scoreboard for the whole test.
 
 Unexpected and duplicate completions are advisory and a completion timeout is non-fatal, so these
@@ -230,6 +248,7 @@ and every other read returns its data.
 
 The silent-partner test measures port 1 over 74,000 cycles from the injection, because the
 admission timeout holds the shared AR channel for up to 3,200 cycles before containment.
+The wrong-length test contains no port, so it has no response bound or rate to check.
 
 Design review tests
 -------------------
@@ -259,28 +278,65 @@ port must raise no error and drop nothing. Once W resumes every write must land 
 
 ``review_contain_slow_memory`` gives port 0 a memory that answers B and R after 3,000 to 4,000
 cycles, puts 20 DMA reads and then 40 DMA writes on AXI, contains the port with a malformed TLP and
-writes RELEASE at once. CONTAINED must stay set and QUIESCED clear while the memory owes responses,
-the release must act once they are all in, no AXI transaction or response may follow it, and the
-retrained port must pass the scoreboard.
+writes RELEASE at once. Host writes and reads run on port 0 meanwhile, and their completions wait
+behind the slow writes, and port 1 carries full traffic. CONTAINED must stay set and QUIESCED clear
+while the memory owes responses, the release must act once they are all in, no AXI transaction or
+response may follow it, and the retrained port must pass the scoreboard. Every host request open
+on port 0 must be answered within 2,000 cycles of the containment, although the memory still owes
+its responses, and port 1 must keep at least 95% of its rate, measured as in the error tests.
 
 ``review_contain_full_read_budget`` withholds the completions of 32 host reads of 1 KB on port 0
 (512 beats) while port 1 reads at full rate, then contains port 0 with a malformed TLP. Every port
-0 read must end with SLVERR within 2,000 cycles of the cycle the malformed TLP reaches the port, and
-port 1's reads must all return their data.
+0 read must end with SLVERR within 2,000 cycles of the cycle the malformed TLP reaches the port,
+port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
+that it moved in the 12,000 cycles before, and port 1's reads must all return their data.
 
 Measurements
 ------------
 
-The performance tests print one line per figure in the form ``MEASURE name value unit target``.
+The performance tests print one line per figure in the form ``MEASURE name value unit target``,
+and a figure that misses its target fails the test. The targets are the requirements' own: 512-byte
+posted writes carry at least 85% of the raw link rate as payload in each direction, or 84% with
+one flit in 100 uncorrectable, and an idle-link posted write takes at most 48 cycles from AXI
+accept to its first PIPE beat and 40 cycles from the last received PIPE beat to AXI AW.
+
 The payload share is the payload bytes delivered in a window of 20,000 cycles after 4,000 cycles of
-warm-up, divided by the raw rate of 64 bytes a cycle. Transmit payload is counted at the partner
-and receive payload on the DMA master's W channel. The round trip is the sum of the two channel
-directions' latencies in flits. Latency is measured on an idle link from the host AW handshake to
-the first PIPE beat of the payload flit that carries the write, and from the last received PIPE
-beat of the payload flit that carries a partner write to the cycle the DMA master raises AW valid.
-A missed target does not fail a performance test, because their purpose is the figure. The error
-tests print the response time after containment and port 1's rate relative to before the error in
-the same form, and there a miss fails the test.
+warm-up, divided by the raw rate of 64 bytes a cycle. Transmit payload (host to link) is counted
+at the partner and receive payload (link to host) on the DMA master's W channel. The round trip is
+the sum of the two channel directions' latencies in flits. Latency is measured on an idle link from
+the host AW handshake to the first PIPE beat of the payload flit that carries the write, and from
+the last received PIPE beat of the payload flit that carries a partner write to the cycle the DMA
+master raises AW valid.
+
+The ``perf_writes`` tests run writes in both directions on both ports at once. The plain tests
+check the receive share and the ``_tx`` tests the transmit share of the same traffic, so that the
+known transmit miss does not hide a regression of the receive side. With both ports busy the
+transmit share is bounded near 50% by the host slave's one W channel (design review, case 10),
+and at the 100-flit round trip with errors the hold buffer overruns (case 12). Those tests are
+listed as known issues. The ``perf_host_writes`` tests measure the transmit share of one port at a
+time, port 0 and then port 1, with the other port idle.
+
+The error tests print the response time after containment and port 1's rate relative to before
+the error in the same form, and a miss fails those tests too.
+
+Long use case 1 run
+-------------------
+
+``uc1_long`` is the acceptance run of use case 1, on both ports in each build. The traffic mixes
+host writes (30% with sparse strobes), host reads, configuration reads and writes, DMA writes with
+5% MSIs, and DMA reads, with RO and IDO each on a quarter of the DMA requests, backpressure on every
+AXI channel and gaps in the received PIPE data. Both directions of both channels are noisy: 0.8%
+of the flits get 4 to 16 bad bytes, 0.05% start a burst of 2 to 4 bad flits, and in the default
+build 5% get a correctable error of 1 to 3 bytes. The lite build has no FEC, so there the
+correctable errors are left out to keep the rate near one flit in 100.
+
+The run goes in epochs of 20,000 cycles of traffic. Each epoch drains, waits until every MWr has
+reached the partner, and runs the full scoreboard and the replay wire checks. The logs of the
+models are then cleared and the next epoch starts, because the end-of-test checks grow with the
+square of the traffic they look at. The run ends once each port has sent and received at least
+100,000 new payload flits, counted by the partner without resends, and fails if that takes more
+than 400 epochs. Addresses fall in 64 pages of each region, which keeps the model memories small
+and makes DMA reads meet earlier writes often. ``+flits=N`` sets a smaller goal for a quick run.
 
 Coverage
 --------
@@ -312,8 +368,11 @@ Results
 -------
 
 The last full run of ``make test`` on a clean clone, as CI runs it, passed every listed test, unit
-and top level, in both builds and from a random start state. No test is listed as a known issue.
-Each test alone runs as ``make test ONLY=NAME``.
+and top level, in both builds and from a random start state, before the performance tests checked
+their targets. The figures below come from later runs of the performance, error and review
+containment tests alone, on their listed seeds and, for the tests that pass, two to four more.
+The tests listed with a known issue fail as listed. Each test alone runs as
+``make test ONLY=NAME``.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -323,38 +382,46 @@ Each test alone runs as ``make test ONLY=NAME``.
      - Port 0
      - Port 1
      - Target
-   * - Transmit payload share, 8-flit round trip
-     - 49.5%
-     - 49.6%
+   * - Receive payload share, 8 and 100 flits of round trip, both ports busy
+     - 89.3 to 89.4%
+     - 89.3 to 89.4%
      - 85%
-   * - Receive payload share, 8-flit round trip
-     - 89.4%
-     - 89.3%
+   * - Transmit payload share, 8 and 100 flits, both ports busy (known issue)
+     - 49.6 to 49.7%
+     - 49.5 to 49.7%
      - 85%
-   * - Transmit payload share, 100-flit round trip
-     - 49.6%
-     - 49.5%
+   * - Transmit payload share, 8 and 100 flits, one port at a time
+     - 85.5 to 86.0%
+     - 85.6 to 85.9%
      - 85%
-   * - Receive payload share, 100-flit round trip
-     - 89.4%
-     - 89.4%
-     - 85%
-   * - Transmit payload share, 8 flits, one flit in 100 uncorrectable
+   * - Receive payload share, 8 flits, one flit in 100 uncorrectable
+     - 84.9 to 87.3%
+     - 85.8 to 88.0%
+     - 84%
+   * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, both ports busy (known
+       issue)
      - 49.5%
      - 49.7%
      - 84%
-   * - Receive payload share, 8 flits, one flit in 100 uncorrectable
-     - 88.3%
-     - 88.5%
+   * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, one port at a time (known
+       issue)
+     - 82.0 to 85.5%
+     - 82.8 to 84.4%
      - 84%
-   * - Transmit payload share, 100 flits, one flit in 100 uncorrectable
-     - 27.0%
-     - 27.2%
-     - reported only
-   * - Receive payload share, 100 flits, one flit in 100 uncorrectable
-     - 41.0%
-     - 39.3%
-     - reported only
+   * - Receive payload share, 100 flits, one flit in 100 uncorrectable (known issue)
+     - 39.7%
+     - 37.0%
+     - 84%
+   * - Transmit payload share, 100 flits, one flit in 100 uncorrectable, both ports busy (known
+       issue)
+     - 30.5%
+     - 30.9%
+     - 84%
+   * - Transmit payload share, 100 flits, one flit in 100 uncorrectable, one port at a time
+       (known issue)
+     - 42.0%
+     - 49.4%
+     - 84%
    * - Host write, AXI accept to first PIPE beat (worst of 8)
      - 21 cycles
      - 21 cycles
@@ -363,16 +430,20 @@ Each test alone runs as ``make test ONLY=NAME``.
      - 14 cycles
      - 14 cycles
      - 40 cycles
-   * - Last host response after containment (worst over the error tests)
-     - 1,271 cycles
+   * - Last host response after containment (worst over the error and review containment tests)
+     - 1,229 cycles
      -
      - 2,000 cycles
-   * - Healthy port rate after an error on the other port (lowest)
+   * - Healthy port rate after an error on the other port (lowest of the passing seeds)
      -
-     - 99.3%
+     - 95.8%
+     - 95%
+   * - The same on the seeds listed as known issues
+     -
+     - 94.1%, 94.9% and 85.2%
      - 95%
    * - Last host response after containment with 32 reads and 512 beats outstanding
-     - 705 cycles
+     - 698 to 900 cycles
      -
      - 2,000 cycles
    * - Go-back-N fall-backs in the host read stream, one flit in 100 lost (hold buffer full)
@@ -390,4 +461,16 @@ Each test alone runs as ``make test ONLY=NAME``.
 
 The transmit share is bounded near 50% because both ports share the host slave's one W channel,
 the limit recorded in the design review. At 100 flits with errors the 32-flit hold buffer overruns,
-also as the design review expects.
+also as the design review expects. With one port busy the host slave takes a W beat in about 86%
+of cycles although the testbench offers one every cycle, so the transmit share is only just above
+85% without errors and falls under 84% with them on most seeds.
+
+Two error-free windows of 12,000 cycles of the same random traffic differ by up to 8% in the
+review containment tests, about as much as the 5% the rate check allows. The seeds where port 1
+falls under 95% are listed as known issues until a drop caused by the containment is told apart
+from that spread, for example with steadier traffic on the healthy port.
+
+The four runs of ``uc1_long`` (seeds 101 and 102 in the default build, 103 and 104 in the lite
+build) passed. Each reached 100,013 to 101,792 new payload flits from the partner and 105,716 to
+120,027 to the partner per port in 33 or 34 epochs (695,000 to 721,000 cycles), with 1,552 to
+1,744 uncorrectable flits per channel direction, and took 210 to 237 s.

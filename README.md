@@ -46,15 +46,21 @@ at once (`make test`).
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Posted write payload share, link to host, both ports, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
-| Posted write payload share, host to link, both ports at once | 49.5 to 49.6% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
-| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host | 88.3 to 88.5% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
-| The same at the 100-flit round trip, link to host | 39.3 to 41.0% | reported only | `make test ONLY='^perf_writes_rt100_noisy$'` |
+| Posted write payload share, link to host, both ports and directions busy, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
+| Posted write payload share, host to link, both ports and directions busy, 8-flit and 100-flit round trip | 49.5 to 49.7% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
+| Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 85.5 to 86.0% | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'` |
+| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host, both ports | 84.9 to 88.0% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
+| The same, host to link, both ports | 49.5 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
+| The same, host to link, one port at a time | 82.0 to 85.5% (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'` |
+| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip, link to host, both ports | 37.0 to 39.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt100_noisy$'` |
+| The same, host to link, both ports | 30.5 to 30.9% (known issue) | 84% | `make test ONLY='^perf_writes_rt100_noisy_tx$'` |
+| The same, host to link, one port at a time | 42.0 to 49.4% (known issue) | 84% | `make test ONLY='^perf_host_writes_rt100_noisy$'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
-| Last outstanding response after containment | at most 1,271 cycles | 2,000 | `make test ONLY='^err_'` |
-| The same with 32 reads and 512 beats outstanding on the port | 705 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
-| Other port's throughput during containment | at least 99.3% | 95% | `make test ONLY='^err_'` |
+| Last outstanding response after containment | at most 1,229 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
+| The same with 32 reads and 512 beats outstanding on the port | 698 to 900 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
+| Other port's throughput over 12,000 cycles from the error, relative to before | at least 95.8% on every passing seed, 94.1 and 94.9% on two new seeds and 85.2% on a frozen-ack seed (known issues) | 95% | `make test ONLY='^(err_\|review_contain_)'` |
+| Use case 1, mixed traffic through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
 | RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay proofs at 3-bit sequence numbers | all proved, unbounded | | `make formal` |
@@ -62,9 +68,12 @@ at once (`make test`).
 | The same by the synthesis estimate with wires and clock tree | +10.8 ps, in the unpacker's TLP start loop | no negative slack | `make synth` |
 | Full design size | 823,491 cells, 201,400 um², 384 macros | | `make synth` |
 
-Each test prints its figures as `MEASURE` lines in its log under `build/tests/`. The synthesis
-figures were taken on the RTL shortly before the receive register stage of the replay engine was
-taken out again (see the known issues), and `syn/README.rst` gives the layout results.
+Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
+misses its target fails the test. The ranges cover the listed seeds and, for the tests that pass,
+two to four more. `uc1_long` is listed in `dv/tests/regress.txt`, outside CI, and its runs took
+210 to 237 s each on the shared machine. The synthesis figures were taken on the RTL shortly
+before the receive register stage of the replay engine was taken out again (see the known
+issues), and `syn/README.rst` gives the layout results.
 
 ## Layout
 
@@ -98,8 +107,11 @@ in `tools/README.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). |
-| 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). |
+| Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
+| 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
+| Host-to-link payload share of one port with errors is 82.0 to 85.5%, not 84% | The host slave takes a W beat in about 86% of cycles although the testbench offers one every cycle, so the clean share is only 85.5 to 86.0%, and each uncorrectable flit then costs two to three flit slots of new payload. `perf_host_writes_rt8_noisy` is listed as a known issue. |
+| The other port's rate after containment is under 95% on some seeds | `review_contain_slow_memory` and `review_contain_full_read_budget` measure 94.9% and 94.1% on one new seed each. Two error-free windows of the same random traffic differ by up to 8%, so the check is about as coarse as the bound, and a real drop has not been told apart from that spread. |
+| `err_frozen_ack` leaves host writes without a B on some seeds | On seed 406, as on others, writes to the contained port never get a B and the other port drops to 85.2%. Listed as a known issue. |
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
