@@ -279,14 +279,16 @@ port must raise no error and drop nothing. Once W resumes every write must land 
 ``review_contain_slow_memory`` gives port 0 a memory that answers B and R after 3,000 to 4,000
 cycles, puts 20 DMA reads and then 40 DMA writes on AXI, contains the port with a malformed TLP and
 writes RELEASE at once. Host writes and reads run on port 0 meanwhile, and their completions wait
-behind the slow writes, and port 1 carries full traffic. CONTAINED must stay set and QUIESCED clear
+behind the slow writes. Port 1 carries a steady load of 512-byte host writes, host reads and DMA
+writes, 12, 4 and 12 outstanding, because with random sizes two error-free windows of port 1
+differed by up to 8%, as much as the bound the rate check allows. CONTAINED must stay set and QUIESCED clear
 while the memory owes responses, the release must act once they are all in, no AXI transaction or
 response may follow it, and the retrained port must pass the scoreboard. Every host request open
 on port 0 must be answered within 2,000 cycles of the containment, although the memory still owes
 its responses, and port 1 must keep at least 95% of its rate, measured as in the error tests.
 
 ``review_contain_full_read_budget`` withholds the completions of 32 host reads of 1 KB on port 0
-(512 beats) while port 1 reads at full rate, then contains port 0 with a malformed TLP. Every port
+(512 beats) while port 1 keeps 32 reads of 512 bytes outstanding, then contains port 0 with a malformed TLP. Every port
 0 read must end with SLVERR within 2,000 cycles of the cycle the malformed TLP reaches the port,
 port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
 that it moved in the 12,000 cycles before, and port 1's reads must all return their data.
@@ -436,14 +438,14 @@ The tests listed with a known issue fail as listed. Each test alone runs as
      - 2,000 cycles
    * - Healthy port rate after an error on the other port (lowest of the passing seeds)
      -
-     - 95.8%
+     - 97.6%
      - 95%
-   * - The same on the seeds listed as known issues
+   * - The same on the seed listed as a known issue (``err_frozen_ack``, seed 406)
      -
-     - 94.1%, 94.9% and 85.2%
+     - 85.2%
      - 95%
    * - Last host response after containment with 32 reads and 512 beats outstanding
-     - 698 to 900 cycles
+     - 880 to 959 cycles
      -
      - 2,000 cycles
    * - Go-back-N fall-backs in the host read stream, one flit in 100 lost (hold buffer full)
@@ -465,10 +467,16 @@ also as the design review expects. With one port busy the host slave takes a W b
 of cycles although the testbench offers one every cycle, so the transmit share is only just above
 85% without errors and falls under 84% with them on most seeds.
 
-Two error-free windows of 12,000 cycles of the same random traffic differ by up to 8% in the
-review containment tests, about as much as the 5% the rate check allows. The seeds where port 1
-falls under 95% are listed as known issues until a drop caused by the containment is told apart
-from that spread, for example with steadier traffic on the healthy port.
+While either port carries random traffic, two error-free windows of 12,000 cycles of port 1
+differ by up to 8.7%, about as much as the 5% the rate check allows. The review containment tests therefore give port 1 the
+steady load. In ``review_contain_full_read_budget``, where port 0 carries nothing else, two such
+windows then differ by at most 2.7%. In ``review_contain_slow_memory`` port 0's random host
+requests still share the host slave with port 1, and two windows differ by up to 8.1%. There and
+in the error tests port 1's rate rises by up to a third once port 0 is contained and leaves the
+host slave, so the check catches only a large drop. The steady load in the error tests made
+``err_link_down`` seed 48 and ``err_frozen_ack`` seed 49 leave host writes to port 0 without a B,
+the fault already seen on other ``err_frozen_ack`` seeds, so the error tests keep random traffic
+on port 1.
 
 The four runs of ``uc1_long`` (seeds 101 and 102 in the default build, 103 and 104 in the lite
 build) passed. Each reached 100,013 to 101,792 new payload flits from the partner and 105,716 to

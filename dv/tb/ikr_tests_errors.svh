@@ -131,6 +131,41 @@ class ikr_tests_errors extends ikr_tests_traffic;
     return bytes;
   endfunction
 
+  // Steady load on the healthy port for the review containment tests: 512-byte host writes and
+  // reads and partner writes at the windows of the random traffic. Random sizes made two
+  // error-free windows differ by up to 8%, as much as the 95% bound.
+  int unsigned steady_writes = 12;
+  int unsigned steady_reads = 4;
+  int unsigned steady_dma_writes = 12;
+  int unsigned steady_slot;
+
+  task steady_loop(int port);
+    while (traffic_on) begin
+      bit [AddrWidth-1:0] offset = AddrWidth'(512 * (steady_slot % (8 * RegionPages)));
+      if (host_pending(port, 1) < steady_writes)
+        void'(sb.host_write(
+            port, ikr_env::MmioBase[port] + WriteRegion + offset, random_bytes(512), port_id(port)
+        ));
+      if (host_pending(port, 0) < steady_reads)
+        void'(sb.host_read(
+            port, ikr_env::MmioBase[port] + ReadRegion + offset, 512, port_id(port)
+        ));
+      if (dma_writes_pending(port) < steady_dma_writes)
+        void'(sb.dma_write(port, ikr_env::DmaBase + WriteRegion + offset, 512, 0));
+      steady_slot++;
+      @(posedge env.pipe_vif[0].clk);
+    end
+  endtask
+
+  // Closed-loop traffic with the steady load in place of the random one on a port
+  task start_steady_traffic(int port);
+    port_traffic[port] = 0;
+    start_traffic();
+    fork
+      steady_loop(port);
+    join_none
+  endtask
+
   task measure_port(int port, int unsigned cycles, output real rate);
     longint unsigned from = env.host.cycle;
     longint unsigned link_bytes = sb.tx_payload_bytes[port] + sb.rx_payload_bytes[port];

@@ -437,13 +437,13 @@ class ikr_tests_review extends ikr_tests_replay;
     env.memory[port].latency_min = 3000;
     env.memory[port].latency_max = 4000;
 
-    // Host requests on port 0, whose read completions then wait behind the slow writes, and full
-    // traffic on port 1 for its rate before and after
+    // Host requests on port 0, whose read completions then wait behind the slow writes, and the
+    // steady load on port 1 for its rate before and after
     dma_write_window[port] = 0;
     dma_read_window[port] = 0;
     host_write_window[port] = 4;
     host_read_window[port] = 4;
-    start_traffic();
+    start_steady_traffic(HealthyPort);
     env.wait_cycles(3000);
     measure_port(HealthyPort, WindowCycles, rate_before);
 
@@ -571,8 +571,10 @@ class ikr_tests_review extends ikr_tests_replay;
     dma_read_window[port] = 4;
     host_write_window[port] = 8;
     host_read_window[port] = 4;
-    port_traffic[port] = 1;
-    for (int p = 0; p < PortCount; p++) sb.restart(p);
+    for (int p = 0; p < PortCount; p++) begin
+      port_traffic[p] = 1;
+      sb.restart(p);
+    end
     traffic_run(8000);
   endtask
 
@@ -613,15 +615,12 @@ class ikr_tests_review extends ikr_tests_replay;
       beats += reads[$].transfer.beats();
     end
 
-    // Port 1: full read traffic
+    // Port 1: 512-byte reads, 32 outstanding
     port_traffic[port] = 0;
-    for (int p = 0; p < PortCount; p++) begin
-      host_write_window[p] = 0;
-      dma_write_window[p]  = 0;
-      dma_read_window[p]   = 0;
-    end
-    host_read_window[HealthyPort] = 32;
-    start_traffic();
+    steady_writes = 0;
+    steady_reads = 32;
+    steady_dma_writes = 0;
+    start_steady_traffic(HealthyPort);
     for (int unsigned i = 0; i < 10000 && env.completer[port].requests.size() - first_mrd < 64; i++)
       @(posedge env.pipe_vif[0].clk);
     env.wait_cycles(3000);

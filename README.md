@@ -58,8 +58,8 @@ at once (`make test`).
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
 | Last outstanding response after containment | at most 1,229 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
-| The same with 32 reads and 512 beats outstanding on the port | 698 to 900 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
-| Other port's throughput over 12,000 cycles from the error, relative to before | at least 95.8% on every passing seed, 94.1 and 94.9% on two new seeds and 85.2% on a frozen-ack seed (known issues) | 95% | `make test ONLY='^(err_\|review_contain_)'` |
+| The same with 32 reads and 512 beats outstanding on the port | 880 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
+| Other port's throughput over 12,000 cycles from the error, relative to before | at least 97.6% on every passing seed, 85.2% on a frozen-ack seed (known issue) | 95% | `make test ONLY='^(err_\|review_contain_)'` |
 | Use case 1, mixed traffic through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
 | RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
@@ -110,7 +110,7 @@ in `tools/README.rst`.
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
 | Host-to-link payload share of one port with errors is 82.0 to 85.5%, not 84% | The host slave takes a W beat in about 86% of cycles although the testbench offers one every cycle, so the clean share is only 85.5 to 86.0%, and each uncorrectable flit then costs two to three flit slots of new payload. `perf_host_writes_rt8_noisy` is listed as a known issue. |
-| The other port's rate after containment is under 95% on some seeds | `review_contain_slow_memory` and `review_contain_full_read_budget` measure 94.9% and 94.1% on one new seed each. Two error-free windows of the same random traffic differ by up to 8%, so the check is about as coarse as the bound, and a real drop has not been told apart from that spread. |
+| The other port's rate after containment is a coarse check | While either port carries random traffic, two error-free windows of port 1 differ by up to 8.7%, while its rate rises by up to a third once port 0 leaves the shared host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with a steady load on port 1 and nothing else on port 0, measures within 2.7%. A steady load on port 1 in the error tests made `err_link_down` seed 48 and `err_frozen_ack` seed 49 leave host writes without a B (the fault below), so the error tests keep random traffic. |
 | `err_frozen_ack` leaves host writes without a B on some seeds | On seed 406, as on others, writes to the contained port never get a B and the other port drops to 85.2%. Listed as a known issue. |
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
