@@ -3,6 +3,8 @@
 SIMULATOR       ?= poppy
 SIM_RUN         ?= $(SIMULATOR) sim --timescale 1ns/1ps
 SIM_RANDOM_START ?= --two-state=random:{seed} --two-state-module ikr_top
+# Regression runs: one thread a run, and the compiled design kept in {dir} for every seed
+SIM_REGRESS_OPTS ?= --threads 1 --cache {dir}
 ELAB_CHECK      ?= gatesyn lint --rules chip --no-latches
 SYNTHESIS       ?= gatesyn
 EQUIVALENCE     ?= eqcheck
@@ -10,6 +12,7 @@ ROUTER          ?= laypnr
 
 # Tools each target needs; a missing one fails the target
 TOOLS_test  := $(SIMULATOR)
+TOOLS_regress := $(SIMULATOR)
 TOOLS_elab  := gatesyn
 TOOLS_synth := gatesyn $(ROUTER)
 TOOLS_pnr   := gatesyn $(ROUTER) $(EQUIVALENCE)
