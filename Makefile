@@ -7,6 +7,9 @@ include dv/coverage/coverage.mk
 BUILD    ?= build
 JOBS     ?= $(shell nproc)
 ONLY     ?= .
+SEEDS    ?= 10
+SEED_BASE ?= 5000
+REGRESS_BUILDS ?= .
 BUILDS   := default lite
 TOP_default := ikr_top
 TOP_lite    := ikr_top_lite
@@ -14,7 +17,7 @@ TOP_lite    := ikr_top_lite
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module
 SLANG          := slang --quiet
 
-.PHONY: all ci lint elab test mutants model tools-check-% clean
+.PHONY: all ci lint elab test regress mutants model tools-check-% clean
 
 all: ci
 ci: lint elab test formal mutants
@@ -44,6 +47,13 @@ elab: tools-check-elab
 test: tools-check-test
 	python3 dv/scripts/run_tests.py --sim "$(SIM_RUN)" --list dv/tests/list.txt \
 	  --logs $(BUILD)/tests --jobs $(JOBS) --only '$(ONLY)' --random-start "$(SIM_RANDOM_START)"
+
+# Random tests on SEEDS new seeds from SEED_BASE, outside CI
+regress: tools-check-regress
+	python3 dv/scripts/regress.py --sim "$(SIM_RUN)" --cache-option "$(SIM_REGRESS_OPTS)" \
+	  --random-start "$(SIM_RANDOM_START)" --lists dv/tests/list.txt dv/tests/regress.txt \
+	  --out $(BUILD)/regress --only '$(ONLY)' --builds '$(REGRESS_BUILDS)' --seeds $(SEEDS) \
+	  --seed-base $(SEED_BASE) --jobs $(JOBS)
 
 mutants: tools-check-test
 	@command -v eqy > /dev/null || { echo "missing tool: eqy"; exit 1; }

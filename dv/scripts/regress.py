@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Run the random tests of the test lists over new seeds and list every failing run."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+# Stimulus fixed whatever the seed
+DIRECTED = {("codec_vectors", "default"), ("codec_vectors", "lite"), ("error", "unit"),
+            ("link", "unit")}
+
+
+def compile_key(test):
+    # The random start state is a compile option, so each of its seeds builds anew
+    if test["build"] in run_tests.UNIT_BUILDS:
+        return (test["build"], test["name"])
+    if test["build"] == "random":
+        return ("random", test["seed"])
+    return (test["build"],)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True, help="simulator command that compiles and runs")
+    parser.add_argument("--cache-option", default="",
+                        help="simulator options that keep the compiled design, {dir} is replaced")
+    parser.add_argument("--random-start", default="")
+    parser.add_argument("--lists", nargs="+", default=["dv/tests/list.txt", "dv/tests/regress.txt"])
+    parser.add_argument("--out", default="build/regress")
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--builds", default="", help="regular expression on build names")
+    parser.add_argument("--seeds", type=int, default=10)
+    parser.add_argument("--seed-base", type=int, default=5000)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    listed = []
+    for path in args.lists:
+        listed += run_tests.parse_list(path)
+
+    # New seeds skip every listed one, so a run never repeats a listed case
+    used = {t["seed"] for t in listed}
+    seeds = []
+    seed = args.seed_base
+    while len(seeds) < args.seeds:
+        if seed not in used:
+            seeds.append(seed)
+        seed += 1
+
+    pairs = []
+    for test in listed:
+        pair = (test["name"], test["build"])
+        if pair in DIRECTED or pair in pairs:
+            continue
+        if re.search(args.only, test["name"]) and re.search(args.builds, test["build"]):
+            pairs.append(pair)
+    if not pairs:
+        sys.exit("no tests selected")
+
+    logs = os.path.join(args.out, "logs")
+    cache = os.path.join(args.out, "cache")
+    shutil.rmtree(cache, ignore_errors=True)
+    os.makedirs(logs, exist_ok=True)
+    os.makedirs(cache, exist_ok=True)
+    args.sim = f"{args.sim} {args.cache_option.replace('{dir}', cache)}"
+    args.logs = logs
+
+    # Seed-major order, so an early stop still has every test on the first seeds
+    runs = [{"name": name, "build": build, "seed": seed, "known": None}
+            for seed in seeds for name, build in pairs]
+
+    # One run per build compiles first; the others then find it in the cache
+    first, rest, keys = [], [], set()
+    for test in runs:
+        (rest if compile_key(test) in keys else first).append(test)
+        keys.add(compile_key(test))
+
+    print(f"regress: {len(pairs)} tests, seeds {', '.join(map(str, seeds))}, "
+          f"{len(runs)} runs on {args.jobs} jobs", flush=True)
+    failed = []
+    results_path = os.path.join(args.out, "results.txt")
+    with open(results_path, "w") as results, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for batch in (first, rest):
+            futures = {pool.submit(run_tests.run, test, args): test for test in batch}
+            for future in concurrent.futures.as_completed(futures):
+                test = futures[future]
+                try:
+                    _, _, ok, seconds, log_path = future.result()
+                except Exception as problem:  # a run that cannot start is a failure too
+                    ok, seconds, log_path = False, 0, f"not started: {problem}"
+                results.write(f"{'PASS' if ok else 'FAIL'} {test['name']} {test['build']} "
+                              f"{test['seed']} {seconds:.0f} {log_path}\n")
+                results.flush()
+                if not ok:
+                    failed.append(test)
+                    print(f"FAIL {test['name']} build {test['build']} seed {test['seed']} "
+                          f"({log_path})", flush=True)
+
+    print(f"regress: {len(runs)} runs, {len(runs) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
