@@ -233,6 +233,7 @@ class ikr_link_partner;
     ikr_tlp tlp;
     ikr_bytes_t bytes;
     position = 0;
+
     while (position < FlitTlpBytes) begin
       if (tx_stream.size() == 0) begin
         tlp = pick_tlp();
@@ -425,7 +426,7 @@ class ikr_link_partner;
       if (ahead > 128)
         error($sformatf(
               "NOP carries S = %0d behind E = %0d", control.sequence_number, replay_rx.expected));
-    end else if (empty) error($sformatf("payload flit %0d holds no TLP", control.sequence_number));
+    end
   endfunction
 
   function void break_runs();
@@ -572,6 +573,12 @@ class ikr_link_partner;
     ikr_tlp_kind_e kind;
     bit [LengthWidth-1:0] length;
     position = 0;
+
+    // A region may hold only payload bytes of a TLP carried over, and those can all be zero, so
+    // the rule of at least one TLP DW is checked on the stream in order, not on the raw region.
+    if (rx_need == 0 && flit[0] == 8'h00)
+      error($sformatf("payload flit %0d of the stream holds no TLP", payload_flits_received));
+
     while (position < FlitTlpBytes) begin
       if (rx_need == 0) begin
         if (flit[position] == 8'h00) break;
