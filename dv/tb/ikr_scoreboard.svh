@@ -700,6 +700,17 @@ class ikr_scoreboard;
     end
   endfunction
 
+  // MWr of host writes answered OKAY that have not reached the partner yet
+  function int unsigned posted_owed(int port);
+    int unsigned expected;
+    int unsigned arrived;
+    for (int i = 0; i < host_writes[port].size(); i++)
+    if (host_writes[port][i].transfer.done && host_writes[port][i].transfer.resp == AxiRespOkay)
+      expected += host_writes[port][i].expected.size();
+    arrived = env.completer[port].writes.size() - completer_base[port];
+    return expected > arrived ? expected - arrived : 0;
+  endfunction
+
   function int unsigned requests_seen_base(int port);
     return requests_base[port];
   endfunction

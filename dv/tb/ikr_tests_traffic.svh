@@ -14,6 +14,7 @@ class ikr_tests_traffic;
   localparam int unsigned RegionPages = 4096;
   localparam bit [AddrWidth-1:0] MsiBase = ikr_env::DmaBase + 64'h3000_0000;
   localparam int unsigned PageBytes = 4096;
+  localparam int unsigned PostedDrainCycles = 8000;
   localparam bit [15:0] PortCommand = 16'h004;
   localparam bit [15:0] PortSeverity = 16'h02C;
   localparam bit [15:0] PortMask = 16'h028;
@@ -378,6 +379,16 @@ class ikr_tests_traffic;
           ),
           env.completer[p].pending.size()
       );
+    end
+
+    // A posted write's B can come before its MWr leaves, and a lost last flit is resent only
+    // after the ack or NAK timer, so wait for the MWr at the partner too. Containment drops some
+    // for good, and check_all judges those, so this wait ends quietly at its bound.
+    for (int unsigned i = 0; i < PostedDrainCycles; i += 16) begin
+      bit delivered = 1;
+      for (int p = 0; p < PortCount; p++) delivered &= sb.posted_owed(p) == 0;
+      if (delivered) break;
+      env.wait_cycles(16);
     end
     env.wait_cycles(200);
   endtask
