@@ -1323,8 +1323,13 @@ class ikr_tests_replay extends ikr_tests_perf;
         foreach (rule[p][d].pattern_bytes[k])
         if (env.cfg.fec_enable || first_byte(rule[p][d].pattern_bytes[k]) < FlitFecOffset)
           damaging[p][d]++;
-        // Two clean flits between damaged ones keep runs of bad flits short
-        if (replayed) rule[p][d].every = 3;
+        // Two clean flits between damaged ones keep runs of bad flits short. Resent copies are
+        // left alone: a re-NAK period that is a multiple of three would otherwise hit every copy
+        // of one flit, and the link would stall into credit starvation.
+        if (replayed) begin
+          rule[p][d].every = 3;
+          rule[p][d].copy  = CopyFirst;
+        end
       end
     end
     start = now();

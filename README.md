@@ -89,10 +89,28 @@ This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synth
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and three runs from a random
 start state), `formal` (the replay proofs and their checkers in simulation) and `mutants` (the thirty
-deliberate test bugs of `dv/mutants/table.tsv`). Outside CI, `make coverage` measures line, branch
+deliberate test bugs of `dv/mutants/table.tsv`). Outside CI, `make regress` runs every random test
+of both builds on new seeds (see below), `make coverage` measures line, branch
 and covergroup coverage under Verilator, `make model` runs the replay protocol models, `make synth`
 synthesizes and times the full design and `make pnr` lays out one unit. Which tool runs each step is
 in `tools/README.rst`.
+
+## Seed regression
+
+`make regress` takes every test of `dv/tests/list.txt` whose stimulus depends on the seed, in each
+build it is listed for, and the long tests of `dv/tests/regress.txt`, and runs them on `SEEDS` new
+seeds (10 by default) counted up from `SEED_BASE` (5000), skipping every seed either list already
+holds. The codec vector test and the error and link unit testbenches are left out, because their
+stimulus is fixed. Each build is compiled once and reused for all its seeds. `JOBS` runs go in parallel,
+`ONLY` selects tests by name and `REGRESS_BUILDS` by build. A failing run prints one line with its
+test, build, seed and log; a crash, a time-out (15 minutes a run) or a log without the test's
+result line counts as a failure. The last line counts the runs, and `build/regress/results.txt`
+lists every run with its time. A failing seed is added to `dv/tests/list.txt`, as a known issue
+until its fix lands.
+
+```
+make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
+```
 
 ## Known issues
 
