@@ -316,9 +316,11 @@ class ikr_tests_traffic;
     end
   endtask
 
-  // A write to a fresh address, then after its B a read of the same bytes
+  // A write to a fresh address, then after its B a read of the same bytes. The read keeps to the
+  // port's read window, so that reads held up by the test cannot pile up past the read slots.
   function void check_write_then_read(int port);
-    while (check_writes[port].size() != 0 && check_writes[port][0].transfer.done) begin
+    while (check_writes[port].size() != 0 && check_writes[port][0].transfer.done &&
+           (host_read_window[port] == 0 || host_pending(port, 0) < host_read_window[port])) begin
       ikr_host_request write = check_writes[port].pop_front();
       if (write.transfer.resp == AxiRespOkay)
         check_reads[port].push_back(
