@@ -612,6 +612,14 @@ class ikr_scoreboard;
       );
   endfunction
 
+  // A request the bridge answered without sending a TLP: DECERR always, SLVERR where the test
+  // refuses requests. Under containment an SLVERR request may have sent its TLP before the cut.
+  static function bit refused(ikr_axi_transfer transfer, bit allow_drops, bit allow_refused);
+    if (!transfer.done) return 0;
+    if (transfer.resp == AxiRespDecerr) return 1;
+    return transfer.resp == AxiRespSlverr && allow_refused && !allow_drops;
+  endfunction
+
   // Every host write and request reached the partner once, in order, with its bytes
   function void check_host_requests(int port, bit allow_drops = 0, bit allow_refused = 0);
     ikr_tlp want[$];
@@ -645,6 +653,7 @@ class ikr_scoreboard;
       ikr_axi_transfer transfer = host_reads[port][i].transfer;
       if (!transfer.done)
         error($sformatf("port %0d read of %016h has no R", port, transfer.address));
+      if (refused(transfer, allow_drops, allow_refused)) continue;
       for (int k = 0; k < host_reads[port][i].expected.size(); k++)
       want.push_back(host_reads[port][i].expected[k]);
     end
@@ -657,7 +666,8 @@ class ikr_scoreboard;
     want.delete();
     got.delete();
     for (int i = 0; i < config_writes[port].size(); i++)
-    want.push_back(config_writes[port][i].expected[0]);
+    if (!refused(config_writes[port][i].transfer, allow_drops, allow_refused))
+      want.push_back(config_writes[port][i].expected[0]);
     for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
     if (env.completer[port].requests[i].kind == KindCfgWrite)
       got.push_back(env.completer[port].requests[i]);
@@ -665,7 +675,8 @@ class ikr_scoreboard;
     want.delete();
     got.delete();
     for (int i = 0; i < config_reads[port].size(); i++)
-    want.push_back(config_reads[port][i].expected[0]);
+    if (!refused(config_reads[port][i].transfer, allow_drops, allow_refused))
+      want.push_back(config_reads[port][i].expected[0]);
     for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
     if (env.completer[port].requests[i].kind == KindCfgRead)
       got.push_back(env.completer[port].requests[i]);
@@ -675,10 +686,13 @@ class ikr_scoreboard;
     if (allow_drops) return;
     begin
       int unsigned first_mrd  [$];
+      int unsigned reader     [$];
       int unsigned mrd_count;
       int unsigned read_index;
       for (int r = 0; r < host_reads[port].size(); r++) begin
+        if (refused(host_reads[port][r].transfer, allow_drops, allow_refused)) continue;
         first_mrd.push_back(mrd_count);
+        reader.push_back(r);
         mrd_count += host_reads[port][r].expected.size();
       end
       mrd_count = 0;
@@ -688,12 +702,12 @@ class ikr_scoreboard;
         if (tlp.kind != KindMemRead) continue;
         while (read_index < first_mrd.size() && first_mrd[read_index] < mrd_count) read_index++;
         if (read_index < first_mrd.size() && first_mrd[read_index] == mrd_count &&
-            mwr_seen < host_reads[port][read_index].mwr_needed)
+            mwr_seen < host_reads[port][reader[read_index]].mwr_needed)
           error($sformatf(
                 "port %0d MRd %s passed %0d MWr whose B came before its AR",
                 port,
                 tlp.describe(),
-                host_reads[port][read_index].mwr_needed - mwr_seen
+                host_reads[port][reader[read_index]].mwr_needed - mwr_seen
                 ));
         mrd_count++;
       end
