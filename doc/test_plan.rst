@@ -299,6 +299,18 @@ fails when a build, a run or the summary fails. It prints ``coverage below targe
 branches are under 90% or a cover point is not reached, and fails on the figures only below
 ``COVERAGE_MIN`` percent, which is 0 by default.
 
+Seed regression
+---------------
+
+CI runs each test on the seeds of the test list only. ``make regress`` runs every test of the list
+whose stimulus depends on the seed, in each build it is listed for, together with the long tests
+of ``dv/tests/regress.txt``, on ``SEEDS`` new seeds (10 by default) counted up from ``SEED_BASE``
+(5000), skipping every seed either list already holds. The codec vector test and the error and link
+unit testbenches are left out because their stimulus is fixed. A crash, a time-out or a log
+without the test's result line counts as a failure, like a failed check. Every seed that fails is
+added to the test list, as a known issue until its fix lands, and the containment, recovery and use
+case 1 tests carry a second seed in the list for CI.
+
 What is not covered
 -------------------
 
@@ -312,7 +324,10 @@ Results
 -------
 
 The last full run of ``make test`` on a clean clone, as CI runs it, passed every listed test, unit
-and top level, in both builds and from a random start state. No test is listed as a known issue.
+and top level, in both builds and from a random start state. Seeds 1022, 2001 and 2002 of
+``err_frozen_ack`` stay listed as a known issue until the containment fix for them lands. Under
+frozen acks some host writes to the contained port never got a B. They pass now only because the
+check reads were made to keep to the read window, which moved their stimulus.
 Each test alone runs as ``make test ONLY=NAME``.
 
 .. list-table:: Measured figures
