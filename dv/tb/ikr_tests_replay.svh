@@ -64,6 +64,7 @@ class ikr_fault_rule;
 
   // State
   int unsigned hits;
+  int unsigned payload_damaged;  // payload flits an ActCorrect pattern left uncorrectable
   int unsigned candidates;
   longint unsigned last_flit;
   longint unsigned hit_cycle;
@@ -317,6 +318,9 @@ class ikr_tests_replay extends ikr_tests_perf;
         int unsigned bytes[$] = rule.pattern_bytes.pop_front();
         bit [7:0] values[$] = rule.pattern_values.pop_front();
         foreach (bytes[k]) channel.pipeline[index].flit[bytes[k]] ^= values[k];
+        if (event_record.control.flit_type == FlitPayload &&
+            !ikr_flit_codec::decode(channel.pipeline[index].flit, env.cfg.fec_enable, status))
+          rule.payload_damaged++;
       end
       ActHold, ActSwap: begin
         rule.held.push_back(channel.pipeline[index]);
@@ -1372,10 +1376,16 @@ class ikr_tests_replay extends ikr_tests_perf;
                 damaging[p][Downstream],
                 p
                 ));
-        if (naks(p, Downstream, NakSelective, start) + naks(p, Downstream, NakGoBackN, start) == 0)
-          error($sformatf("port %0d NAKed nothing after flits beyond correction", p));
-        if (resends(p, Downstream, start) == 0)
-          error($sformatf("port %0d resent nothing after flits beyond correction", p));
+        // A damaged NOP flit leaves no hole, so only a damaged payload flit must be NAKed
+        if (rule[p][Downstream].payload_damaged != 0) begin
+          if (naks(p, Downstream, NakSelective, start) +
+              naks(p, Downstream, NakGoBackN, start) == 0)
+            error($sformatf("port %0d NAKed nothing after payload flits beyond correction", p));
+          if (resends(p, Downstream, start) == 0)
+            error($sformatf("port %0d resent nothing after payload flits beyond correction", p));
+        end
+        $display("port %0d: %0d downstream payload flits left beyond correction", p,
+                 rule[p][Downstream].payload_damaged);
       end else begin
         if (corrected - corrected_before[p] != rule[p][Upstream].hits)
           error($sformatf(
