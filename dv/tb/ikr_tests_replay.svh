@@ -318,8 +318,11 @@ class ikr_tests_replay extends ikr_tests_perf;
         int unsigned bytes[$] = rule.pattern_bytes.pop_front();
         bit [7:0] values[$] = rule.pattern_values.pop_front();
         foreach (bytes[k]) channel.pipeline[index].flit[bytes[k]] ^= values[k];
+
+        // Decoding corrects in place, so it works on a copy
+        flit = channel.pipeline[index].flit;
         if (event_record.control.flit_type == FlitPayload &&
-            !ikr_flit_codec::decode(channel.pipeline[index].flit, env.cfg.fec_enable, status))
+            !ikr_flit_codec::decode(flit, env.cfg.fec_enable, status))
           rule.payload_damaged++;
       end
       ActHold, ActSwap: begin
