@@ -124,4 +124,4 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
-| Few seeds per test | Most tests run on one fixed seed. Small timing changes in the receive path twice turned passing tests into failures (a handshake assertion stricter than the arbiter's rule, and a release held for ever by a completion cut by the link loss, both fixed), so runs over more seeds would likely find more. |
+| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress SEEDS=20 JOBS=3` has so far run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), 267 runs, on a shared machine. Only `err_frozen_ack` failed (seed 5003: host writes to the contained port without B, listed as a known issue). Every other random test and build (78) ran on one new seed (5001) and passed. |
