@@ -98,10 +98,28 @@ This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synth
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and three runs from a random
 start state), `formal` (the replay proofs and their checkers in simulation) and `mutants` (the thirty
-deliberate test bugs of `dv/mutants/table.tsv`). Outside CI, `make coverage` measures line, branch
+deliberate test bugs of `dv/mutants/table.tsv`). Outside CI, `make regress` runs every random test
+of both builds on new seeds (see below), `make coverage` measures line, branch
 and covergroup coverage under Verilator, `make model` runs the replay protocol models, `make synth`
 synthesizes and times the full design and `make pnr` lays out one unit. Which tool runs each step is
 in `tools/README.rst`.
+
+## Seed regression
+
+`make regress` takes every test of `dv/tests/list.txt` whose stimulus depends on the seed, in each
+build it is listed for, and the long tests of `dv/tests/regress.txt`, and runs them on `SEEDS` new
+seeds (10 by default) counted up from `SEED_BASE` (5000), skipping every seed either list already
+holds. The codec vector test and the error and link unit testbenches are left out, because their
+stimulus is fixed. Each build is compiled once and reused for all its seeds. `JOBS` runs go in parallel,
+`ONLY` selects tests by name and `REGRESS_BUILDS` by build. A failing run prints one line with its
+test, build, seed and log; a crash, a time-out (15 minutes a run) or a log without the test's
+result line counts as a failure. The last line counts the runs, and `build/regress/results.txt`
+lists every run with its time. A failing seed is added to `dv/tests/list.txt`, as a known issue
+until its fix lands.
+
+```
+make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
+```
 
 ## Known issues
 
@@ -118,4 +136,4 @@ in `tools/README.rst`.
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
-| Few seeds per test | Most tests run on one fixed seed. Small timing changes in the receive path twice turned passing tests into failures (a handshake assertion stricter than the arbiter's rule, and a release held for ever by a completion cut by the link loss, both fixed), so runs over more seeds would likely find more. |
+| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress SEEDS=20 JOBS=3` has so far run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), 267 runs, on a shared machine. Only `err_frozen_ack` failed (seed 5003: host writes to the contained port without B, listed as a known issue). Every other random test and build (78) ran on one new seed (5001) and passed. |
