@@ -1,0 +1,33 @@
+[tasks]
+prove
+cover
+
+[options]
+timeout 900
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top ikr_credit_formal ikr_pkg.sv ikr_order_pkg.sv ikr_fifo.sv ikr_ram_1r1w.sv ikr_order_ram_fifo.sv ikr_tx_arbiter.sv ikr_tx_streamer.sv ikr_tx_queues.sv ikr_rx_queue_posted.sv ikr_order_queues.sv ikr_rx_checker.sv ikr_credit_manager.sv ikr_credit_place_checker.sv ikr_credit_formal.sv
+prep -top ikr_credit_formal
+
+[files]
+../rtl/ikr_pkg.sv
+../rtl/ikr_order_pkg.sv
+../rtl/common/ikr_fifo.sv
+../rtl/common/ikr_ram_1r1w.sv
+../rtl/ikr_order_ram_fifo.sv
+../rtl/ikr_tx_arbiter.sv
+../rtl/ikr_tx_streamer.sv
+../rtl/ikr_tx_queues.sv
+../rtl/ikr_rx_queue_posted.sv
+../rtl/ikr_order_queues.sv
+../rtl/ikr_rx_checker.sv
+../rtl/ikr_credit_manager.sv
+ikr_credit_place_checker.sv
+ikr_credit_formal.sv

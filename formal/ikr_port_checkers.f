@@ -1,0 +1,2 @@
+formal/ikr_credit_place_checker.sv
+formal/ikr_credit_place_bind.sv
