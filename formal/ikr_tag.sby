@@ -1,0 +1,27 @@
+[tasks]
+bmc
+
+[options]
+timeout 900
+mode bmc
+depth 22
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS --top ikr_tag_formal ikr_pkg.sv ikr_tag_pkg.sv ikr_fifo.sv ikr_ram_1r1w.sv ikr_tag_state_pipeline.sv ikr_cpl_writer.sv ikr_cpl_return.sv ikr_tag_tracker.sv ikr_tag_ownership_checker.sv ikr_tag_formal.sv ikr_tag_ownership_bind.sv
+prep -top ikr_tag_formal
+
+[files]
+../rtl/ikr_pkg.sv
+../rtl/ikr_tag_pkg.sv
+../rtl/common/ikr_fifo.sv
+../rtl/common/ikr_ram_1r1w.sv
+../rtl/ikr_tag_state_pipeline.sv
+../rtl/ikr_cpl_writer.sv
+../rtl/ikr_cpl_return.sv
+../rtl/ikr_tag_tracker.sv
+ikr_tag_ownership_checker.sv
+ikr_tag_formal.sv
+ikr_tag_ownership_bind.sv
