@@ -4,7 +4,9 @@ module ikr_replay_transmit_formal
 #(
     parameter bit Lite = 1'b0,
     parameter int unsigned SequenceWidth = 3,
-    parameter int unsigned ReplayDepth = 4
+    parameter int unsigned ReplayDepth = 4,
+    parameter bit WriteContract = 1'b0,
+    parameter int unsigned TimeoutLimit = 16'hFFFF
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,6 +61,32 @@ module ikr_replay_transmit_formal
     end
     if (new_flit_sent) begin
       assume (!window_full);
+    end
+  end
+
+  // The packer writes each new flit as four beats on consecutive cycles, the first with the count
+  logic last_write_valid;
+  logic [1:0] last_write_index;
+  logic [SequenceWidth-1:0] last_write_sequence;
+
+  always_ff @(posedge clk) begin
+    last_write_valid <= rst_n && replay_write_valid;
+    last_write_index <= replay_write_index;
+    last_write_sequence <= replay_write_sequence;
+  end
+
+  always_comb begin
+    assume (ack_timeout <= 16'(TimeoutLimit));
+    if (WriteContract && rst_n) begin
+      assume (!new_flit_sent || (replay_write_valid && (replay_write_index == 2'd0)
+          && (replay_write_sequence == next_sequence)));
+      assume (!(replay_write_valid && (replay_write_index == 2'd0)) || new_flit_sent);
+      if (last_write_valid && (last_write_index != 2'd3)) begin
+        assume (replay_write_valid && (replay_write_index == last_write_index + 2'd1)
+            && (replay_write_sequence == last_write_sequence));
+      end else if (replay_write_valid) begin
+        assume (replay_write_index == 2'd0);
+      end
     end
   end
 
