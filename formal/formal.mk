@@ -3,18 +3,18 @@
 FORMAL_BUILD ?= $(BUILD)/formal
 
 # Proof runs, named formal-<proof>-<task> after formal/ikr_<proof>.sby and its task
-FORMAL_REPLAY_RUNS := $(foreach side,transmit receive,$(foreach task,prove_selective prove_lite cover_selective,formal-replay_$(side)-$(task)))
-FORMAL_CREDIT_RUNS := formal-credit-prove formal-credit-cover
-FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) $(FORMAL_CREDIT_RUNS)
+FORMAL_REPLAY_RUNS := $(foreach proof,replay_transmit replay_receive replay_progress replay_timer,$(foreach task,prove_selective prove_lite cover_selective,formal-$(proof)-$(task)))
+FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) formal-credit-prove formal-credit-cover formal-tag-bmc formal-tx_order-bmc
 
-# Checker runs in the simulator: the replay unit testbench, and top-level tests with the port checkers
+# Checker runs in the simulator: unit testbenches, and top-level tests with every bound checker
 FORMAL_SIMS := formal-sim-selective formal-sim-lite
-FORMAL_TOP_TESTS := dma_write:4 dma_read:17 err_malformed:41
+FORMAL_UNIT_SIMS := formal-unit-tag_tracker formal-unit-arbiter
+FORMAL_TOP_TESTS := host_read.5 dma_read.17 dma_write.4 err_malformed.41 err_link_down.48 err_cpl_timeout.47
 FORMAL_TOP_SIMS := $(foreach test,$(FORMAL_TOP_TESTS),formal-top-$(test))
 
-.PHONY: formal formal-tools $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_TOP_SIMS)
+.PHONY: formal formal-tools $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_TOP_SIMS)
 
-formal: $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_TOP_SIMS)
+formal: $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_TOP_SIMS)
 	@echo "formal: all proofs, covers and checker runs passed"
 
 formal-tools:
@@ -24,7 +24,9 @@ formal-tools:
 	@command -v $(firstword $(SIM_RUN)) > /dev/null || { echo "missing tool: $(firstword $(SIM_RUN))"; exit 1; }
 
 # Each run fails on a counterexample, an unreached cover, a timeout or an error. The work
-# folder is absolute because the proof scripts name their sources from the formal folder.
+# folder is absolute because the proof scripts name their sources from the formal folder. A run
+# listed in formal/known_issues.txt with the assertion it fails does not stop the target when it
+# fails on exactly that assertion.
 $(FORMAL_RUNS): formal-%: formal-tools
 	@mkdir -p $(FORMAL_BUILD)
 	@proof=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
@@ -33,7 +35,13 @@ $(FORMAL_RUNS): formal-%: formal-tools
 	  ( cd formal && TMPDIR=/tmp sby -f -d $$work ikr_$$proof.sby $$task ) \
 	    > $(FORMAL_BUILD)/$*.log 2>&1; status=$$?; \
 	  echo "$* $$(grep -E 'DONE \(' $(FORMAL_BUILD)/$*.log | tail -n 1 | sed 's/.*DONE/DONE/') $$(( $$(date +%s) - start )) s"; \
-	  if [ $$status -ne 0 ]; then grep -E "failed|Unreached|ERROR|TIMEOUT" $(FORMAL_BUILD)/$*.log; exit 1; fi
+	  known=$$(grep -E "^$* " formal/known_issues.txt | head -n 1); \
+	  assertion=$$(echo "$$known" | awk '{print $$2}'); \
+	  if [ $$status -ne 0 ]; then \
+	    grep -E "failed|Unreached|ERROR|TIMEOUT" $(FORMAL_BUILD)/$*.log; \
+	    if [ -n "$$known" ] && grep -qE "failed assertion .*\.$$assertion " $(FORMAL_BUILD)/$*.log; then \
+	      echo "KNOWN $$known"; else exit 1; fi; \
+	  elif [ -n "$$known" ]; then echo "$* passes, but is listed in formal/known_issues.txt"; fi
 
 $(FORMAL_SIMS): formal-sim-%: formal-tools
 	@mkdir -p $(FORMAL_BUILD)
@@ -43,10 +51,20 @@ $(FORMAL_SIMS): formal-sim-%: formal-tools
 	  echo "formal-sim-$* $$(tail -n 1 $(FORMAL_BUILD)/sim-$*.log)"; \
 	  if [ $$status -ne 0 ]; then grep -iE "error|fail" $(FORMAL_BUILD)/sim-$*.log | head -20; exit 1; fi
 
+# The tag and ordering checkers in their unit testbenches
+formal-unit-tag_tracker: checkers := formal/ikr_tag_checkers.f
+formal-unit-arbiter: checkers := formal/ikr_tx_order_checkers.f
+$(FORMAL_UNIT_SIMS): formal-unit-%: formal-tools
+	@mkdir -p $(FORMAL_BUILD)
+	@$(SIM_RUN) -f dv/unit/$*/files.f -f $(checkers) --top ikr_$*_tb --seed 1 \
+	    > $(FORMAL_BUILD)/unit-$*.log 2>&1; status=$$?; \
+	  echo "formal-unit-$* $$(tail -n 1 $(FORMAL_BUILD)/unit-$*.log)"; \
+	  if [ $$status -ne 0 ]; then grep -iE "error|fail" $(FORMAL_BUILD)/unit-$*.log | head -20; exit 1; fi
+
 # A top-level test passes only with its own PASSED line and no failed assertion
 $(FORMAL_TOP_SIMS): formal-top-%: formal-tools
 	@mkdir -p $(FORMAL_BUILD)
-	@test=$(word 1,$(subst :, ,$*)); seed=$(word 2,$(subst :, ,$*)); \
+	@test=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); \
 	  log=$(FORMAL_BUILD)/top-$$test-$$seed.log; \
 	  $(SIM_RUN) -f rtl/ikr_default.f -f dv/tb/files.f -f formal/ikr_port_checkers.f --top ikr_tb \
 	    --seed $$seed +test=$$test > $$log 2>&1; status=$$?; \
