@@ -299,6 +299,58 @@ fails when a build, a run or the summary fails. It prints ``coverage below targe
 branches are under 90% or a cover point is not reached, and fails on the figures only below
 ``COVERAGE_MIN`` percent, which is 0 by default.
 
+Proofs
+------
+
+``make formal`` proves the properties below at small sizes and runs the same checkers, bound at
+full size, in the simulator. The sizes, contracts and rules of each proof are in
+``formal/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Property
+     - Units
+     - Depth
+     - Result
+   * - Replay sequence, ack and NAK rules, replay and hold slots conserved
+     - replay transmitter and receiver, both builds
+     - unbounded
+     - proved
+   * - A queued selective NAK is resent within 22 free cycles, the ack timer fires within its period
+     - replay transmitter, both builds
+     - unbounded
+     - proved
+   * - After the ack timer fires, A is resent within 18 free cycles
+     - replay transmitter, both builds
+     - unbounded
+     - fails, known issue
+   * - Header credits of the posted and non-posted class in exactly one place: advertised and unused, freed and unadvertised, or held in the receive checker and queues
+     - receive checker, ordering queues, credit manager
+     - unbounded
+     - proved
+   * - TLP starts and ends conserved through the receive checker, every payload end on its header's route, given a well-formed unpacker stream
+     - receive checker, ordering queues
+     - unbounded
+     - proved
+   * - Every tag in exactly one of free list, outstanding and quarantine, no tag granted twice, 8 tags
+     - tag tracker
+     - 22 cycles
+     - no counterexample
+   * - Non-posted requests and completions pass earlier posted writes only as the ordering table allows, a posted write waits for at most one pick of each other class
+     - transmit queues and arbiter
+     - 11 cycles
+     - no counterexample
+
+The checkers run in the replay, tag tracker and arbiter unit testbenches and in the top-level
+tests ``host_read`` (seed 5), ``dma_read`` (17), ``dma_write`` (4), ``err_malformed`` (41),
+``err_link_down`` (48) and ``err_cpl_timeout`` (47), all passing. The ack timer failure is
+reproduced in the simulator: when the timer expires in the cycle that a go-back NAK of a later
+sequence is taken, the transmitter goes back from that sequence and the older flits wait one more
+timer period. The unpacker's own stream (each payload header followed by one run of beats of its
+length) is checked in the simulator only.
+
 What is not covered
 -------------------
 

@@ -4,7 +4,7 @@ FORMAL_BUILD ?= $(BUILD)/formal
 
 # Proof runs, named formal-<proof>-<task> after formal/ikr_<proof>.sby and its task
 FORMAL_REPLAY_RUNS := $(foreach proof,replay_transmit replay_receive replay_progress replay_timer,$(foreach task,prove_selective prove_lite cover_selective,formal-$(proof)-$(task)))
-FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) formal-credit-prove formal-credit-cover formal-tag-bmc formal-tx_order-bmc
+FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) formal-credit-prove formal-credit-cover formal-credit-delivery_prove formal-credit-delivery_cover formal-tag-bmc formal-tx_order-bmc
 
 # Checker runs in the simulator: unit testbenches, and top-level tests with every bound checker
 FORMAL_SIMS := formal-sim-selective formal-sim-lite
@@ -35,7 +35,7 @@ $(FORMAL_RUNS): formal-%: formal-tools
 	  ( cd formal && TMPDIR=/tmp sby -f -d $$work ikr_$$proof.sby $$task ) \
 	    > $(FORMAL_BUILD)/$*.log 2>&1; status=$$?; \
 	  echo "$* $$(grep -E 'DONE \(' $(FORMAL_BUILD)/$*.log | tail -n 1 | sed 's/.*DONE/DONE/') $$(( $$(date +%s) - start )) s"; \
-	  known=$$(grep -E "^$* " formal/known_issues.txt | head -n 1); \
+	  known=$$(grep -E "^formal-$* " formal/known_issues.txt | head -n 1); \
 	  assertion=$$(echo "$$known" | awk '{print $$2}'); \
 	  if [ $$status -ne 0 ]; then \
 	    grep -E "failed|Unreached|ERROR|TIMEOUT" $(FORMAL_BUILD)/$*.log; \

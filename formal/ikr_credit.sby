@@ -1,19 +1,27 @@
 [tasks]
-prove
-cover
+prove places
+cover places
+delivery_prove delivery
+delivery_cover delivery
 
 [options]
 timeout 900
 prove: mode prove
+delivery_prove: mode prove
 cover: mode cover
 cover: depth 24
+delivery_cover: mode cover
+delivery_cover: depth 16
 
 [engines]
 prove: abc pdr
+delivery_prove: abc pdr
 cover: smtbmc yices
+delivery_cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top ikr_credit_formal ikr_pkg.sv ikr_order_pkg.sv ikr_fifo.sv ikr_ram_1r1w.sv ikr_order_ram_fifo.sv ikr_tx_arbiter.sv ikr_tx_streamer.sv ikr_tx_queues.sv ikr_rx_queue_posted.sv ikr_order_queues.sv ikr_rx_checker.sv ikr_credit_manager.sv ikr_credit_place_checker.sv ikr_credit_formal.sv
+places: read_slang -D SYNTHESIS --top ikr_credit_formal -G Delivery=0 ikr_pkg.sv ikr_order_pkg.sv ikr_fifo.sv ikr_ram_1r1w.sv ikr_order_ram_fifo.sv ikr_tx_arbiter.sv ikr_tx_streamer.sv ikr_tx_queues.sv ikr_rx_queue_posted.sv ikr_order_queues.sv ikr_rx_checker.sv ikr_credit_manager.sv ikr_credit_place_checker.sv ikr_rx_delivery_checker.sv ikr_credit_formal.sv
+delivery: read_slang -D SYNTHESIS --top ikr_credit_formal -G Delivery=1 ikr_pkg.sv ikr_order_pkg.sv ikr_fifo.sv ikr_ram_1r1w.sv ikr_order_ram_fifo.sv ikr_tx_arbiter.sv ikr_tx_streamer.sv ikr_tx_queues.sv ikr_rx_queue_posted.sv ikr_order_queues.sv ikr_rx_checker.sv ikr_credit_manager.sv ikr_credit_place_checker.sv ikr_rx_delivery_checker.sv ikr_credit_formal.sv
 prep -top ikr_credit_formal
 
 [files]
@@ -30,4 +38,5 @@ prep -top ikr_credit_formal
 ../rtl/ikr_rx_checker.sv
 ../rtl/ikr_credit_manager.sv
 ikr_credit_place_checker.sv
+ikr_rx_delivery_checker.sv
 ikr_credit_formal.sv

@@ -3,7 +3,9 @@ module ikr_credit_formal
   import ikr_pkg::*;
 #(
     parameter int unsigned PostedHeaders = 2,
-    parameter int unsigned NonPostedHeaders = 2
+    parameter int unsigned NonPostedHeaders = 2,
+    // Check the delivery counts instead of the credit places
+    parameter bit Delivery = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -285,25 +287,65 @@ module ikr_credit_formal
       .report               (credit_report)
   );
 
-  // The same connections as the bind into the port
-  ikr_credit_place_checker #(
-      .Cfg(Cfg)
-  ) u_credit_place_checker (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .limit                   (u_credit_manager.rx_limit),
-      .sent                    (u_credit_manager.rx_sent),
-      .consumed                (u_credit_manager.rx_consumed),
-      .consume_valid           (rx_consume_valid),
-      .consume_class           (rx_consume_class),
-      .drop_valid              (rx_drop_valid),
-      .drop_class              (rx_drop_class),
-      .checker_posted_held     (u_rx_checker.rx_p_hdr_valid),
-      .checker_non_posted_held (u_rx_checker.rx_np_valid),
-      .posted_length_count     (u_order_queues.u_rx_posted.length_count),
-      .posted_release_count    (u_order_queues.u_rx_posted.release_count),
-      .non_posted_count        (u_order_queues.np_count),
-      .non_posted_release_count(u_order_queues.np_release_count)
-  );
+  // Credit places with the same connections as the bind into the port, or delivery through the
+  // receive checker with the unpacker's stream taken as given
+  if (!Delivery) begin : g_places
+    ikr_credit_place_checker #(
+        .Cfg(Cfg)
+    ) u_credit_place_checker (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .limit                   (u_credit_manager.rx_limit),
+        .sent                    (u_credit_manager.rx_sent),
+        .consumed                (u_credit_manager.rx_consumed),
+        .consume_valid           (rx_consume_valid),
+        .consume_class           (rx_consume_class),
+        .drop_valid              (rx_drop_valid),
+        .drop_class              (rx_drop_class),
+        .checker_posted_held     (u_rx_checker.rx_p_hdr_valid),
+        .checker_non_posted_held (u_rx_checker.rx_np_valid),
+        .posted_length_count     (u_order_queues.u_rx_posted.length_count),
+        .posted_release_count    (u_order_queues.u_rx_posted.release_count),
+        .non_posted_count        (u_order_queues.np_count),
+        .non_posted_release_count(u_order_queues.np_release_count)
+    );
+  end else begin : g_delivery
+    ikr_rx_delivery_checker #(
+        .Cfg         (Cfg),
+        .AssumeStream(1'b1),
+        .CountWidth  (4),
+        .Depth       (4)
+    ) u_rx_delivery_checker (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .tlp_hdr_valid  (tlp_hdr_valid),
+        .tlp_hdr_ready  (tlp_hdr_ready),
+        .tlp_hdr        (tlp_hdr),
+        .tlp_beat_valid (tlp_beat_valid),
+        .tlp_beat_ready (tlp_beat_ready),
+        .tlp_beat       (tlp_beat),
+        .raw_valid      (u_rx_checker.raw_valid),
+        .decoded_valid  (u_rx_checker.decoded_valid),
+        .decoded_advance(u_rx_checker.decoded_advance),
+        .decoded_payload(u_rx_checker.decoded.payload),
+        .target         (u_rx_checker.target),
+        .beat_pop       (u_rx_checker.beat_pop),
+        .beat_last      (u_rx_checker.beat.last),
+        .rx_p_hdr_valid (rx_p_hdr_valid),
+        .rx_p_hdr_ready (rx_p_hdr_ready),
+        .rx_p_beat_valid(rx_p_beat_valid),
+        .rx_p_beat_ready(rx_p_beat_ready),
+        .rx_p_beat      (rx_p_beat),
+        .rx_np_valid    (rx_np_valid),
+        .rx_np_ready    (rx_np_ready),
+        .cpl_hdr_valid  (cpl_hdr_valid),
+        .cpl_hdr_ready  (cpl_hdr_ready),
+        .cpl_beat_valid (cpl_beat_valid),
+        .cpl_beat_ready (cpl_beat_ready),
+        .cpl_beat       (cpl_beat),
+        .ur_valid       (ur_valid),
+        .ur_ready       (ur_ready)
+    );
+  end
 
 endmodule

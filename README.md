@@ -32,8 +32,8 @@ at once (`make test`).
 - Flits with CRC-64 and three interleaved RS(255,253) codewords that correct any error within three
   consecutive bytes, TLPs spanning flits, NOP flits carrying acks and credits.
 - Selective replay with the 32-flit hold buffer, falling back to go-back-N, and the ack and NAK
-  timers. The replay protocol is model-checked (`make model`) and its sequence and ack logic is
-  proved at 3-bit sequence numbers (`make formal`).
+  timers. The replay protocol is model-checked (`make model`) and its sequence and ack logic and
+  resend bounds are proved at 3-bit sequence numbers (`make formal`).
 - Credits per class with overflow detection and a starvation timer that also covers a full replay
   window.
 - Link training, recovery after a programmable run of uncorrectable flits, disable and surprise link
@@ -57,7 +57,9 @@ at once (`make test`).
 | Other port's throughput during containment | at least 99.3% | 95% | `make test ONLY='^err_'` |
 | RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
-| Replay proofs at 3-bit sequence numbers | all proved, unbounded | | `make formal` |
+| Replay proofs at 3-bit sequence numbers | all proved, unbounded, but the ack timer resend bound (see known issues) | | `make formal` |
+| Receive credit place invariant, posted and non-posted headers, and TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
+| Tag ownership at 8 tags, transmit ordering table | no counterexample in 22 and 11 cycles | | `make formal` |
 | Full design, slow corner, worst setup slack after fan-out buffering | +216.8 ps, no failing endpoint of 207,316 | no negative slack | `make synth` |
 | The same by the synthesis estimate with wires and clock tree | +10.8 ps, in the unpacker's TLP start loop | no negative slack | `make synth` |
 | Full design size | 823,491 cells, 201,400 um², 384 macros | | `make synth` |
@@ -73,7 +75,7 @@ taken out again (see the known issues), and `syn/README.rst` gives the layout re
 | `rtl/` | SystemVerilog sources, the `ikr_default.f` and `ikr_lite.f` file lists, lint waivers |
 | `dv/` | testbench, reference model and link partner, unit testbenches, test list, mutant table, scripts, test inputs |
 | `doc/` | specification (reStructuredText), starting at `doc/interface.rst`, with the design review and test plan |
-| `formal/` | proofs of the replay sequence and ack logic |
+| `formal/` | proofs and bound checkers: replay, receive credits and delivery, tags, transmit ordering |
 | `model/` | Murphi models of the replay protocol |
 | `sw/` | C register header |
 | `syn/` | constraints and layout settings |
@@ -88,7 +90,7 @@ make ci
 This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and three runs from a random
-start state), `formal` (the replay proofs and their checkers in simulation) and `mutants` (the thirty
+start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation) and `mutants` (the thirty
 deliberate test bugs of `dv/mutants/table.tsv`). Outside CI, `make coverage` measures line, branch
 and covergroup coverage under Verilator, `make model` runs the replay protocol models, `make synth`
 synthesizes and times the full design and `make pnr` lays out one unit. Which tool runs each step is
@@ -106,4 +108,5 @@ in `tools/README.rst`.
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
+| The ack timer resend bound fails | When the ack timer expires in the cycle that a go-back NAK of a later sequence is taken, the transmitter goes back from that sequence, so older unacked flits wait one more timer period. Only a partner that NAKs beyond its own ack reaches it (`formal/known_issues.txt`). |
 | Few seeds per test | Most tests run on one fixed seed. Small timing changes in the receive path twice turned passing tests into failures (a handshake assertion stricter than the arbiter's rule, and a release held for ever by a completion cut by the link loss, both fixed), so runs over more seeds would likely find more. |
