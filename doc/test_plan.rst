@@ -324,7 +324,7 @@ full size, in the simulator. The sizes, contracts and rules of each proof are in
      - proved
    * - After the ack timer fires, A is resent within 18 free cycles
      - replay transmitter, both builds
-     - unbounded
+     - 36 cycles
      - fails, known issue
    * - Header credits of the posted and non-posted class in exactly one place: advertised and unused, freed and unadvertised, or held in the receive checker and queues
      - receive checker, ordering queues, credit manager

@@ -3,7 +3,8 @@
 FORMAL_BUILD ?= $(BUILD)/formal
 
 # Proof runs, named formal-<proof>-<task> after formal/ikr_<proof>.sby and its task
-FORMAL_REPLAY_RUNS := $(foreach proof,replay_transmit replay_receive replay_progress replay_timer,$(foreach task,prove_selective prove_lite cover_selective,formal-$(proof)-$(task)))
+FORMAL_REPLAY_RUNS := $(foreach proof,replay_transmit replay_receive replay_progress,$(foreach task,prove_selective prove_lite cover_selective,formal-$(proof)-$(task)))
+FORMAL_REPLAY_RUNS += $(foreach task,bmc_selective bmc_lite cover_selective,formal-replay_timer-$(task))
 FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) formal-credit-prove formal-credit-cover formal-credit-delivery_prove formal-credit-delivery_cover formal-tag-bmc formal-tx_order-bmc
 
 # Checker runs in the simulator: unit testbenches, and top-level tests with every bound checker

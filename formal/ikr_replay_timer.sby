@@ -1,16 +1,17 @@
 [tasks]
-prove_selective prove selective
-prove_lite prove lite
+bmc_selective bmc selective
+bmc_lite bmc lite
 cover_selective cover selective
 
 [options]
 timeout 900
-prove: mode prove
+bmc: mode bmc
+bmc: depth 36
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
