@@ -1,12 +1,13 @@
 # Replay protocol models, checked with rumur
 
-MODELS := replay_message replay_pipeline
+MODELS := replay_message replay_pipeline replay_transmit
 BUILD ?= $(CURDIR)/../build/model
 RUMUR ?= rumur
 CC ?= cc
 CFLAGS := -O2 -mcx16
 LDLIBS := -lpthread
 TIME_LIMIT ?= 300
+THREADS ?= 1
 
 .PHONY: all model clean
 .SECONDARY:
@@ -16,7 +17,7 @@ $(BUILD):
 	mkdir -p $@
 
 $(BUILD)/%.c: %.m | $(BUILD)
-	$(RUMUR) --output $@ $<
+	$(RUMUR) --threads $(THREADS) --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
