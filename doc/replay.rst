@@ -244,16 +244,85 @@ A fall-back in the cycle between the two beats of a held flit clears its valid
 bit. The second beat is then written into a free slot, which is harmless because
 the next owner of the slot writes both halves before the unpacker can read it.
 
+Transmit pipeline
+-----------------
+
+The transmit half reads A, S and its per-slot tables in one cycle and writes
+them back a cycle or two later. A good flit's ack and NAK are captured in the
+cycle its first beat reaches the engine (C0). The partner's flits come as
+two-cycle bursts, so at most one control flit is captured every two cycles. Every
+register below is read at the start of a cycle and written at its end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Reads
+     - Writes
+   * - C0
+     - capture
+     - ack, NAK kind and offset of the flit
+     - control register
+   * - C1
+     - ack check
+     - control register, A, S
+     - A, NAK register with x = ack + 1 + offset
+   * - C2
+     - NAK check
+     - NAK register, A, S, NAKed flags
+     - first NAK: NAKed flag and request of x. Go-back: resend pointer and the clear register
+   * - C3
+     - go-back clear
+     - clear register, S
+     - NAKed flags and requests of the clear register's sequence to S - 1
+   * - any
+     - resend pick
+     - requests, A, S
+     - pick register, the oldest requested sequence in [A, S)
+   * - any
+     - resend start
+     - pick register, requests, A, S, clear register, resend pointer
+     - reader, the picked request cleared or the pointer stepped
+   * - resend
+     - reader
+     - replay buffer row 0 at the start, row 1 once the packer has taken two beats
+     - nothing
+   * - slot start + 1 to + 4
+     - new flit
+     - S at the slot start
+     - S at + 1, row 0 at + 2, row 1 at + 4
+
+The ack timer expires in a cycle in which no ack is taken and restarts from A,
+also when a go-back NAK is checked in the same cycle. There is no stall and no
+bypass. The NAK check sees the A that its own ack left, because the ack was
+checked a cycle earlier and the next control flit is captured two cycles later
+at the soonest.
+
+The resend pick is found a cycle ahead, so it may be out of date when it is used.
+The model forced two checks at the resend start (cases T1 and T2). The pick is
+used only if its request is still set and it still lies in [A, S), and never in
+the cycle in which a go-back clear lands. Otherwise the reader takes the flit at
+the resend pointer. An ack that passes the pointer moves it to A in the same
+cycle.
+
+A resend that has started is sent whole, even when its flit is acked while it
+waits for the slot start or is being sent. Its replay slot cannot be rewritten
+before the resend ends, because a resend offered at a slot start goes ahead of a
+new flit, and the reader only starts a flit in [A, S), whose slot differs from
+that of the new flit being written.
+
 Model checking
 --------------
 
-Two Murphi models are checked with rumur by ``make model``. Both use 3-bit
+Three Murphi models are checked with rumur by ``make model``. All use 3-bit
 sequence numbers. A full transmit window of 4 keeps the ratio of the real design,
 half the sequence space, so the ack step of exactly half the space is reached.
 The message model holds 2 flits, the smallest receive window that can hold a flit
 behind a hole, and 4 + 2 stays within the 8 sequence numbers as 128 + 32 stays
-within 256. The pipeline model holds 4 flits, so that several holes, NAKs and
-writes meet in one cycle.
+within 256. The receive pipeline model holds 4 flits, so that several holes, NAKs
+and writes meet in one cycle. The transmit pipeline model has a replay buffer of
+4 flits, one per slot of the window, and its partner receiver holds 2.
 
 .. list-table::
    :header-rows: 1
@@ -261,42 +330,76 @@ writes meet in one cycle.
    * - Model
      - Contents
      - States
-     - Run time
+     - Run time, one thread
    * - replay_message.m
      - transmitter, receiver with unpacker, two channels of two flits each that deliver in order or lose any flit, both timers free to expire
      - 833,445
-     - 35 to 45 s on 8 threads including the liveness proof, about 1 min with the build
+     - 59 s
    * - replay_pipeline.m
      - receive pipeline cycle by cycle with hold valid bits and halves, NAK table, go-back-N, unpacker and the packer's NAK select and sample. The partner may start a payload flit 2 behind to 3 ahead of E or a NOP 0 to 4 ahead in any cycle after a burst ends.
      - 2,171
      - under 1 s
+   * - replay_transmit.m
+     - transmit pipeline cycle by cycle with A, S, NAKed flags, requests, the replay buffer's two rows per slot, the capture, NAK, clear and pick registers, the resend pointer and reader and the packer's four-cycle slots. The partner is a receiver at message level. In any cycle after a burst it may send an ack, a go-back-N NAK of E once a hole is known, or a selective NAK of any missing flit it knows of, and every flit may be lost. The ack timer may expire in any cycle with flits unacked.
+     - 162,987
+     - 54 s
 
-Both models check that nothing is lost, duplicated or delivered out of order.
-For that check each flit carries its number modulo 16, which the unpacker
-compares with its own count. They also check that every hold slot and half has one owner and is never written
-while unread, that a missing flit is NAKed at most once per loss, and that a
-valid slot has no NAK state. The message model also treats an ack other than a
-repeat or a forward step, a NAK outside [A, S), a NOP more than a window ahead
-and a payload flit whose number aliases as errors. Deadlock and livelock are
-checked with a liveness property. From every reachable state of the message
-model a state must be reachable in which everything sent has been acked and
-read. From every reachable state of the pipeline model a state must be reachable
-in which the pipeline has drained and go-back-N has ended. Each model rotates all numbers after every step so
-that A or U is zero, which divides the states by 16.
+The run times were measured by ``make model`` with the verifier built for one
+thread (``THREADS`` in the model Makefile).
+
+All models check that nothing is lost, duplicated or delivered out of order.
+For that check each flit carries its number modulo 16, which the receiver
+compares with its own count. The receive side models also check that every hold
+slot and half has one owner and is never written while unread, that a missing
+flit is NAKed at most once per loss, and that a valid slot has no NAK state. The
+message model and the transmit model treat an ack other than a repeat or a
+forward step, a NAK outside [A, S), a NOP more than a window ahead and a payload
+flit whose number aliases as errors.
+
+The transmit model also checks the replay buffer and the tables. A new flit is
+written only into a slot whose flit has been acked, no slot is rewritten while a
+resend reads it, and a resend reads both rows of its own flit. The NAKed flags
+and requests are set only on unacked slots, and a request implies its NAKed
+flag. Beside the pipeline's requests the model keeps them as the message rules
+do, with the go-back clear in the cycle of the restart, and a resend taken from a
+request must also be owed by those rules. The two sets must agree whenever no
+clear is pending.
+
+Deadlock and livelock are checked with a liveness property. From every reachable
+state of the message model a state must be reachable in which everything sent
+has been acked and read. From every reachable state of the receive pipeline
+model a state must be reachable in which the pipeline has drained and go-back-N
+has ended, and of the transmit model one in which every flit sent has been
+received and acked, no resend is under way and neither side is in go-back-N.
+Each model rotates all numbers after every step so that A or U is zero, which
+divides the states by 16.
 
 The models leave out the following. Data flows in one direction and the reverse
 channel carries only acks and NAKs. Credits, training flits and retraining are
-not modeled. The channels hold two flits each, so a round trip is short. The
-pipeline model does not contain the transmit side (replay buffer reads and
-writes, resend requests and A), which the message model covers at message level,
-and lets flits arrive back to back, which is faster than the link rate. The lite
-build is not modeled.
+not modeled. The channels of the message model hold two flits each, so a round
+trip is short. The receive pipeline model does not contain the transmit side,
+and lets flits arrive back to back, which is faster than the link rate. The
+transmit pipeline model delivers a flit to its partner in the cycle its last
+beat leaves and lets the partner's control flit reach the capture register in
+the cycle it is made, so no flit is in flight on either channel. Its partner
+keeps no NAK table and may send a selective NAK of a known hole again, which
+covers the NAKs of a real receiver and more. Recovery, the ack timer's counter
+and the packer's choice between TLP regions are not modeled. The lite build is
+not modeled.
 
 Counterexamples
 ---------------
 
 Each case was found by a run of one of the models, either of the rules as first
-written or of a variant with the faulty rule put back.
+written or of a variant with the faulty rule put back. Variants of the transmit
+model without the window check of the pick, without the pointer move on an ack
+or without the go-back clear were run as well. The last two fail (pointer outside
+[A, S), requests that differ from the message rules), which shows that the
+checks reach those rules. Without the window check the model still passes,
+because a request is cleared with its ack, so an out-of-date pick is already
+caught by the request check. A variant that clears the NAKed flags and requests
+of a slot when it takes its next flit, instead of when it is acked, passes too
+(485,350 states).
 
 .. list-table::
    :header-rows: 1
@@ -333,6 +436,14 @@ written or of a variant with the faulty rule put back.
      - pipeline
      - The packer selects x, then E passes x before the boundary. The NAK offset x - E is negative.
      - recheck at the boundary
+   * - T1
+     - transmit
+     - Flit 0 is lost and the ack timer goes back from 0, whose resend starts. A selective NAK of 0, sent before the resend arrived, is then checked and sets the request of 0, and in the same cycle the ack timer goes back from 0 again. The clear lands a cycle later, after the pick register has found the request. In the next cycle the pick resends 0 although the go-back has cleared its request, and the pointer sends 0 as well.
+     - the pick is used only if its request is still set
+   * - T2
+     - transmit
+     - Flit 0 is lost and NAKed, and the NAK check sets its request. In the next cycle the ack timer goes back from 0 while the pick register finds the request. The pick is used in the cycle in which the clear lands and resends 0, and the pointer sends 0 again.
+     - no pick is used while a go-back clear is pending
 
 Directed tests
 --------------
