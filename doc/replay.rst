@@ -399,7 +399,10 @@ checks reach those rules. Without the window check the model still passes,
 because a request is cleared with its ack, so an out-of-date pick is already
 caught by the request check. A variant that clears the NAKed flags and requests
 of a slot when it takes its next flit, instead of when it is acked, passes too
-(485,350 states).
+(485,350 states). So does one in which a go-back NAK wins over an ack timer
+expiry in the same cycle, because the liveness property only asks that the timer
+can expire again. That rule comes from the progress proof of the transmitter
+instead.
 
 .. list-table::
    :header-rows: 1
