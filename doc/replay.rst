@@ -383,7 +383,11 @@ transmit pipeline model delivers a flit to its partner in the cycle its last
 beat leaves and lets the partner's control flit reach the capture register in
 the cycle it is made, so no flit is in flight on either channel. Its partner
 keeps no NAK table and may send a selective NAK of a known hole again, which
-covers the NAKs of a real receiver and more. Recovery, the ack timer's counter
+covers the NAKs of a real receiver and more. A variant that holds the partner's
+control flit in a one-flit channel for any number of cycles, so that acks and
+NAKs arrive late and out of step with the resends, passed every check with
+1,340,344 states in 689 s on one thread. It is kept out of ``make model`` because
+it runs past five minutes. Recovery, the ack timer's counter
 and the packer's choice between TLP regions are not modeled. The lite build is
 not modeled.
 
@@ -392,10 +396,11 @@ Counterexamples
 
 Each case was found by a run of one of the models, either of the rules as first
 written or of a variant with the faulty rule put back. Variants of the transmit
-model without the window check of the pick, without the pointer move on an ack
-or without the go-back clear were run as well. The last two fail (pointer outside
-[A, S), requests that differ from the message rules), which shows that the
-checks reach those rules. Without the window check the model still passes,
+model without the window check of the pick, without the pointer move on an ack,
+without the go-back clear, or with a new flit ahead of a waiting resend were run
+as well. The last three fail (pointer outside [A, S), requests that differ from
+the message rules, a new flit written into the slot whose acked flit is still
+being resent), which shows that the checks reach those rules. Without the window check the model still passes,
 because a request is cleared with its ack, so an out-of-date pick is already
 caught by the request check. A variant that clears the NAKed flags and requests
 of a slot when it takes its next flit, instead of when it is acked, passes too
