@@ -334,7 +334,7 @@ and writes meet in one cycle. The transmit pipeline model has a replay buffer of
    * - replay_message.m
      - transmitter, receiver with unpacker, two channels of two flits each that deliver in order or lose any flit, both timers free to expire
      - 833,445
-     - 59 s
+     - 59 to 68 s
    * - replay_pipeline.m
      - receive pipeline cycle by cycle with hold valid bits and halves, NAK table, go-back-N, unpacker and the packer's NAK select and sample. The partner may start a payload flit 2 behind to 3 ahead of E or a NOP 0 to 4 ahead in any cycle after a burst ends.
      - 2,171
@@ -342,10 +342,10 @@ and writes meet in one cycle. The transmit pipeline model has a replay buffer of
    * - replay_transmit.m
      - transmit pipeline cycle by cycle with A, S, NAKed flags, requests, the replay buffer's two rows per slot, the capture, NAK, clear and pick registers, the resend pointer and reader and the packer's four-cycle slots. The partner is a receiver at message level. In any cycle after a burst it may send an ack, a go-back-N NAK of E once a hole is known, or a selective NAK of any missing flit it knows of, and every flit may be lost. The ack timer may expire in any cycle with flits unacked.
      - 162,987
-     - 54 s
+     - 54 to 65 s
 
-The run times were measured by ``make model`` with the verifier built for one
-thread (``THREADS`` in the model Makefile).
+The run times are those of two runs of ``make model`` on a shared machine, with
+the verifier built for one thread (``THREADS`` in the model Makefile).
 
 All models check that nothing is lost, duplicated or delivered out of order.
 For that check each flit carries its number modulo 16, which the receiver
