@@ -137,6 +137,6 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
-| The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
+| The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). Its two counterexamples are not yet directed tests. |
 | The ack timer resend bound fails | When the ack timer expires in the cycle that a go-back NAK of a later sequence is taken, the transmitter goes back from that sequence, so older unacked flits wait one more timer period. Only a partner that NAKs beyond its own ack reaches it (`formal/known_issues.txt`). |
 | Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress SEEDS=20 JOBS=3` has so far run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), 267 runs, on a shared machine. Only `err_frozen_ack` failed (seed 5003: host writes to the contained port without B, listed as a known issue). Every other random test and build (78) ran on one new seed (5001) and passed. |
