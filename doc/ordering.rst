@@ -219,7 +219,11 @@ While ``contained`` is high the queues act as follows.
    * - RX non-posted
      - Flushed and their credits released.
    * - Any TLP in transfer
-     - A TLP whose header the packer or the master has already taken gets all its beats.
+     - A TLP whose header the packer or the master has already taken gets all its beats. On the
+       transmit side the payload streamer reads the rest of that TLP into its beat FIFO, which
+       holds a whole TLP, whether the packer takes the beats or not. The packer may take none
+       before the port reset (full replay window, link going to disabled), and the payload of
+       every later TLP is skipped, so the buffers and queues keep draining behind it.
 
 ``posted_dropped`` counts both directions and is cleared only by the port reset. Every posted
 write that entered a queue is therefore either sent on or counted.

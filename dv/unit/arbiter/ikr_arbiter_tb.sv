@@ -788,6 +788,52 @@ module ikr_arbiter_tb;
     finish_test("containment", errors_before);
   endtask
 
+  // The packer stops taking beats in the middle of a long TLP as containment starts (full replay
+  // window, link going to disabled). That TLP stays on offer, and the queues behind it still drain.
+  task automatic test_containment_stalled_packer();
+    int unsigned errors_before = errors;
+    int unsigned waited = 0;
+    reset_all();
+    tx_header_infinite <= 3'b111;
+    tx_data_infinite   <= 3'b111;
+    ready_percent = 70;
+    credit_percent = 0;
+    link_flap_percent = 0;
+    set_traffic(400, 100, 100, 20);
+    repeat ($urandom_range(200, 1000)) @(negedge clk);
+    while (!(current != null && packer_beats(
+        current
+    ) - current_beat > 4) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (current == null) begin
+      fail("no long TLP in transfer to stall");
+    end
+    ready_percent = 0;
+    contained <= 1'b1;
+    repeat (3000) @(negedge clk);
+    stop_traffic = 1'b1;
+    repeat (3000) @(negedge clk);
+    if (current == null || !tx_tlp_beat_valid) begin
+      fail("TLP in transfer no longer offered to the stalled packer");
+    end
+    if (posted_dropped != posted_sent.size() - posted_emitted) begin
+      fail($sformatf(
+           "posted_dropped %0d, expected %0d", posted_dropped, posted_sent.size() - posted_emitted
+           ));
+    end
+    if (!host_p_beat_ready || !host_p_hdr_ready || !host_np_ready || !cpl_reserve_ready) begin
+      fail("queues held by the stalled packer");
+    end
+    ready_percent = 100;
+    repeat (20) @(negedge clk);
+    if (current != null) begin
+      fail("payload of the stalled TLP not finished once the packer took beats again");
+    end
+    finish_test("containment_stalled_packer", errors_before);
+  endtask
+
   // Idle-port latency of one 512-byte posted write through the queues
   task automatic test_idle_latency();
     int unsigned errors_before = errors;
@@ -832,6 +878,7 @@ module ikr_arbiter_tb;
     test_posted_passes_blocked();
     test_relaxed_passing();
     test_containment();
+    test_containment_stalled_packer();
     test_idle_latency();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
