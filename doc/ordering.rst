@@ -219,11 +219,17 @@ While ``contained`` is high the queues act as follows.
    * - RX non-posted
      - Flushed and their credits released.
    * - Any TLP in transfer
-     - A TLP whose header the packer or the master has already taken gets all its beats. On the
-       transmit side the payload streamer reads the rest of that TLP into its beat FIFO, which
-       holds a whole TLP, whether the packer takes the beats or not. The packer may take none
-       before the port reset (full replay window, link going to disabled), and the payload of
-       every later TLP is skipped, so the buffers and queues keep draining behind it.
+     - A TLP whose header the packer or the master has already taken gets all its beats.
+   * - TX payload buffers
+     - Not written. A dropped TLP frees its slots at once, without waiting for the payload
+       streamer.
 
 ``posted_dropped`` counts both directions and is cleared only by the port reset. Every posted
 write that entered a queue is therefore either sent on or counted.
+
+The packer may never take the rest of a TLP in transfer, because the replay window can be full or
+the link on its way to disabled, and only the port reset at the release clears it. The payload
+streamer then waits behind that TLP with its orders for at most three more, so drops must not
+depend on it. Freeing the slots of a dropped TLP at once frees them out of order, which is safe
+only because nothing is written to the buffers while contained. The beats still offered for the
+TLP in transfer were all stored before containment, so they cannot be overwritten.

@@ -165,6 +165,12 @@ reached by the construction of its test only.
      - Flow control, credit starvation
      - ``err_frozen_ack``
      - ``error_cg.error_bit.credit_starvation``
+   * - Containment while the packer holds a TLP in transfer and takes no more beats (full replay
+       window), with host writes still arriving for the port
+     - Ordering, containment
+     - ``err_frozen_ack`` (seeds 1022, 2001, 2002), ``arbiter`` unit testbench
+       (``containment_stalled_packer``)
+     - none
    * - Withheld credits
      - Flow control, credit starvation
      - ``err_withheld_credit``

@@ -2,7 +2,8 @@
 // It looks at the heads of the posted, non-posted and completion queues, lets a head go only when
 // its payload is stored, its stamp is covered by the posted TLPs that have left and the partner's
 // credits cover it, and rotates among the eligible classes. The chosen TLP waits in one output
-// register until the flit packer takes it; while contained, heads are dropped instead.
+// register until the flit packer takes it; while contained, heads are dropped instead and their
+// buffer slots are freed at once, without an order to the payload streamer.
 module ikr_tx_arbiter
   import ikr_pkg::*;
   import ikr_order_pkg::*;
@@ -45,6 +46,10 @@ module ikr_tx_arbiter
     input  logic                             first_beat_stored,
     output logic                             payload_start,
     output logic        [SlotBeatsWidth-1:0] payload_beats,
+
+    // buffer slots of dropped TLPs
+    output logic [SlotBeatsWidth-1:0] posted_drop_slots,
+    output logic [SlotBeatsWidth-1:0] cpl_drop_slots,
 
     // to the flit packer
     output logic         tx_tlp_hdr_valid,
@@ -216,12 +221,17 @@ module ikr_tx_arbiter
   assign pick = rotate_pick(eligible, last_class);
   assign pick_valid = (eligible != '0) && !pending_valid && job_ready && link_up && !contained;
 
-  // Drops while contained, posted first
+  // Drops while contained, posted first. A drop sends no order to the streamer, which may sit
+  // behind a TLP in transfer that the packer never takes (full replay window, link going to
+  // disabled), so the dropped slots are freed here. The queues stop writing their payload RAMs
+  // while contained, so slots freed out of order cannot overwrite the beats still offered.
   assign droppable = {cpl_head_valid, np_head_valid, p_head_valid && p_head_stored};
   assign drop = droppable[Posted] ? 2'(Posted) : (droppable[NonPosted] ? 2'(NonPosted) :
       2'(Completion));
-  assign drop_valid = contained && (droppable != '0) && job_ready;
+  assign drop_valid = contained && (droppable != '0);
   assign pending_drop = contained && pending_valid;
+  assign posted_drop_slots = (drop_valid && (drop == 2'(Posted))) ? job_beats[Posted] : '0;
+  assign cpl_drop_slots = (drop_valid && (drop == 2'(Completion))) ? job_beats[Completion] : '0;
 
   assign p_pop = (pick_valid && (pick == 2'(Posted))) || (drop_valid && (drop == 2'(Posted)));
   assign np_pop = (pick_valid && (pick == 2'(NonPosted)))
@@ -240,13 +250,11 @@ module ikr_tx_arbiter
 
   // Payload order for the streamer
   always_comb begin
-    logic [1:0] source;
-    source = pick_valid ? pick : drop;
-    job_valid = (pick_valid || drop_valid) && (job_beats[source] != '0);
-    job.source = ikr_class_e'(source);
-    job.discard = drop_valid || ((source == 2'(Completion)) && cpl_abort);
-    job.beats = job_beats[source];
-    job.bytes = PayloadBytesWidth'({head_hdr[source].length, 2'b00});
+    job_valid = pick_valid && (job_beats[pick] != '0);
+    job.source = ikr_class_e'(pick);
+    job.discard = (pick == 2'(Completion)) && cpl_abort;
+    job.beats = job_beats[pick];
+    job.bytes = PayloadBytesWidth'({head_hdr[pick].length, 2'b00});
     job.data = np_head.data;
   end
 
@@ -343,6 +351,11 @@ module ikr_tx_arbiter
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> credit_ok[pick]);
   job_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready);
+  drop_sends_no_order :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> !job_valid);
+  drop_only_contained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (posted_drop_slots != '0) || (cpl_drop_slots != '0) |-> contained);
   header_not_during_payload :
   assert property (@(posedge clk) disable iff (!rst_n) payload_phase |-> !tx_tlp_hdr_valid);
 `endif

@@ -136,11 +136,17 @@ module ikr_tx_queues
   logic [PostedSlotWidth-1:0] p_read_slot;
   logic [BeatWidth-1:0] p_read_data;
   logic [SlotBeatsWidth-1:0] p_slots_freed;
+  logic [SlotBeatsWidth-1:0] p_drop_slots;
+  logic p_write_enable;
 
   assign host_p_hdr_ready = active && p_hdr_fifo_ready;
   assign p_hdr_push = host_p_hdr_valid && host_p_hdr_ready;
   assign host_p_beat_ready = active && (p_free_slots != '0);
   assign p_beat_push = host_p_beat_valid && host_p_beat_ready;
+
+  // While contained every posted write is dropped and its slots may be freed out of order, so
+  // the RAM keeps only what a TLP in transfer still needs
+  assign p_write_enable = p_beat_push && !contained;
 
   ikr_order_ram_fifo #(
       .item_t(ikr_tlp_hdr_t),
@@ -163,7 +169,7 @@ module ikr_tx_queues
       .Depth(PostedSlots)
   ) u_p_payload (
       .clk          (clk),
-      .write_enable (p_beat_push),
+      .write_enable (p_write_enable),
       .write_address(p_write_slot),
       .write_data   (host_p_beat.data),
       .read_enable  (p_read_enable),
@@ -182,7 +188,7 @@ module ikr_tx_queues
             p_write_slot + 1'b1;
       end
       p_free_slots <= p_free_slots - (PostedSlotWidth + 1)'(p_beat_push)
-          + (PostedSlotWidth + 1)'(p_slots_freed);
+          + (PostedSlotWidth + 1)'(p_slots_freed) + (PostedSlotWidth + 1)'(p_drop_slots);
       p_stored_count <= p_stored_count + (PostedSlotWidth + 1)'(p_beat_push && host_p_beat.last)
           - (PostedSlotWidth + 1)'(p_pop);
     end
@@ -239,6 +245,8 @@ module ikr_tx_queues
   logic [CplSlotWidth-1:0] cpl_read_slot;
   logic [BeatWidth-1:0] cpl_read_data;
   logic [SlotBeatsWidth-1:0] cpl_slots_freed;
+  logic [SlotBeatsWidth-1:0] cpl_drop_slots;
+  logic cpl_write_enable;
   logic cpl_reserve;
 
   assign take_ur = ur_valid && (ur_turn || !cpl_hdr_valid);
@@ -280,13 +288,14 @@ module ikr_tx_queues
   assign cpl_reserve = cpl_reserve_valid && cpl_reserve_ready;
   assign cpl_beat_ready = active;
   assign cpl_beat_push = cpl_beat_valid && cpl_beat_ready;
+  assign cpl_write_enable = cpl_beat_push && !contained;
 
   ikr_ram_1r1w #(
       .Width(BeatWidth),
       .Depth(CplSlots)
   ) u_cpl_payload (
       .clk          (clk),
-      .write_enable (cpl_beat_push),
+      .write_enable (cpl_write_enable),
       .write_address(cpl_write_slot),
       .write_data   (cpl_beat.data),
       .read_enable  (cpl_read_enable),
@@ -305,7 +314,7 @@ module ikr_tx_queues
       end
       cpl_free_slots <= cpl_free_slots
           - (cpl_reserve ? (CplSlotWidth + 1)'(cpl_reserve_beats) : '0)
-          + (CplSlotWidth + 1)'(cpl_slots_freed);
+          + (CplSlotWidth + 1)'(cpl_slots_freed) + (CplSlotWidth + 1)'(cpl_drop_slots);
     end
   end
 
@@ -352,6 +361,8 @@ module ikr_tx_queues
       .first_beat_stored       (first_beat_stored),
       .payload_start           (payload_start),
       .payload_beats           (payload_beats),
+      .posted_drop_slots       (p_drop_slots),
+      .cpl_drop_slots          (cpl_drop_slots),
       .tx_tlp_hdr_valid        (tx_tlp_hdr_valid),
       .tx_tlp_hdr_ready        (tx_tlp_hdr_ready),
       .tx_tlp_hdr              (tx_tlp_hdr)

@@ -43,8 +43,7 @@ module ikr_tx_streamer
 );
 
   localparam int unsigned JobDepth = 4;
-  localparam int unsigned ReadAhead = 4;
-  localparam int unsigned BeatDepth = MaxPayloadBytes / BeatBytes;
+  localparam int unsigned BeatDepth = 4;
   localparam int unsigned BeatCountWidth = $clog2(BeatDepth + 1);
 
   function automatic logic [PostedSlotWidth-1:0] posted_advance(logic [PostedSlotWidth-1:0] slot,
@@ -98,7 +97,6 @@ module ikr_tx_streamer
   logic [PayloadBytesWidth-1:0] byte_offset;
   logic [PayloadBytesWidth-1:0] bytes_left;
   logic [BeatCountWidth-1:0] beat_count;
-  logic [SlotBeatsWidth-1:0] beats_remaining;
   logic read_valid;
   ikr_class_e read_source;
   logic [$clog2(BeatBytes):0] read_bytes;
@@ -109,33 +107,20 @@ module ikr_tx_streamer
   logic issue;
   logic skip;
   logic last_of_job;
-  logic [SlotBeatsWidth:0] beats_buffered;
-  logic current_unread;
-  logic [SlotBeatsWidth-1:0] skip_beats;
 
-  // Beats of the TLP in transfer not yet read from the buffer
-  assign beats_buffered = (SlotBeatsWidth + 1)'(beat_count) + (SlotBeatsWidth + 1)'(read_valid);
-  assign current_unread = payload_phase
-      && ((SlotBeatsWidth + 1)'(beats_remaining) > beats_buffered);
-
-  // While contained the packer may never take another beat (full replay window, link going to
-  // disabled). We still read the rest of the TLP in transfer, which the beat FIFO is deep enough
-  // to hold whole, and skip every other order from its next unread beat, so the buffers drain
-  // and the queues keep dropping.
-  assign space = (beat_count + BeatCountWidth'(read_valid)) < BeatCountWidth'(ReadAhead);
-  assign skip = head_valid && (head.discard || (contained && !current_unread));
-  assign issue = head_valid && !head.discard && (contained ? current_unread : space);
+  assign space = (beat_count + BeatCountWidth'(read_valid)) < BeatCountWidth'(BeatDepth);
+  assign skip = head_valid && head.discard;
+  assign issue = head_valid && !head.discard && space;
   assign last_of_job = (beat_index == head.beats - 1'b1);
   assign head_pop = skip || (issue && last_of_job);
   assign bytes_left = head.bytes - byte_offset;
-  assign skip_beats = head.beats - beat_index;
 
   assign posted_read_enable = issue && (head.source == ClassPosted);
   assign cpl_read_enable = issue && (head.source == ClassCpl);
 
-  assign posted_slots_freed = (skip && (head.source == ClassPosted)) ? skip_beats :
+  assign posted_slots_freed = (skip && (head.source == ClassPosted)) ? head.beats :
       SlotBeatsWidth'(posted_read_enable);
-  assign cpl_slots_freed = (skip && (head.source == ClassCpl)) ? skip_beats :
+  assign cpl_slots_freed = (skip && (head.source == ClassCpl)) ? head.beats :
       SlotBeatsWidth'(cpl_read_enable);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,12 +137,12 @@ module ikr_tx_streamer
       read_word        <= '0;
     end else begin
       if (skip && (head.source == ClassPosted)) begin
-        posted_read_slot <= posted_advance(posted_read_slot, skip_beats);
+        posted_read_slot <= posted_advance(posted_read_slot, head.beats);
       end else if (posted_read_enable) begin
         posted_read_slot <= posted_advance(posted_read_slot, SlotBeatsWidth'(1));
       end
       if (skip && (head.source == ClassCpl)) begin
-        cpl_read_slot <= cpl_advance(cpl_read_slot, skip_beats);
+        cpl_read_slot <= cpl_advance(cpl_read_slot, head.beats);
       end else if (cpl_read_enable) begin
         cpl_read_slot <= cpl_advance(cpl_read_slot, SlotBeatsWidth'(1));
       end
@@ -192,6 +177,7 @@ module ikr_tx_streamer
   logic out_pop;
   logic discard_beat;
   ikr_beat_t out_beat;
+  logic [SlotBeatsWidth-1:0] beats_remaining;
 
   always_comb begin
     stored_beat.bytes = read_bytes;
@@ -264,16 +250,6 @@ module ikr_tx_streamer
   ) |-> tx_tlp_beat.first);
   job_beats_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head.beats != '0);
-  job_fits_beat_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> head.beats <= SlotBeatsWidth'(BeatDepth));
-  index_inside_job :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> beat_index < head.beats);
-  half_read_skip_only_contained :
-  assert property (@(posedge clk) disable iff (!rst_n) skip && (beat_index != '0) |-> contained);
-  unread_beats_are_head_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      current_unread |-> head_valid && !head.discard);
 `endif
 
 endmodule
