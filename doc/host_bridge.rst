@@ -278,8 +278,13 @@ Response order
    * - R within one port
      - In admission order, whatever the IDs. One burst at a time per port.
    * - R between sources
-     - Port 0, port 1 and the bridge's own error responses are merged beat by beat in turn, so
-       bursts of different IDs interleave. The host must accept read data interleaving.
+     - Beats are merged one at a time in turn between port 0, port 1 and the bridge's unowned
+       answers (DECERR and unsupported forms), so bursts of different IDs interleave. The host must
+       accept read data interleaving. An SLVERR that the bridge gives for a request to a port (not
+       available, contained, in reset) takes that port's turn, alternating beat by beat with the
+       port's own beats. A contained port's flush and its new SLVERR answers together therefore
+       never take more than that port's share. The other port gets at least half of R, or a third
+       while unowned answers are waiting too.
    * - B
      - Per ID in AW order. Posted writes of one port release B in AW order among themselves, and
        CfgWr of one port likewise. A B also waits for every earlier write of its ID.

@@ -446,6 +446,14 @@ module ikr_axi_slave_bridge
   logic [$clog2(LocalRequests+1)-1:0] local_read_count_unused;
   logic [$clog2(LocalOutputDepth+1)-1:0] local_output_count_unused;
 
+  typedef struct packed {
+    logic        owned;
+    logic        port;
+    ikr_host_r_t beat;
+  } local_beat_t;
+
+  local_beat_t local_output;
+
   ikr_fifo #(
       .item_t(ikr_host_local_read_t),
       .Depth (LocalRequests)
@@ -475,47 +483,81 @@ module ikr_axi_slave_bridge
   end
 
   ikr_fifo #(
-      .item_t(ikr_host_r_t),
+      .item_t(local_beat_t),
       .Depth (LocalOutputDepth)
   ) u_local_output (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
       .push_valid(local_emit),
       .push_ready(local_output_ready),
-      .push_item ('{id: local_head.id, data: '0, resp: local_head.resp, last: local_last}),
-      .pop_valid (source_valid[LocalRSource]),
-      .pop_ready (source_pop[LocalRSource]),
-      .pop_item  (source[LocalRSource]),
-      .count     (local_output_count_unused)
+      .push_item(
+      '{
+          owned: local_head.owned,
+          port: local_head.port,
+          beat: '{id: local_head.id, data: '0, resp: local_head.resp, last: local_last}
+      }
+      ),
+      .pop_valid(source_valid[LocalRSource]),
+      .pop_ready(source_pop[LocalRSource]),
+      .pop_item(local_output),
+      .count(local_output_count_unused)
   );
 
+  assign source[LocalRSource] = local_output.beat;
+
   // ---------------------------------------------------------------------------
-  // R merge, beat by beat in turn
+  // R merge, beat by beat in turn per port
   // ---------------------------------------------------------------------------
+  // The turns go to port 0, port 1 and unowned answers (DECERR, unsupported forms). An SLVERR
+  // the bridge gives for a port's request takes that port's turn, alternating with the port's
+  // own beats, so a contained port's flush and its new SLVERRs never squeeze the other port.
   logic r_load;
   logic r_valid;
   ikr_host_r_t r_beat;
   logic [RSourceWidth-1:0] r_pointer;
+  logic [RSources-1:0] owner_valid;
+  logic [PortCount-1:0] local_owner;
+  logic [PortCount-1:0] local_turn;
   logic chosen_valid;
+  logic [RSourceWidth-1:0] chosen_owner;
   logic [RSourceWidth-1:0] chosen;
 
   assign r_load = !r_valid || axi_req.r_ready;
 
   always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      local_owner[port] = source_valid[LocalRSource] && local_output.owned
+          && (local_output.port == 1'(port));
+      owner_valid[port] = source_valid[port] || local_owner[port];
+    end
+    owner_valid[LocalRSource] = source_valid[LocalRSource] && !local_output.owned;
+  end
+
+  always_comb begin
     chosen_valid = 1'b0;
-    chosen = '0;
+    chosen_owner = '0;
     for (int offset = RSources - 1; offset >= 0; offset--) begin
       logic [RSourceWidth:0] index;
       index = (RSourceWidth + 1)'(r_pointer) + (RSourceWidth + 1)'(offset);
       if (index >= (RSourceWidth + 1)'(RSources)) begin
         index = index - (RSourceWidth + 1)'(RSources);
       end
-      if (source_valid[RSourceWidth'(index)]) begin
+      if (owner_valid[RSourceWidth'(index)]) begin
         chosen_valid = 1'b1;
-        chosen = RSourceWidth'(index);
+        chosen_owner = RSourceWidth'(index);
       end
     end
+
+    // Source within the owner's turn
+    chosen = chosen_owner;
+    for (int port = 0; port < PortCount; port++) begin
+      if (chosen_owner == RSourceWidth'(port) && local_owner[port]
+          && (local_turn[port] || !source_valid[port])) begin
+        chosen = RSourceWidth'(LocalRSource);
+      end
+    end
+
     source_pop = '0;
     if (r_load && chosen_valid) begin
       source_pop[chosen] = 1'b1;
@@ -524,12 +566,19 @@ module ikr_axi_slave_bridge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid   <= 1'b0;
-      r_pointer <= '0;
+      r_valid    <= 1'b0;
+      r_pointer  <= '0;
+      local_turn <= '0;
     end else if (r_load) begin
       r_valid <= chosen_valid;
       if (chosen_valid) begin
-        r_pointer <= (chosen == RSourceWidth'(RSources - 1)) ? '0 : chosen + 1'b1;
+        r_pointer <= (chosen_owner == RSourceWidth'(RSources - 1)) ? '0 : chosen_owner + 1'b1;
+      end
+      for (int port = 0; port < PortCount; port++) begin
+        if (chosen_valid && chosen_owner == RSourceWidth'(port) && local_owner[port]
+            && source_valid[port]) begin
+          local_turn[port] <= !local_turn[port];
+        end
       end
     end
   end

@@ -89,11 +89,13 @@ package ikr_host_pkg;
     logic                   error_only;
   } ikr_host_read_t;
 
-  // Read answered by the bridge alone
+  // Read answered by the bridge alone; owned reads take their port's turn on R
   typedef struct packed {
     logic [AxiIdWidth-1:0]  id;
     logic [AxiLenWidth-1:0] len;
     logic [1:0]             resp;
+    logic                   owned;
+    logic                   port;
   } ikr_host_local_read_t;
 
   // Entry in the return order of one port, in tag grant order

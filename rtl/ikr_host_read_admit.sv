@@ -97,9 +97,11 @@ module ikr_host_read_admit
       read_valid[index] = accept_port && port == 1'(index);
       host_admission_timeout[index] = accept_port && !slot_free && port == 1'(index);
     end
-    local_read.id   = request.ax.id;
-    local_read.len  = request.ax.len;
+    local_read.id = request.ax.id;
+    local_read.len = request.ax.len;
     local_read.resp = request.error ? request.resp : AxiRespSlverr;
+    local_read.owned = !request.error;
+    local_read.port = port;
   end
   assign local_valid = accept_local;
 
