@@ -318,7 +318,9 @@ Results
 -------
 
 The last full run of ``make test`` on a clean clone, as CI runs it, passed every listed test, unit
-and top level, in both builds and from a random start state. No test is listed as a known issue.
+and top level, in both builds and from a random start state. Two ``reset_presetn`` seeds were
+listed afterwards as known issues, because the scoreboard still expects a TLP for a host request
+that the empty windows after ``presetn`` answered with DECERR.
 Each test alone runs as ``make test ONLY=NAME``.
 
 .. list-table:: Measured figures
