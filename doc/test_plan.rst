@@ -321,6 +321,9 @@ The last full run of ``make test`` on a clean clone, as CI runs it, passed every
 and top level, in both builds and from a random start state. Two ``reset_presetn`` seeds were
 listed afterwards as known issues, because the scoreboard still expects a TLP for a host request
 that the empty windows after ``presetn`` answered with DECERR.
+The four containment rows below were measured again after the changes to containment drops and
+the R merge, with ``make test ONLY='^(err_|review_contain_)'``, and the other rows come from the
+full run.
 Each test alone runs as ``make test ONLY=NAME``.
 
 .. list-table:: Measured figures
@@ -372,15 +375,15 @@ Each test alone runs as ``make test ONLY=NAME``.
      - 14 cycles
      - 40 cycles
    * - Last host response after containment (worst over the error tests)
-     - 1,271 cycles
+     - 1,223 cycles
      -
      - 2,000 cycles
    * - Healthy port rate after an error on the other port (lowest)
      -
-     - 99.3%
+     - 98.2%
      - 95%
    * - Last host response after containment with 32 reads and 512 beats outstanding
-     - 705 cycles
+     - 763 cycles
      -
      - 2,000 cycles
    * - Go-back-N fall-backs in the host read stream, one flit in 100 lost (hold buffer full)
@@ -392,7 +395,7 @@ Each test alone runs as ``make test ONLY=NAME``.
      -
      - 1 to 4
    * - Release held after containment with a 3,000 to 4,000-cycle memory
-     - 3,819 cycles
+     - 3,930 cycles
      -
      - until quiesced
 

@@ -52,9 +52,9 @@ at once (`make test`).
 | The same at the 100-flit round trip, link to host | 39.3 to 41.0% | reported only | `make test ONLY='^perf_writes_rt100_noisy$'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
-| Last outstanding response after containment | at most 1,271 cycles | 2,000 | `make test ONLY='^err_'` |
-| The same with 32 reads and 512 beats outstanding on the port | 705 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
-| Other port's throughput during containment | at least 99.3% | 95% | `make test ONLY='^err_'` |
+| Last outstanding response after containment | at most 1,223 cycles | 2,000 | `make test ONLY='^err_'` |
+| The same with 32 reads and 512 beats outstanding on the port | 763 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
+| Other port's throughput during containment | at least 98.2% | 95% | `make test ONLY='^err_'` |
 | RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay proofs at 3-bit sequence numbers | all proved, unbounded | | `make formal` |
