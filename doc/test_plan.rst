@@ -320,7 +320,9 @@ Results
 The last full run of ``make test`` on a clean clone, as CI runs it, passed every listed test, unit
 and top level, in both builds and from a random start state. Two ``reset_presetn`` seeds were
 listed afterwards as known issues, because the scoreboard still expects a TLP for a host request
-that the empty windows after ``presetn`` answered with DECERR.
+that the empty windows after ``presetn`` answered with DECERR. Two ``err_cpl_timeout`` seeds were
+listed as well, in which the admission timeout contains the port before the completion timeout
+is due, as it does when the test's check reads fill the port's read slots.
 The four containment rows below were measured again after the changes to containment drops and
 the R merge, with ``make test ONLY='^(err_|review_contain_)'``, and the other rows come from the
 full run.
