@@ -318,7 +318,7 @@ Results
 -------
 
 The last full run of ``make test`` on a clean clone, as CI runs it, passed every listed test, unit
-and top level, in both builds and from a random start state. Two ``reset_presetn`` seeds were
+and top level, in both builds and from a random start state. Three ``reset_presetn`` seeds were
 listed afterwards as known issues, because the scoreboard still expects a TLP for a host request
 that the empty windows after ``presetn`` answered with DECERR. Two ``err_cpl_timeout`` seeds were
 listed as well, in which the admission timeout contains the port before the completion timeout
