@@ -320,7 +320,7 @@ Results
 The last full run of ``make test`` on a clean clone, as CI runs it, passed every listed test, unit
 and top level, in both builds and from a random start state. Three ``reset_presetn`` seeds were
 listed afterwards as known issues, because the scoreboard still expects a TLP for a host request
-that the empty windows after ``presetn`` answered with DECERR. Two ``err_cpl_timeout`` seeds were
+that the empty windows after ``presetn`` answered with DECERR. Four ``err_cpl_timeout`` lines (two seeds, both builds) were
 listed as well, in which the admission timeout contains the port before the completion timeout
 is due, as it does when the test's check reads fill the port's read slots.
 The four containment rows below were measured again after the changes to containment drops and
