@@ -7,4 +7,5 @@ rtl/ikr_dma_write.sv
 rtl/ikr_dma_read.sv
 rtl/ikr_dma_completion.sv
 rtl/ikr_axi_master_bridge.sv
++incdir+dv/unit/common
 dv/unit/master_bridge/ikr_master_bridge_tb.sv

@@ -12,4 +12,5 @@ rtl/ikr_dma_write.sv
 rtl/ikr_dma_read.sv
 rtl/ikr_dma_completion.sv
 rtl/ikr_axi_master_bridge.sv
++incdir+dv/unit/common
 dv/unit/rx_path/ikr_rx_path_tb.sv
