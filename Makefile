@@ -17,7 +17,7 @@ SLANG          := slang --quiet
 .PHONY: all ci lint elab test mutants model tools-check-% clean
 
 all: ci
-ci: lint elab test formal mutants
+ci: lint elab test formal mutants coverage
 
 tools-check-%:
 	@for tool in $(TOOLS_$*); do \

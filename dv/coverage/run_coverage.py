@@ -4,8 +4,10 @@ import argparse
 import collections
 import concurrent.futures
 import importlib.util
+import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -14,15 +16,24 @@ TARGET_PERCENT = 90.0
 TOP_BUILDS = {"default": [], "lite": ["-DIKR_LITE"]}
 UNIT_BUILDS = {"unit": [], "unit_lite": ["-GLite=1"]}
 
+# Runs from a random start state use the default build's executable
+RUN_BUILD = {"random": "default"}
+
 # Verilator options for every build. The testbench carries width and side-effect warnings that
 # the simulator accepts, so -Wno-fatal keeps them from stopping the build. They stay in each
 # build log and their count is printed, and the RTL itself is held to -Wall by the lint target.
+# Every generated file is compiled on its own, because a few concatenated files took most of
+# an hour to compile on one core each.
 VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps",
+    "--output-groups", "0",
     "-Wno-fatal",
 ]
+
+# Runs known to take long are started first, so they do not finish last
+TIMES_FILE = "run_times.json"
 
 
 class ReportError(Exception):
@@ -37,20 +48,24 @@ def load_list_parser():
     return module.parse_list
 
 
+def label_of(test):
+    return f"{test['name']}[{test['build']},{test['seed']}]"
+
+
 def build_key(test):
     if test["build"] in UNIT_BUILDS:
         return f"{test['name']}_{test['build']}"
-    return test["build"]
+    return RUN_BUILD.get(test["build"], test["build"])
 
 
-def build_command(test, obj_dir, jobs):
+def build_command(key, test, obj_dir, jobs):
     command = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--Mdir", obj_dir, "-o", "Vtb"]
     if test["build"] in UNIT_BUILDS:
         unit = test["name"]
         return command + UNIT_BUILDS[test["build"]] + [
             "--top-module", f"ikr_{unit}_tb", "-f", f"dv/unit/{unit}/files.f"]
-    return command + TOP_BUILDS[test["build"]] + [
-        "--top-module", "ikr_tb", "-f", f"rtl/ikr_{test['build']}.f", "-f", "dv/tb/files.f"]
+    return command + TOP_BUILDS[key] + [
+        "--top-module", "ikr_tb", "-f", f"rtl/ikr_{key}.f", "-f", "dv/tb/files.f"]
 
 
 def source_files(command):
@@ -71,9 +86,10 @@ def source_files(command):
 def build(key, test, args):
     obj_dir = os.path.join(args.build, "obj", key)
     log_path = os.path.join(args.build, "logs", f"build_{key}.log")
+    jobs = args.jobs if key in TOP_BUILDS else 1
     start = time.time()
     with open(log_path, "w") as log:
-        code = subprocess.run(build_command(test, obj_dir, args.build_jobs), stdout=log,
+        code = subprocess.run(build_command(key, test, obj_dir, jobs), stdout=log,
                               stderr=subprocess.STDOUT).returncode
     with open(log_path) as log:
         text = log.read()
@@ -86,29 +102,36 @@ def build(key, test, args):
 
 def run(test, args):
     key = build_key(test)
-    label = f"{test['name']}[{test['build']},{test['seed']}]"
+    label = label_of(test)
     stem = f"{test['name']}_{test['build']}_{test['seed']}"
     log_path = os.path.join(args.build, "logs", stem + ".log")
     data_path = os.path.join(args.build, "data", stem + ".dat")
     if os.path.exists(data_path):
         os.remove(data_path)
-    command = [os.path.join(args.build, "obj", key, "Vtb"), f"+verilator+seed+{test['seed']}",
+    # Line-buffered output where stdbuf is at hand, so that the log follows the run
+    command = ["stdbuf", "-oL"] if shutil.which("stdbuf") else []
+    command += [os.path.join(args.build, "obj", key, "Vtb"), f"+verilator+seed+{test['seed']}",
                f"+verilator+coverage+file+{data_path}"]
+    if test["build"] == "random":
+        # Every variable the testbench leaves without a value starts random, the design's too
+        command.append("+verilator+rand+reset+2")
     if test["build"] not in UNIT_BUILDS:
         command.append(f"+test={test['name']}")
+    # The log is written as the run goes, so that a run cut at the limit shows how far it got
     start = time.time()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=args.timeout, text=True, errors="replace")
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        output += f"\nwall-clock limit of {args.timeout} s reached\n"
-        code = -1
     with open(log_path, "w") as log:
-        log.write(output)
+        try:
+            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=args.timeout).returncode
+        except subprocess.TimeoutExpired:
+            code = -1
+    seconds = time.time() - start
+    with open(log_path, "a") as log:
+        if code == -1:
+            log.write(f"\nwall-clock limit of {args.timeout} s reached\n")
+        log.write(f"\nexit code {code} after {seconds:.0f} s\n")
+    with open(log_path, errors="replace") as log:
+        output = log.read()
 
     # Same pass rule as the test runner
     if test["build"] in UNIT_BUILDS:
@@ -118,19 +141,26 @@ def run(test, args):
         passed = code == 0 and re.search(rf"^TEST {re.escape(test['name'])} PASSED$", output,
                                          re.M) is not None and "FAILED" not in output
     has_data = os.path.exists(data_path)
-    return test, label, passed and has_data, has_data, time.time() - start, log_path, data_path
+    return test, label, passed and has_data, has_data, seconds, log_path, data_path
 
 
 def read_exclusions(path):
+    """Excluded RTL line ranges and waived cover points, each with its reason."""
     exclusions = []
+    waivers = {}
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.strip()
             if not line or line.startswith("#"):
                 continue
+            match = re.fullmatch(r"bin\s+(\w+\.\w+\.\w+)\s+(\S.*)", line)
+            if match:
+                waivers[match.group(1)] = match.group(2)
+                continue
             match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)", line)
             if not match:
-                raise ReportError(f"{path}:{number}: expected 'rtl/FILE:FIRST[-LAST] reason'")
+                raise ReportError(f"{path}:{number}: expected 'rtl/FILE:FIRST[-LAST] reason' "
+                                  "or 'bin GROUP.POINT.BIN reason'")
             file_name, first, last, reason = match.groups()
             first = int(first)
             last = int(last) if last else first
@@ -142,7 +172,7 @@ def read_exclusions(path):
                 raise ReportError(f"{path}:{number}: lines {first}-{last} outside {file_name}")
             exclusions.append({"file": file_name, "first": first, "last": last,
                                "reason": reason, "points": 0})
-    return exclusions
+    return exclusions, waivers
 
 
 def excluded(exclusions, file_name, line):
@@ -255,45 +285,40 @@ def rtl_report(line_info, branch_info, exclusions, compiled_files, out):
     return line_percent, branch_percent
 
 
-def functional_report(data_path, out):
-    groups = collections.OrderedDict()
-    covers = []
+def covergroup_bins(data_path):
+    """Merged count of every covergroup bin, named group.point.bin."""
+    bins = collections.OrderedDict()
     for fields, count in read_points(data_path):
-        kind = fields.get("t")
-        if kind == "covergroup":
-            hierarchy = fields.get("h", "")
-            parts = hierarchy.split(".", 2)
-            if len(parts) != 3 or "bin" not in fields:
-                raise ReportError(f"{data_path}: cannot parse covergroup bin {hierarchy!r}")
-            group, point, bin_name = parts
-            name = f"{group}.{point}"
-            entry = groups.setdefault(name, {"hit": 0, "missed": []})
-            if count:
-                entry["hit"] += 1
-            else:
-                entry["missed"].append(bin_name)
-        elif kind == "user":
-            where = f"{fields.get('f', '?')}:{fields.get('l', '?')}"
-            covers.append((where, fields.get("h", ""), count))
-
-    total_hit = sum(entry["hit"] for entry in groups.values())
-    total_bins = total_hit + sum(len(entry["missed"]) for entry in groups.values())
-    out(f"covergroup bins: {total_hit} hit, {total_bins - total_hit} missed")
-    for name, entry in groups.items():
-        bins = entry["hit"] + len(entry["missed"])
-        out(f"  {name:50} {entry['hit']:4}/{bins:<4}")
-        for bin_name in entry["missed"]:
-            out(f"    missed {bin_name}")
-    if covers:
-        hit = sum(1 for cover in covers if cover[2])
-        out(f"cover properties: {hit} hit, {len(covers) - hit} missed")
-        for where, hierarchy, count in sorted(covers):
-            out(f"  {'hit   ' if count else 'missed'} {where} {hierarchy} {count}")
-    return total_bins
+        if "bin" not in fields:
+            continue
+        if fields.get("bin_type") in ("ignore", "illegal"):
+            continue
+        hierarchy = fields.get("h", "")
+        parts = hierarchy.split(".")
+        if len(parts) < 3:
+            raise ReportError(f"{data_path}: cannot parse covergroup bin {hierarchy!r}")
+        group = re.sub(r"^__vlAnonCG_", "", parts[-3])
+        name = ".".join([group] + parts[-2:])
+        bins[name] = bins.get(name, 0) + count
+    return bins
 
 
-def plan_report(plan_path, passed_names, listed, out):
-    """Cover points of the test plan, each reached when every test it names passed here."""
+def functional_report(bins, out):
+    points = collections.OrderedDict()
+    for name, count in bins.items():
+        point, bin_name = name.rsplit(".", 1)
+        points.setdefault(point, []).append((bin_name, count))
+    hit = sum(1 for count in bins.values() if count)
+    out(f"covergroup bins: {hit} hit, {len(bins) - hit} missed")
+    for point, entries in points.items():
+        point_hit = sum(1 for _, count in entries if count)
+        out(f"  {point:50} {point_hit:4}/{len(entries):<4}")
+        for bin_name, count in entries:
+            if not count:
+                out(f"    missed {bin_name}")
+
+
+def plan_rows(plan_path):
     if not os.path.exists(plan_path):
         raise ReportError(f"no test plan {plan_path}, so its cover points cannot be reported")
     with open(plan_path) as handle:
@@ -301,32 +326,79 @@ def plan_report(plan_path, passed_names, listed, out):
     section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~^]{3,}\n|\Z)", text, re.M | re.S)
     if not section:
         raise ReportError(f"{plan_path}: no section 'Cover points'")
-    rows = re.findall(r"^   \* - (.*?)\n     - (.*?)\n     - (.*?)\n(?=   \* - |\s*$|\S)",
+    rows = re.findall(r"^   \* - (.*?)\n     - (.*?)\n     - (.*?)\n     - (.*?)\n(?=   \* - |\s*$)",
                       section.group(1) + "\n", re.M | re.S)
-    if len(rows) < 2:
+    if len(rows) < 2 or " ".join(rows[0][3].split()) != "Covergroup bin":
         raise ReportError(f"{plan_path}: cannot parse the cover point table")
-    reached = missed = 0
+    return rows[1:]
+
+
+def plan_report(plan_path, bins, waivers, passed_names, listed, out):
+    """Each cover point of the test plan by its covergroup bins, or by its test where it has none.
+
+    A reference names a bin (group.point.bin) or a whole coverpoint or cross (group.point), which
+    counts as hit when every bin of it was hit."""
+    rows = plan_rows(plan_path)
+    counts = {"hit": 0, "missed": 0, "waived": 0, "by test": 0}
+    failing = 0
     lines = []
-    for point, _, tests in rows[1:]:
+    for point, _, tests, references in rows:
         point = " ".join(point.split())
+        references = " ".join(references.split())
         names = re.findall(r"``(\w+)``", tests)
-        if not names:
-            lines.append(f"  unmeasured {point} (names no test: {' '.join(tests.split())})")
+        if references == "none":
+            missing = [name for name in names if name not in passed_names]
+            if names and not missing:
+                counts["by test"] += 1
+                lines.append(f"  by test  {point} (no bin, {', '.join(names)} passed)")
+            else:
+                failing += 1
+                counts["missed"] += 1
+                why = ", ".join(f"{name} {'did not pass here' if name in listed else 'is not listed'}"
+                                for name in missing) or "names no test"
+                lines.append(f"  MISSED   {point} (no bin, {why})")
             continue
-        missing = [name for name in names if name not in passed_names]
-        if missing:
-            missed += 1
-            why = ", ".join(f"{name} {'did not pass here' if name in listed else 'is not listed'}"
-                            for name in missing)
-            lines.append(f"  missed  {point} ({why})")
+        wanted = []
+        for reference in re.findall(r"``([\w.]+)``", references):
+            if reference.count(".") == 2:
+                if reference not in bins:
+                    raise ReportError(f"{plan_path}: cover point '{point}' names {reference}, "
+                                      "which is no covergroup bin")
+                wanted.append(reference)
+            else:
+                found = [name for name in bins if name.rsplit(".", 1)[0] == reference]
+                if not found:
+                    raise ReportError(f"{plan_path}: cover point '{point}' names {reference}, "
+                                      "which is no coverpoint or cross")
+                wanted += found
+        if not wanted:
+            raise ReportError(f"{plan_path}: cannot parse the bins of cover point '{point}'")
+        missed = [name for name in wanted if not bins[name]]
+        unwaived = [name for name in missed if name not in waivers]
+        if not missed:
+            counts["hit"] += 1
+            lines.append(f"  hit      {point}")
+        elif not unwaived:
+            counts["waived"] += 1
+            lines.append(f"  waived   {point}: {', '.join(missed)} missed, each waived")
         else:
-            reached += 1
-            lines.append(f"  reached {point}")
-    unmeasured = len(rows) - 1 - reached - missed
-    out(f"test plan cover points: {reached} reached, {missed} missed, {unmeasured} name no test")
+            failing += 1
+            counts["missed"] += 1
+            lines.append(f"  MISSED   {point}: {', '.join(unwaived)}")
+    out(f"test plan cover points: {counts['hit']} hit, {counts['missed']} missed, "
+        f"{counts['waived']} missed with a waiver, {counts['by test']} without a bin whose test "
+        "passed")
     for line in lines:
         out(line)
-    return missed + unmeasured
+    return failing
+
+
+def load_times(path):
+    try:
+        with open(path) as handle:
+            return json.load(handle)
+    except (OSError, ValueError):
+        return {}
 
 
 def main():
@@ -338,10 +410,7 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--min", type=float, default=0.0,
-                        help="fail below this line or branch percentage")
     args = parser.parse_args()
-    args.build_jobs = max(1, args.jobs // 2)
     started = time.time()
     for folder in ("obj", "logs", "data"):
         os.makedirs(os.path.join(args.build, folder), exist_ok=True)
@@ -349,13 +418,97 @@ def main():
         def out(text):
             print(text, flush=True)
             summary.write(text + "\n")
+            summary.flush()
         status = report(args, out)
         out(f"wall time {time.time() - started:.0f} s")
     return status
 
 
-def report(args, out):
+def build_and_run(key, tests, args):
+    """A unit build on one core, then its tests, as one task of the run pool."""
+    result = build(key, tests[0], args)
+    runs = [run(test, args) for test in tests] if result[1] else []
+    return result, runs
+
+
+def run_all(args, runnable, out):
+    """Builds every configuration once and runs each test on its build."""
+    builds = collections.OrderedDict()
+    for test in runnable:
+        builds.setdefault(build_key(test), []).append(test)
+    times_path = os.path.join(args.build, TIMES_FILE)
+    times = load_times(times_path)
+    results = []
+    compiled_files = set()
     failures = 0
+
+    def built(result, tests):
+        nonlocal failures, compiled_files
+        key, ok, warnings, errors, seconds, log_path = result
+        if ok:
+            compiled_files |= source_files(build_command(key, tests[0], "", 1))
+            out(f"BUILT {key} {seconds:.0f} s, {warnings} warnings ({log_path})")
+            return True
+        failures += 1
+        out(f"BUILD FAILED {key} {seconds:.0f} s ({log_path})")
+        for error in errors:
+            out(f"  {error}")
+        for test in tests:
+            out(f"NOT RUN {label_of(test)}: its build failed")
+        return False
+
+    def finished(run_result):
+        nonlocal failures
+        test, label, passed, has_data, seconds, log_path, data_path = run_result
+        times[label] = round(seconds)
+        results.append((test, passed, data_path))
+        if passed:
+            out(f"PASS {label} {seconds:.0f} s")
+        else:
+            failures += 1
+            note = "" if has_data else ", no coverage data"
+            out(f"FAIL {label} {seconds:.0f} s{note} ({log_path})")
+
+    # The top-level builds one after the other on every core, since most runs wait for them
+    top_tests = []
+    for key, tests in builds.items():
+        if key in TOP_BUILDS and built(build(key, tests[0], args), tests):
+            top_tests += tests
+
+    # Then one task per core: the top-level runs, longest known first, and each unit build with
+    # its runs
+    def expected(label):
+        return times.get(label, 0)
+
+    tasks = [(expected(label_of(test)), "run", test) for test in top_tests]
+    for key, tests in builds.items():
+        if key not in TOP_BUILDS:
+            tasks.append((sum(expected(label_of(t)) for t in tests) + expected(f"build {key}"),
+                          "unit", (key, tests)))
+    tasks.sort(key=lambda task: -task[0])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for _, kind, item in tasks:
+            if kind == "run":
+                futures[pool.submit(run, item, args)] = (kind, item)
+            else:
+                futures[pool.submit(build_and_run, item[0], item[1], args)] = (kind, item)
+        for future in concurrent.futures.as_completed(futures):
+            kind, item = futures[future]
+            if kind == "run":
+                finished(future.result())
+                continue
+            result, runs = future.result()
+            times[f"build {item[0]}"] = round(result[4])
+            if built(result, item[1]):
+                for run_result in runs:
+                    finished(run_result)
+    with open(times_path, "w") as handle:
+        json.dump(times, handle, indent=0, sort_keys=True)
+    return results, compiled_files, failures
+
+
+def report(args, out):
     listed = load_list_parser()(args.list)
     tests = [t for t in listed if re.search(args.only, t["name"])]
     try:
@@ -367,7 +520,8 @@ def report(args, out):
         out("no tests selected")
         return 1
     for test in tests:
-        if test["build"] not in TOP_BUILDS and test["build"] not in UNIT_BUILDS:
+        if test["build"] not in TOP_BUILDS and test["build"] not in UNIT_BUILDS \
+                and test["build"] not in RUN_BUILD:
             out(f"unknown build {test['build']} for {test['name']}")
             return 1
 
@@ -375,50 +529,13 @@ def report(args, out):
     runnable = []
     for test in tests:
         if test["known"]:
-            out(f"SKIP {test['name']}[{test['build']},{test['seed']}]: known issue: {test['known']}")
+            out(f"SKIP {label_of(test)}: known issue: {test['known']}")
         else:
             runnable.append(test)
 
-    # One executable per build, the top-level builds first, and each build's tests as it is ready
-    builds = collections.OrderedDict()
-    for test in sorted(runnable, key=lambda t: t["build"] in UNIT_BUILDS):
-        builds.setdefault(build_key(test), test)
-    data_files = []
-    passed_names = set()
-    compiled_files = set()
-    not_run = 0
-    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(4, args.jobs)))
-    test_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
-    pending = [build_pool.submit(build, key, test, args) for key, test in builds.items()]
-    runs = []
-    for future in concurrent.futures.as_completed(pending):
-        key, ok, warnings, errors, seconds, log_path = future.result()
-        tests_of_build = [t for t in runnable if build_key(t) == key]
-        if ok:
-            compiled_files |= source_files(build_command(tests_of_build[0], "", 1))
-            out(f"BUILT {key} {seconds:.0f} s, {warnings} warnings ({log_path})")
-            runs += [test_pool.submit(run, t, args) for t in tests_of_build]
-        else:
-            failures += 1
-            not_run += len(tests_of_build)
-            out(f"BUILD FAILED {key} {seconds:.0f} s ({log_path})")
-            for error in errors:
-                out(f"  {error}")
-    build_pool.shutdown()
-    for future in concurrent.futures.as_completed(runs):
-        test, label, passed, has_data, seconds, log_path, data_path = future.result()
-        if passed:
-            data_files.append(data_path)
-            passed_names.add(test["name"])
-            out(f"PASS {label} {seconds:.0f} s")
-        else:
-            failures += 1
-            note = "" if has_data else ", no coverage data"
-            out(f"FAIL {label} {seconds:.0f} s{note} ({log_path})")
-    test_pool.shutdown()
-    if not_run:
-        out(f"NOT RUN {not_run} tests of builds that failed")
-
+    results, compiled_files, failures = run_all(args, runnable, out)
+    data_files = sorted(data_path for _, passed, data_path in results if passed)
+    passed_names = {test["name"] for test, passed, _ in results if passed}
     if not data_files:
         out("no coverage data to report")
         return 1
@@ -428,12 +545,12 @@ def report(args, out):
     line_info = os.path.join(args.build, "line.info")
     branch_info = os.path.join(args.build, "branch.info")
     try:
-        subprocess.run(["verilator_coverage", "--write", merged] + sorted(data_files), check=True,
+        subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True,
                        stdout=subprocess.DEVNULL)
         for kind, info in (("line", line_info), ("branch", branch_info)):
             subprocess.run(["verilator_coverage", "--filter-type", kind, "--write-info", info,
                             merged], check=True, stdout=subprocess.DEVNULL)
-        exclusions = read_exclusions(args.exclusions)
+        exclusions, waivers = read_exclusions(args.exclusions)
         out("")
         out(f"coverage of {len(data_files)} passing runs")
         line_percent, branch_percent = rtl_report(line_info, branch_info, exclusions,
@@ -442,21 +559,32 @@ def report(args, out):
             out(f"excluded {exclusion['file']}:{exclusion['first']}-{exclusion['last']} "
                 f"({exclusion['points']} points): {exclusion['reason']}")
         out("")
-        functional_report(merged, out)
+        bins = covergroup_bins(merged)
+        if not bins:
+            raise ReportError("no covergroup bins in the merged data")
+        functional_report(bins, out)
+        for name, reason in waivers.items():
+            if name not in bins:
+                raise ReportError(f"waived bin {name} is no covergroup bin")
+            out(f"waived {name} ({'hit' if bins[name] else 'missed'}): {reason}")
         out("")
-        plan_missed = plan_report(args.plan, passed_names, {t["name"] for t in listed}, out)
+        plan_missed = plan_report(args.plan, bins, waivers, passed_names,
+                                  {t["name"] for t in listed}, out)
     except (ReportError, subprocess.CalledProcessError, OSError) as error:
         out(f"report failed: {error}")
         return 1
 
     out("")
-    if min(line_percent, branch_percent) < TARGET_PERCENT or plan_missed:
+    if min(line_percent, branch_percent) < TARGET_PERCENT:
         out(f"coverage below target: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
-            f"target {TARGET_PERCENT:.0f}%, {plan_missed} test plan cover points not reached")
-    if min(line_percent, branch_percent) < args.min:
-        out(f"coverage below the set minimum of {args.min:.1f}%")
+            f"target {TARGET_PERCENT:.0f}% of each")
         failures += 1
-    out(f"{failures} failures" if failures else "every build and run passed")
+    if plan_missed:
+        out(f"{plan_missed} test plan cover points missed without a waiver")
+        failures += 1
+    out(f"{failures} failures" if failures else
+        f"every build and run passed, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
+        "every test plan cover point hit or waived")
     return 1 if failures else 0
 
 
