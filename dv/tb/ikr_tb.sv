@@ -119,7 +119,7 @@ module ikr_tb;
   initial begin
     ikr_env env;
     ikr_tests tests;
-    ikr_tests_review more_tests;
+    ikr_tests_coverage more_tests;
     bit found;
     int unsigned reset_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_up";

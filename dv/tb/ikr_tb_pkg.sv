@@ -16,5 +16,6 @@ package ikr_tb_pkg;
   `include "ikr_tests_perf.svh"
   `include "ikr_tests_replay.svh"
   `include "ikr_tests_review.svh"
+  `include "ikr_tests_coverage.svh"
   `include "ikr_coverage.svh"
 endpackage
