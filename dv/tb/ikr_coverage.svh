@@ -34,6 +34,7 @@ class ikr_coverage extends ikr_partner_observer;
   localparam int unsigned ResetSoft = 2;
   localparam int unsigned NoState = 7;
   localparam bit [15:0] PortCommand = 16'h004;
+  localparam bit [15:0] PortErrorCount = 16'h080;
   localparam bit [31:0] ControlSoftReset = 32'h0000_0002;
   localparam bit [31:0] CommandRelease = 32'h0000_0001;
 
@@ -622,6 +623,12 @@ class ikr_coverage extends ikr_partner_observer;
     link_cg.sample(source, int'(state));
   endfunction
 
+  function void sample_error(int unsigned error_bit, int p);
+    error_cg.sample(error_bit, p);
+    mark("error_cg", "error_bit", error_bit);
+    mark("error_cg", "port", p);
+  endfunction
+
   function void sample_containment(int unsigned containment_event, int p);
     containment_cg.sample(containment_event, p);
     mark("containment_cg", "containment_event", containment_event);
@@ -745,12 +752,13 @@ class ikr_coverage extends ikr_partner_observer;
     end
 
     if (offset == ikr_env::PortErrorStatus)
-      for (int e = 0; e < ErrorCount; e++)
-      if (value[e]) begin
-        error_cg.sample(e, p);
-        mark("error_cg", "error_bit", e);
-        mark("error_cg", "port", p);
-      end
+      for (int e = 0; e < ErrorCount; e++) if (value[e]) sample_error(e, p);
+
+    // The correctable errors are masked out of ERROR_STATUS by default, so a count read above
+    // zero records an error as well
+    if (offset >= PortErrorCount && offset < PortErrorCount + 16'(4 * ErrorCount) &&
+        offset[1:0] == 2'd0 && value[15:0] != 0)
+      sample_error(int'((offset - PortErrorCount) >> 2), p);
     if (offset == ikr_env::PortLinkStatus) begin
       if (value[2:0] <= LinkDisabled) sample_link(FromRegister, p, ikr_link_state_e'(value[2:0]));
       contained[p] = value[5];
