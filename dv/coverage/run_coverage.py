@@ -410,6 +410,8 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--report-only", action="store_true",
+                        help="report the runs of the last run in the build folder again")
     args = parser.parse_args()
     started = time.time()
     for folder in ("obj", "logs", "data"):
@@ -533,7 +535,26 @@ def report(args, out):
         else:
             runnable.append(test)
 
-    results, compiled_files, failures = run_all(args, runnable, out)
+    results_path = os.path.join(args.build, "results.json")
+    if args.report_only:
+        # The runs of the last full run in this folder, reported again
+        try:
+            with open(results_path) as handle:
+                saved = json.load(handle)
+        except (OSError, ValueError) as error:
+            out(f"no results of an earlier run: {error}")
+            return 1
+        by_label = {label_of(test): test for test in runnable}
+        results = [(by_label[label], passed, data) for label, passed, data in saved["runs"]
+                   if label in by_label]
+        compiled_files = set(saved["compiled_files"])
+        failures = saved["failures"]
+        out(f"report of the runs in {results_path}, {failures} failures there")
+    else:
+        results, compiled_files, failures = run_all(args, runnable, out)
+        with open(results_path, "w") as handle:
+            json.dump({"runs": [(label_of(test), passed, data) for test, passed, data in results],
+                       "compiled_files": sorted(compiled_files), "failures": failures}, handle)
     data_files = sorted(data_path for _, passed, data_path in results if passed)
     passed_names = {test["name"] for test, passed, _ in results if passed}
     if not data_files:
