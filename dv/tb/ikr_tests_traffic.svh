@@ -269,20 +269,27 @@ class ikr_tests_traffic;
   // ---------------------------------------------------------------------------
   // Closed-loop traffic
   // ---------------------------------------------------------------------------
-  function int unsigned host_pending(int port, bit write);
+  // Every request ahead of the first open one is done, so counting starts there. The request just
+  // ahead of it is kept, because a list emptied by a restart and filled again no longer holds it.
+  int unsigned open_from[PortCount][4];
+  ikr_host_request open_mark[PortCount][4];
+
+  function int unsigned count_open(ref ikr_host_request requests[$], ref int unsigned first,
+                                   ref ikr_host_request mark);
     int unsigned count;
-    if (write) begin
-      for (int i = 0; i < sb.host_writes[port].size(); i++)
-      if (!sb.host_writes[port][i].transfer.done) count++;
-      for (int i = 0; i < sb.config_writes[port].size(); i++)
-      if (!sb.config_writes[port][i].transfer.done) count++;
-    end else begin
-      for (int i = 0; i < sb.host_reads[port].size(); i++)
-      if (!sb.host_reads[port][i].transfer.done) count++;
-      for (int i = 0; i < sb.config_reads[port].size(); i++)
-      if (!sb.config_reads[port][i].transfer.done) count++;
-    end
+    if (first > requests.size() || (first != 0 && requests[first-1] != mark)) first = 0;
+    while (first < requests.size() && requests[first].transfer.done) first++;
+    if (first != 0) mark = requests[first-1];
+    for (int unsigned i = first; i < requests.size(); i++) if (!requests[i].transfer.done) count++;
     return count;
+  endfunction
+
+  function int unsigned host_pending(int port, bit write);
+    if (write)
+      return count_open(sb.host_writes[port], open_from[port][0], open_mark[port][0]) +
+          count_open(sb.config_writes[port], open_from[port][1], open_mark[port][1]);
+    return count_open(sb.host_reads[port], open_from[port][2], open_mark[port][2]) +
+        count_open(sb.config_reads[port], open_from[port][3], open_mark[port][3]);
   endfunction
 
   function int unsigned dma_writes_pending(int port);
