@@ -32,8 +32,12 @@ VERILATOR_OPTIONS = [
     "-Wno-fatal",
 ]
 
-# Runs known to take long are started first, so they do not finish last
-TIMES_FILE = "run_times.json"
+# Runs known to take long are started first, so they do not finish last. Each run writes its
+# times to the build folder, and a clean clone takes the committed copy of an earlier run's times.
+TIMES_FILE = "run_times.txt"
+COMMITTED_TIMES = os.path.join("dv", "coverage", TIMES_FILE)
+TIMES_HEADER = ("# Seconds of each coverage run, written by dv/coverage/run_coverage.py "
+                "to order the runs\n")
 
 
 class ReportError(Exception):
@@ -393,12 +397,25 @@ def plan_report(plan_path, bins, waivers, passed_names, listed, out):
     return failing
 
 
-def load_times(path):
-    try:
+def load_times(paths):
+    for path in paths:
+        if not os.path.exists(path):
+            continue
+        times = {}
         with open(path) as handle:
-            return json.load(handle)
-    except (OSError, ValueError):
-        return {}
+            for raw in handle:
+                words = raw.split()
+                if len(words) == 2 and not raw.startswith("#") and words[1].isdigit():
+                    times[words[0]] = int(words[1])
+        return times
+    return {}
+
+
+def save_times(path, times):
+    with open(path, "w") as handle:
+        handle.write(TIMES_HEADER)
+        for label in sorted(times, key=lambda name: (-times[name], name)):
+            handle.write(f"{label} {times[label]}\n")
 
 
 def main():
@@ -439,7 +456,7 @@ def run_all(args, runnable, out):
     for test in runnable:
         builds.setdefault(build_key(test), []).append(test)
     times_path = os.path.join(args.build, TIMES_FILE)
-    times = load_times(times_path)
+    times = load_times([times_path, COMMITTED_TIMES])
     results = []
     compiled_files = set()
     failures = 0
@@ -485,7 +502,7 @@ def run_all(args, runnable, out):
     tasks = [(expected(label_of(test)), "run", test) for test in top_tests]
     for key, tests in builds.items():
         if key not in TOP_BUILDS:
-            tasks.append((sum(expected(label_of(t)) for t in tests) + expected(f"build {key}"),
+            tasks.append((sum(expected(label_of(t)) for t in tests) + expected(f"build:{key}"),
                           "unit", (key, tests)))
     tasks.sort(key=lambda task: -task[0])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -501,12 +518,11 @@ def run_all(args, runnable, out):
                 finished(future.result())
                 continue
             result, runs = future.result()
-            times[f"build {item[0]}"] = round(result[4])
+            times[f"build:{item[0]}"] = round(result[4])
             if built(result, item[1]):
                 for run_result in runs:
                     finished(run_result)
-    with open(times_path, "w") as handle:
-        json.dump(times, handle, indent=0, sort_keys=True)
+    save_times(times_path, times)
     return results, compiled_files, failures
 
 
