@@ -765,6 +765,8 @@ class ikr_scoreboard;
       int unsigned first;
       int unsigned count;
       bit tracked = 0;
+      bit [AddrWidth-1:0] low;
+      ikr_tlp touching[$];
       for (int j = 0; j < dma_reads[port].size(); j++)
       if (dma_reads[port][j] == request) tracked = 1;
       if (!tracked) continue;
@@ -774,6 +776,15 @@ class ikr_scoreboard;
         continue;
       end
       ikr_completer::read_span(request, first, count);
+
+      // Writes that touch the read, in list order, picked once per read instead of once per byte
+      low = request.address + AddrWidth'(first);
+      for (int unsigned w = write_base[port]; w < env.requester[port].writes.size(); w++) begin
+        ikr_tlp write = env.requester[port].writes[w];
+        if (write.address < low + AddrWidth'(count) &&
+            write.address + AddrWidth'(write.payload.size()) > low)
+          touching.push_back(write);
+      end
       for (int unsigned k = 0; k < count; k++) begin
         bit [AddrWidth-1:0] address = request.address + AddrWidth'(first + k);
         bit [7:0] want = epoch_memory[port].exists(
@@ -785,8 +796,8 @@ class ikr_scoreboard;
         bit later_match = 0;
 
         // Every earlier write is seen; a later one may pass the read, as posted writes may
-        for (int unsigned w = write_base[port]; w < env.requester[port].writes.size(); w++) begin
-          ikr_tlp write = env.requester[port].writes[w];
+        foreach (touching[w]) begin
+          ikr_tlp write = touching[w];
           int index = int'(address - write.address);
           if (index < 0 || index >= write.payload.size() || !ikr_completer::byte_enabled(
                   write, index
