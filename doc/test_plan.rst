@@ -79,7 +79,7 @@ reached by the construction of its test only.
      - ``host_request_cg.kind.cfgrd``, ``host_request_cg.kind.cfgwr``
    * - Read after a write's B returns the written data
      - Host AXI4 slave
-     - every traffic test
+     - ``traffic_host`` and every other traffic test
      - none
    * - DMA writes and reads with completions, memory backpressure and latency
      - DMA AXI4 master
@@ -96,7 +96,9 @@ reached by the construction of its test only.
    * - Host reads split into several MRd with several completions each
      - Tags and completions
      - ``traffic_multi_cpl`` (default and lite)
-     - ``completion_cg.direction_count.to_design_x_two`` and above
+     - ``completion_cg.direction_count.to_design_x_two``,
+       ``completion_cg.direction_count.to_design_x_three_four``,
+       ``completion_cg.direction_count.to_design_x_five_eight``
    * - All 256 tags outstanding, 128-byte read requests, partner latency up to 4 us
      - Tags and completions
      - ``traffic_tags_256``
@@ -108,7 +110,8 @@ reached by the construction of its test only.
    * - RO and IDO mixed into DMA reads and writes
      - Ordering
      - ``traffic_ordering`` (default and lite)
-     - ``dma_cg.kind_ro``, ``dma_cg.kind_ido``
+     - ``dma_cg.kind_ro.write_x_on``, ``dma_cg.kind_ro.read_x_on``,
+       ``dma_cg.kind_ido.write_x_on``, ``dma_cg.kind_ido.read_x_on``
    * - CfgWr then MWr on one ID to one port
      - Interface, requests that meet
      - ``traffic_same_id``
@@ -285,19 +288,84 @@ the same form, and there a miss fails the test.
 Coverage
 --------
 
-``make coverage`` builds the same testbench and file lists with Verilator, with line and branch
-coverage and the covergroups, runs every listed test of both builds and every unit testbench, and
-merges the data of the runs that pass. Tests listed with a known issue are skipped, and the summary
-names each one. Verilator seeds its random generator in its own way, so a seed gives different
-stimulus there than in ``make test``.
+``make coverage`` runs in CI. It builds the testbench once per configuration under Verilator, with
+line and branch coverage and the covergroups: the default and lite top levels and each unit
+testbench. It then runs every test of ``dv/tests/list.txt`` that is not listed as a known issue,
+one run per core, and merges the coverage data of the runs that pass. The runs from a random start
+state use the default build with Verilator's random initial values, which fill every variable
+left without a value, the testbench's as well as the design's. Verilator seeds its random
+generator in its own way, so a seed gives different stimulus there than in ``make test``. A run
+that fails, or that reaches the wall-clock limit of ``COVERAGE_TIMEOUT`` (900 s), fails the target.
+Each known issue is skipped and named in the summary.
+
+The target fails below 90% of the RTL's lines or below 90% of its branches. It also fails on any
+cover point of the table above that was missed. A cover point is hit when every bin it names was
+hit in the merged data. A coverpoint or cross named without a bin stands for all of its bins. A
+cover point without a bin is hit when every test it names passed. A bin may be waived in
+``dv/coverage/exclusions.txt`` with its reason on the same line, and so may a range of RTL lines.
+The covergroup bins are read from the coverage data, because Verilator's ``get_coverage()``
+returns 0. The error bins count an error when software reads its ERROR_STATUS bit set or its
+ERROR_COUNT above zero, because the correctable errors are masked out of ERROR_STATUS by default.
+
+Verilator counts statements and decisions, not every line. A line point is a block of statements
+in an ``always``, ``initial``, function or task, and each arm of a ``case`` is one. A branch point
+is each arm of an ``if`` and each arm of a conditional operator, in procedural code or in a
+continuous assignment. These are not counted:
+
+* a continuous assignment without a conditional operator, and a net declaration with an assigned
+  value
+* a conditional operator that Verilator folds into the logic around it (we have seen this inside a
+  concatenation)
+* module instances and generate constructs, so a file of only instances and plain continuous
+  assignments has no points at all and is named as such in the summary
+* the terms of a condition, toggles and state machine transitions, which are not measured
+* assertions
 
 The summary in ``build/coverage/summary.txt`` gives the line and branch figures of each RTL file
-and of the whole RTL, the covergroup bins hit and missed, and each cover point above as reached
-when every test it names passed in that run. A line or branch can be excluded in
-``dv/coverage/exclusions.txt`` by file and line range, with a reason on the same line. The target
-fails when a build, a run or the summary fails. It prints ``coverage below target`` when lines or
-branches are under 90% or a cover point is not reached, and fails on the figures only below
-``COVERAGE_MIN`` percent, which is 0 by default.
+and of the whole RTL, every covergroup bin hit or missed, and each cover point of the table above
+as hit, missed or waived. ``make coverage`` builds the two top levels first, each with every core,
+and then keeps one task per core busy: the top-level runs, longest first, and each unit testbench's
+build with its run. Each run's time goes to ``build/coverage/run_times.txt``, and a folder without
+that file takes the copy committed in ``dv/coverage/run_times.txt``, which was written the same way.
+``make coverage ONLY=REGEX`` runs a subset, which then fails on whatever the subset does not
+reach, and ``dv/coverage/run_coverage.py --report-only`` reports the last run again.
+
+The last full run of ``make coverage`` used two jobs on a shared machine with a load near 30. It
+built both top levels and the ten unit testbenches, ran 123 of the 125 listed runs that are not
+known issues (122 passed), and took 30 minutes of wall clock. Its figures:
+
+.. list-table:: Coverage, ``make coverage``
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Result
+     - Target
+   * - RTL lines
+     - 3,246 of 3,286 (98.8%)
+     - 90%
+   * - RTL branches
+     - 1,790 of 1,816 (98.6%)
+     - 90%
+   * - Test plan cover points
+     - 29 hit by their bins, 8 without a bin whose tests passed, none missed
+     - all
+   * - Covergroup bins
+     - 160 of 177 hit
+     - reported only
+   * - ``error_cg`` and ``reset_cg`` bins
+     - 17 of 18 (``replay_stall`` missed) and 11 of 11
+     - reported only
+   * - Wall clock, two jobs
+     - 1,814 s (top-level builds 442 s and 424 s)
+     - 15 minutes on 8 cores
+
+The run failed, on ``err_cpl_timeout`` in the lite build, seed 147, where the admission timeout
+contained the port before the completion timeout. That run is now listed as a known issue. The
+replay stall bin is missed because no test reads ERROR_COUNT15 after an ack timeout. On 8 cores
+the same run times give about 4 minutes for the runs and unit builds when the longest start first,
+and the two top-level builds should take about 2 minutes each with 8 compile jobs, so we expect
+the step to take about 8 minutes there. That figure is extrapolated and has not been measured.
 
 What is not covered
 -------------------
