@@ -331,8 +331,8 @@ that file takes the copy committed in ``dv/coverage/run_times.txt``, which was w
 reach, and ``dv/coverage/run_coverage.py --report-only`` reports the last run again.
 
 The last full run of ``make coverage`` used two jobs on a shared machine with a load near 30. It
-built both top levels and the ten unit testbenches, ran 123 of the 125 listed runs that are not
-known issues (122 passed), and took 30 minutes of wall clock. Its figures:
+built both top levels and the ten unit testbenches, ran the 123 listed runs that were not known
+issues then (122 passed), and took 30 minutes of wall clock. Its figures:
 
 .. list-table:: Coverage, ``make coverage``
    :header-rows: 1
