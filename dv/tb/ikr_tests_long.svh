@@ -2,7 +2,7 @@
 
 // Port numbers are ints used as indices, so their upper bits go unread.
 // verilator lint_off UNUSEDSIGNAL
-class ikr_tests_long extends ikr_tests_review;
+class ikr_tests_long extends ikr_tests_coverage;
   localparam int unsigned FlitGoal = 100000;  // payload flits per port and direction
   localparam int unsigned EpochCycles = 20000;
   localparam int unsigned EpochLimit = 400;

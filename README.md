@@ -61,7 +61,9 @@ at once (`make test`).
 | The same with 32 reads and 512 beats outstanding on the port | 880 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
 | Other port's throughput over 12,000 cycles from the error, relative to before | at least 97.6% on every passing seed, 85.2% on a frozen-ack seed (known issue) | 95% | `make test ONLY='^(err_\|review_contain_)'` |
 | Use case 1, mixed traffic through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
-| RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
+| RTL line and branch coverage under Verilator, all passing runs | 98.8% and 98.6% | 90% | `make coverage` |
+| Test plan cover points | 29 hit by their bins, 8 without a bin whose tests passed, none missed | all | `make coverage` |
+| Coverage step wall clock, 2 jobs on a shared machine | 30 minutes (extrapolated to about 8 on 8 cores, not measured) | 15 minutes on 8 cores | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay proofs at 3-bit sequence numbers | all proved, unbounded, but the ack timer resend bound (see known issues) | | `make formal` |
 | Receive credit place invariant, posted and non-posted headers, and TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
@@ -99,12 +101,17 @@ make ci
 This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and three runs from a random
-start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation) and `mutants` (the thirty
-deliberate test bugs of `dv/mutants/table.tsv`). Outside CI, `make regress` runs every random test
-of both builds on new seeds (see below), `make coverage` measures line, branch
-and covergroup coverage under Verilator, `make model` runs the replay protocol models, `make synth`
-synthesizes and times the full design and `make pnr` lays out one unit. Which tool runs each step is
-in `tools/README.rst`.
+start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation), `mutants` (the thirty
+deliberate test bugs of `dv/mutants/table.tsv`) and `coverage` (the same tests under Verilator,
+which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
+Outside CI, `make regress` runs every random test of both builds on new seeds (see below),
+`make model` runs the replay protocol models, `make synth` synthesizes and times the
+full design and `make pnr` lays out one unit. Which tool runs each step is in `tools/README.rst`.
+
+Verilator counts statement blocks and the arms of `if`, `case` and conditional operators. Plain
+continuous assignments, module instances and generate constructs are not in the coverage figures,
+and a file of only these is named in the summary as having no points. Condition terms, toggles
+and state machine transitions are not measured. The test plan's Coverage section gives the details.
 
 ## Seed regression
 
@@ -132,8 +139,7 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | Host-to-link payload share of one port with errors is 82.0 to 85.5%, not 84% | The host slave takes a W beat in about 86% of cycles although the testbench offers one every cycle, so the clean share is only 85.5 to 86.0%, and each uncorrectable flit then costs two to three flit slots of new payload. `perf_host_writes_rt8_noisy` is listed as a known issue. |
 | The other port's rate after containment is a coarse check | While either port carries random traffic, two error-free windows of port 1 differ by up to 8.7%, while its rate rises by up to a third once port 0 leaves the shared host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with a steady load on port 1 and nothing else on port 0, measures within 2.7%. A steady load on port 1 in the error tests made `err_link_down` seed 48 and `err_frozen_ack` seed 49 leave host writes without a B (the fault below), so the error tests keep random traffic. |
 | `err_frozen_ack` leaves host writes without a B on some seeds | On seed 406, as on others, writes to the contained port never get a B and the other port drops to 85.2%. Listed as a known issue. |
-| Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
-| Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
+| `fec_single_byte` in the lite build is left out of `make coverage` | Under Verilator's random stream, seed 68 damages only NOP flits downstream on port 0, so the test's check that the port resent something fails. The test passes in the simulator. The check has to depend on a damaged payload flit. It is listed as a known issue until then. |
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
