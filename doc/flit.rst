@@ -275,7 +275,15 @@ the type has a payload. A payload flit can end early only at a TLP boundary. Fro
 there to DW 58 the region is filled with NOP DWs, which are all zero. NOP DWs
 appear nowhere else, so the receiver, on finding a zero type byte where a TLP
 would start, skips the rest of that region and resumes at DW 0 of the next payload
-flit. A payload flit always holds at least one DW of a TLP.
+flit.
+
+A payload flit always holds at least one DW of a TLP, and a slot with nothing to
+send carries a NOP flit. The DWs a payload flit holds may still all be zero. For
+example, when a write ends in a DW whose only enabled byte is zero and that DW
+lands alone in DW 0 of a flit, the rest of that region is NOP DWs and the whole
+TLP region is zero. The flit type tells a payload flit from a NOP flit,
+never the region contents. A payload flit is empty only when no TLP is open at its
+DW 0 and its type byte there is zero, and a transmitter never sends one.
 
 The receiver delineates TLPs by the type byte and, for types with a payload, the
 length field. A type byte other than the eight TLP types below, or a payload
