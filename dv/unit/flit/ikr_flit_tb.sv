@@ -377,6 +377,7 @@ module ikr_flit_tb;
   sent_flit_t sent_flits[$];
   int tx_flits = 0;
   int tx_payload_flits = 0;
+  int tx_zero_payload_flits = 0;
   int tx_nop_flits = 0;
   int tx_training_flits = 0;
   channel_mode_e pending_mode;
@@ -453,6 +454,10 @@ module ikr_flit_tb;
         end
         check(same, "payload flit region equals its replay copy");
         tx_payload_flits++;
+        if (region_zero) begin
+          for (int i = 0; i < 12; i++) if (tx_flit[i] != 0) region_zero = 0;
+          if (region_zero) tx_zero_payload_flits++;
+        end
         if (first_start_cycle < 0) first_start_cycle = cycle - 3;
       end
     end
@@ -1145,6 +1150,29 @@ module ikr_flit_tb;
           if (tx_payload_flits - flits_before == 1) shared++;
         end
         check(shared != 0, "two short requests offered back to back never shared a flit");
+      end
+
+      // A 60-DW write whose last DW is zero leaves that DW alone in the next flit, which is
+      // still a payload flit although its whole region is zero
+      begin
+        automatic int flits_before = tx_payload_flits;
+        automatic int zero_before = tx_zero_payload_flits;
+        automatic int payload_dwords = FlitTlpDwords - 2;
+        tlp = new();
+        tlp.randomize_tlp(100);
+        tlp.header.address[63:32] = '0;
+        tlp.header.length = 10'(payload_dwords);
+        tlp.payload = new[4 * payload_dwords];
+        foreach (tlp.payload[i]) begin
+          tlp.payload[i] = (i < 4 * (payload_dwords - 1)) ? 8'($urandom_range(255, 1)) : 8'h00;
+        end
+        tlp.encode_wire();
+        source_queue.push_back(tlp);
+        wait_drained("write ending alone in a flit");
+        check(tx_payload_flits - flits_before == 2, $sformatf(
+              "60-DW write took %0d payload flits", tx_payload_flits - flits_before));
+        check(tx_zero_payload_flits - zero_before == 1,
+              "last zero DW of a write sent alone in a payload flit with a zero region");
       end
       header_gap_percent = 30;
     end
