@@ -82,7 +82,7 @@ acked.
    * - Selective NAK of x whose NAKed flag is set, or go-back-N NAK of x
      - Go back from x. The resend pointer is set to x, and the NAKed flags and requests of x to S - 1 are cleared.
    * - Ack timer expires
-     - Go back from A, as above.
+     - Go back from A, as above, also when a go-back NAK is taken in the same cycle.
    * - Ack moves A past the resend pointer
      - The pointer moves to A, or stops when A = S.
    * - Flit boundary

@@ -307,6 +307,7 @@ module ikr_replay_transmit
       ram_read_data[BeatWidth-1:0];
 
   // Go-back-N pointer
+  logic restart_from_oldest;
   logic restart;
   seq_t restart_sequence;
   logic pointer_step;
@@ -314,8 +315,12 @@ module ikr_replay_transmit
   logic active_base;
   logic pointer_acked;
 
-  assign restart = nak_go_back || ack_timer_expired || (recovery_exit && (unacked != '0));
-  assign restart_sequence = nak_go_back ? nak_sequence : oldest;
+  // A timer expiry or recovery exit in the cycle of a go-back NAK goes back from A, which also
+  // covers the NAKed flit; going back from the NAK alone would leave the flits before it waiting
+  // for another full ack timeout.
+  assign restart_from_oldest = ack_timer_expired || (recovery_exit && (unacked != '0));
+  assign restart = nak_go_back || restart_from_oldest;
+  assign restart_sequence = (nak_go_back && !restart_from_oldest) ? nak_sequence : oldest;
   assign pointer_step = resend_start && !candidate_from_request;
 
   always_comb begin
