@@ -199,12 +199,7 @@ Receive pipeline
 ----------------
 
 The replay engine sees a checked flit as a two-cycle burst of 1024-bit beats.
-The receive half takes the burst, the flit type, sequence and CRC result, link_up
-and recovery_exit from a register stage, so its C0 is the cycle after the first
-beat reaches the engine and the hold buffer write data comes from a flop. The
-transmit half reads the ack and NAK of the same flit a cycle earlier. The two
-halves share no state, so this skew changes none of the rules below. Every
-register below is read at the start of a cycle and written at its end.
+Every register below is read at the start of a cycle and written at its end.
 
 .. list-table::
    :header-rows: 1

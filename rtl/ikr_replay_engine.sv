@@ -1,8 +1,7 @@
 // Replay engine of one port: the transmit half keeps unacked flits and resends them, the receive
 // half orders received flits through the hold buffer and chooses the ack and NAK to return.
 // Both halves read the link control of every good received flit, the transmit half for its ack
-// and NAK and the receive half for the sequence. The receive half takes the flit and link state
-// one cycle late from a register stage, so the hold buffer's write data leaves a flop.
+// and NAK and the receive half for the sequence.
 module ikr_replay_engine
   import ikr_pkg::*;
 #(
@@ -53,44 +52,6 @@ module ikr_replay_engine
   logic nak_accepted;
   logic ack_timer_expired;
 
-  // Receive stage
-  // The hold buffer macros take the flit data from this register rather than from the ports,
-  // because a port path straight into a macro pin misses hold by more than buffers can mend.
-  logic staged_link_up;
-  logic staged_recovery_exit;
-  logic staged_valid;
-  logic staged_half;
-  logic staged_good;
-  ikr_flit_type_e staged_type;
-  logic [SeqWidth-1:0] staged_sequence;
-  logic [WideWidth-1:0] staged_data;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      staged_link_up       <= 1'b0;
-      staged_recovery_exit <= 1'b0;
-      staged_valid         <= 1'b0;
-      staged_half          <= 1'b0;
-      staged_good          <= 1'b0;
-      staged_type          <= FlitNop;
-      staged_sequence      <= '0;
-    end else begin
-      staged_link_up       <= link_up;
-      staged_recovery_exit <= recovery_exit;
-      staged_valid         <= flit_valid;
-      staged_half          <= flit_half;
-      staged_good          <= flit_good;
-      staged_type          <= flit_control.flit_type;
-      staged_sequence      <= flit_control.sequence_number;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flit_valid) begin
-      staged_data <= flit_data;
-    end
-  end
-
   ikr_replay_transmit #(
       .Cfg(Cfg)
   ) u_transmit (
@@ -129,14 +90,14 @@ module ikr_replay_engine
       .clk               (clk),
       .rst_n             (rst_n),
       .nak_timeout       (control.nak_timeout),
-      .link_up           (staged_link_up),
-      .recovery_exit     (staged_recovery_exit),
-      .flit_valid        (staged_valid),
-      .flit_half         (staged_half),
-      .flit_data         (staged_data),
-      .flit_type         (staged_type),
-      .flit_sequence     (staged_sequence),
-      .flit_good         (staged_good),
+      .link_up           (link_up),
+      .recovery_exit     (recovery_exit),
+      .flit_valid        (flit_valid),
+      .flit_half         (flit_half),
+      .flit_data         (flit_data),
+      .flit_type         (flit_control.flit_type),
+      .flit_sequence     (flit_control.sequence_number),
+      .flit_good         (flit_good),
       .control_ack       (control_ack),
       .control_nak_kind  (control_nak_kind),
       .control_nak_offset(control_nak_offset),

@@ -51,7 +51,7 @@ at once (`make test`).
 | Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host | 88.3 to 88.5% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
 | The same at the 100-flit round trip, link to host | 39.3 to 41.0% | reported only | `make test ONLY='^perf_writes_rt100_noisy$'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
-| Idle-link posted write, last received PIPE beat to AXI AW | 15 cycles | 40 | `make test ONLY='^perf_latency$'` |
+| Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
 | Last outstanding response after containment | at most 1,271 cycles | 2,000 | `make test ONLY='^err_'` |
 | The same with 32 reads and 512 beats outstanding on the port | 705 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
 | Other port's throughput during containment | at least 99.3% | 95% | `make test ONLY='^err_'` |
@@ -63,7 +63,7 @@ at once (`make test`).
 | Full design size | 823,491 cells, 201,400 um², 384 macros | | `make synth` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`. The synthesis
-figures were taken on an earlier revision of the RTL with the same receive register stage of the
+figures were taken on an earlier revision of the RTL that had a receive register stage in the
 replay engine, and `syn/README.rst` gives the layout results.
 
 ## Layout
@@ -102,9 +102,8 @@ in `tools/README.rst`.
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). |
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
-| `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). The register stage in front of the hold buffer gives the hold buffer its write data from a flop, but in the last trial hold repair still stopped at its limit on the port paths into that stage. No other unit has been laid out, and no routed netlist has been simulated from X. |
+| `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and is not used. No other unit has been laid out, and no routed netlist has been simulated from X. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
-| `err_cpl_timeout` seed 47 and lite `fec_single_byte` seed 68 fail | Both are races in the tests that the one-cycle receive register stage exposed. The first issues check reads outside its read window, so the port's 32 read slots fill and the admission timeout contains the port before the completion timeout is due. The second damages every third flit, which under go-back-N can hit every resend of one flit, so the link stalls until credit starvation contains the port. Both tests pass with and without the stage once the check reads keep to the window and only first copies are damaged. |
 | Few seeds per test | Most tests run on one fixed seed. Small timing changes in the receive path twice turned passing tests into failures (a handshake assertion stricter than the arbiter's rule, and a release held for ever by a completion cut by the link loss, both fixed), so runs over more seeds would likely find more. |
