@@ -48,8 +48,8 @@ at once (`make test`).
 | --- | --- | --- | --- |
 | Posted write payload share, link to host, both ports, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
 | Posted write payload share, host to link, both ports at once | 49.5 to 49.6% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
-| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host | 88.3 to 88.5% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
-| The same at the 100-flit round trip, link to host | 39.3 to 41.0% | reported only | `make test ONLY='^perf_writes_rt100_noisy$'` |
+| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host | 86.1 to 87.3% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
+| The same at the 100-flit round trip, link to host | 37.0 to 39.7% | reported only | `make test ONLY='^perf_writes_rt100_noisy$'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
 | Last outstanding response after containment | at most 1,271 cycles | 2,000 | `make test ONLY='^err_'` |
