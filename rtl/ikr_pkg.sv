@@ -112,52 +112,23 @@ package ikr_pkg;
   };
 
   // FEC and selective replay left out; the hold buffer becomes a two-flit FIFO
-  localparam ikr_cfg_t IkrLiteCfg = '{
-      fec_enable: 1'b0,
-      selective_replay: 1'b0,
-      replay_depth: 128,
-      hold_depth: 2,
-      tag_count: 256,
-      tx_p_headers: 32,
-      tx_np_headers: 32,
-      tx_cpl_headers: 64,
-      rx_p_headers: 64,
-      rx_np_headers: 32,
-      tx_p_payload_bytes: 8192,
-      tx_cpl_payload_bytes: 32768,
-      rx_p_payload_bytes: 32768,
-      cpl_buffer_bytes: 32768,
-      host_reads: 64,
-      host_reads_per_port: 32,
-      host_beats_per_port: 512,
-      host_writes_per_port: 64,
-      dma_reads: 128,
-      dma_writes: 64
-  };
+  function automatic ikr_cfg_t ikr_lite_cfg(ikr_cfg_t base);
+    ikr_cfg_t cfg = base;
+    cfg.fec_enable = 1'b0;
+    cfg.selective_replay = 1'b0;
+    cfg.hold_depth = 2;
+    return cfg;
+  endfunction
 
   // Layout build: one port with a reduced replay depth
-  localparam ikr_cfg_t IkrLayoutCfg = '{
-      fec_enable: 1'b1,
-      selective_replay: 1'b1,
-      replay_depth: 32,
-      hold_depth: 32,
-      tag_count: 256,
-      tx_p_headers: 32,
-      tx_np_headers: 32,
-      tx_cpl_headers: 64,
-      rx_p_headers: 64,
-      rx_np_headers: 32,
-      tx_p_payload_bytes: 8192,
-      tx_cpl_payload_bytes: 32768,
-      rx_p_payload_bytes: 32768,
-      cpl_buffer_bytes: 32768,
-      host_reads: 64,
-      host_reads_per_port: 32,
-      host_beats_per_port: 512,
-      host_writes_per_port: 64,
-      dma_reads: 128,
-      dma_writes: 64
-  };
+  function automatic ikr_cfg_t ikr_layout_cfg(ikr_cfg_t base);
+    ikr_cfg_t cfg = base;
+    cfg.replay_depth = 32;
+    return cfg;
+  endfunction
+
+  localparam ikr_cfg_t IkrLiteCfg = ikr_lite_cfg(IkrDefaultCfg);
+  localparam ikr_cfg_t IkrLayoutCfg = ikr_layout_cfg(IkrDefaultCfg);
 
   // ---------------------------------------------------------------------------
   // AXI4
