@@ -46,7 +46,10 @@ module ikr_rx_checker
     output ikr_error_report_t report
 );
 
-  localparam int unsigned BeatDepth = 4;
+  // Three wide beats stay under the 4,096-bit limit for flop arrays. A beat that arrives with
+  // its header waits three cycles for the route, so a TLP that follows its predecessor's last
+  // beat closely can lose one cycle here, well inside the unpacker's margin over the link rate.
+  localparam int unsigned BeatDepth = 3;
   localparam int unsigned RouteDepth = 4;
   localparam int unsigned MaxLength = MaxPayloadBytes / 4;
   localparam int unsigned DwordsPer4k = 1024;
