@@ -106,7 +106,7 @@ module ikr_fifo #(
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && !push_ready |-> !push);
   count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CountWidth'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= Depth);
   head_matches_count :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count != '0));
   storage_pointers_match :
