@@ -15,10 +15,10 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT  ?= medium
 SYNTH_MEMORY_BITS ?= 4096
 
-# Synthesis of one block: $(call synthesize,top,file list,output folder)
+# Synthesis of one block: $(call synthesize,top,file list,output folder,more words)
 synthesize = $(SYNTHESIS) tools/synth.tcl top=$(1) filelist=$(2) out=$(3) \
   sdc=syn/ikr_synth.sdc libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" threads=$(SYNTH_THREADS) \
-  effort=$(SYNTH_EFFORT) memory_bits=$(SYNTH_MEMORY_BITS) > $(3).log 2>&1 \
+  effort=$(SYNTH_EFFORT) memory_bits=$(SYNTH_MEMORY_BITS) $(4) > $(3).log 2>&1 \
   || { tail -n 30 $(3).log; echo "synthesis of $(1) failed, log in $(3).log"; exit 1; }
 
 # Timing of a synthesized block with fan-out buffers: $(call synth_timing,top,output folder)
@@ -36,12 +36,13 @@ synth-files:
 synth: tools-check-synth synth-files
 	@mkdir -p $(BUILD)/synth
 	@echo "synth ikr_top"
-	@$(call synthesize,ikr_top,syn/ikr_layout.f,$(BUILD)/synth/ikr_top)
+	@$(call synthesize,ikr_top,syn/ikr_layout.f,$(BUILD)/synth/ikr_top,units=1)
+	@python3 syn/ikr_units.py $(BUILD)/synth/ikr_top/ikr_top.v > $(BUILD)/synth/ikr_top/size.rpt
 	@$(call synth_timing,ikr_top,$(BUILD)/synth/ikr_top)
 	@cat $(BUILD)/synth/ikr_top/summary.rpt $(BUILD)/synth/ikr_top/timing.rpt
 	@grep -q '^worst_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
 	  || { echo "no slack in timing.rpt"; exit 1; }
-	@cat $(BUILD)/synth/ikr_top/units.rpt
+	@cat $(BUILD)/synth/ikr_top/units.rpt $(BUILD)/synth/ikr_top/size.rpt
 
 # Place and route of one block under the stock flow, then equivalence of the routed netlist
 # The port clock of the constraints follows the clock tree from the floorplan hook on.
@@ -89,3 +90,41 @@ pnr: tools-check-pnr synth-files
 	  /^equivalence exit / { if ($$3 != 0) bad = 1; seen++ } \
 	  END { if (seen != 7 || bad) { print "layout sign-off failed"; exit 1 } }' \
 	  $(PNR_REPORTS)/ikr_signoff.rpt
+
+# Gate-level runs of the netlist of make synth, with the PDK's cell models and without their
+# timing checks; the memories run on the project's own macro models
+GATE_DIR     = $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/synth/ikr_top/ikr_top.v
+GATE_CELLS   = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_TEST    ?= traffic_host
+GATE_SEED    ?= 21
+GATE_SIM     = $(SIMULATOR) sim --timescale 1ns/1ps -nospecify -f dv/gate/files.f $(GATE_CELLS) \
+  $(GATE_DIR)/ikr_top_netlist.v
+
+.PHONY: gate-netlist gate-reset gate-traffic
+
+gate-netlist: tools-check-test
+	@test -f $(GATE_NETLIST) || { echo "missing netlist $(GATE_NETLIST): run make synth first"; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "missing cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@sed '0,/^module ikr_top(/s//module ikr_top_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/ikr_top_netlist.v
+	@grep -q '^module ikr_top_netlist(' $(GATE_DIR)/ikr_top_netlist.v \
+	  || { echo "no module ikr_top in $(GATE_NETLIST)"; exit 1; }
+
+gate-reset: gate-netlist
+	@echo "gate-level reset from X"
+	@$(GATE_SIM) dv/gate/ikr_gate_reset_tb.sv --top ikr_gate_reset_tb > $(GATE_DIR)/reset.log 2>&1 \
+	  || { tail -n 30 $(GATE_DIR)/reset.log; exit 1; }
+	@grep '^MEASURE' $(GATE_DIR)/reset.log
+	@grep -q '^TEST gate_reset PASSED$$' $(GATE_DIR)/reset.log \
+	  || { tail -n 30 $(GATE_DIR)/reset.log; exit 1; }
+	@echo "PASS gate_reset"
+
+gate-traffic: gate-netlist
+	@echo "gate-level $(GATE_TEST), seed $(GATE_SEED)"
+	@$(GATE_SIM) -f dv/tb/files.f --top ikr_tb --seed $(GATE_SEED) +test=$(GATE_TEST) \
+	  > $(GATE_DIR)/$(GATE_TEST).log 2>&1 || { tail -n 30 $(GATE_DIR)/$(GATE_TEST).log; exit 1; }
+	@grep -q '^TEST $(GATE_TEST) PASSED$$' $(GATE_DIR)/$(GATE_TEST).log \
+	  && ! grep -q 'FAILED' $(GATE_DIR)/$(GATE_TEST).log \
+	  || { tail -n 30 $(GATE_DIR)/$(GATE_TEST).log; exit 1; }
+	@echo "PASS $(GATE_TEST) on the netlist"

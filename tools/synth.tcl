@@ -1,5 +1,5 @@
 # gatesyn script: synthesis and timing reports of one block, words NAME=VALUE
-# top filelist sdc out libs lefs defines params threads effort memory_bits
+# top filelist sdc out libs lefs defines params threads effort memory_bits units
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
@@ -12,7 +12,8 @@ foreach name {top filelist sdc out libs} {
     error "synth.tcl: $name= is missing"
   }
 }
-foreach {name default} {lefs {} defines {} params {} threads 4 effort medium memory_bits 4096} {
+foreach {name default} {lefs {} defines {} params {} threads 4 effort medium memory_bits 4096
+    units 0} {
   if {![info exists option($name)]} {
     set option($name) $default
   }
@@ -73,6 +74,11 @@ foreach include $includes {
 foreach param $option(params) {
   lappend read_options -parameter $param
 }
+# With units=1 the units stay as modules only for the report by unit, and optimisation still
+# crosses their borders.
+if {$option(units)} {
+  set_keep_hierarchy -all -across
+}
 read_rtl {*}$read_options $files
 set_memory_limit $option(memory_bits)
 set_thread_count $option(threads)
@@ -81,11 +87,12 @@ read_sdc $option(sdc)
 # Synthesis
 file mkdir $out/stages
 synthesize -effort $option(effort) -stages $out/stages
-write_netlist $out/$option(top).v
+# One flat module whose made-up cell names begin with their unit's path
+write_netlist -flat -paths $out/$option(top).v
 
 # Reports
 # The netlist leaves fan-out buffering to layout, so the paths are timed by the layout tool.
-stat > $out/area.rpt
+stat -flat > $out/area.rpt
 report_memories > $out/memories.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 
