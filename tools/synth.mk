@@ -98,8 +98,9 @@ GATE_NETLIST ?= $(BUILD)/synth/ikr_top/ikr_top.v
 GATE_CELLS   = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GATE_TEST    ?= traffic_host
 GATE_SEED    ?= 21
-GATE_SIM     = $(SIMULATOR) sim --timescale 1ns/1ps -nospecify -f dv/gate/files.f $(GATE_CELLS) \
-  $(GATE_DIR)/ikr_top_netlist.v
+GATE_THREADS ?= 1
+GATE_SIM     = $(SIMULATOR) sim --timescale 1ns/1ps --threads $(GATE_THREADS) -nospecify \
+  -f dv/gate/files.f $(GATE_CELLS) $(GATE_DIR)/ikr_top_netlist.v
 
 .PHONY: gate-netlist gate-reset gate-traffic
 
