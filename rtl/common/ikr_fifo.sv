@@ -25,7 +25,17 @@ module ikr_fifo #(
   localparam int unsigned StorageDepth = (Depth > 1) ? Depth - 1 : 1;
   localparam int unsigned PointerWidth = (StorageDepth > 1) ? $clog2(StorageDepth) : 1;
 
-  // Packed, so that synthesis keeps it as registers whatever its size
+  localparam int unsigned ItemBits = $bits(item_t);
+  localparam int unsigned FlopMaxBits = 4096;
+
+  // A larger queue is a buffer and belongs in a RAM FIFO behind the RAM wrapper
+  if (ItemBits * Depth > FlopMaxBits) begin : g_too_large
+    $error(
+        "ikr_fifo: %0d items of %0d bits exceed %0d bits of flops", Depth, ItemBits, FlopMaxBits
+    );
+  end
+
+  // Packed, so that synthesis keeps it as registers
   item_t [StorageDepth-1:0] storage;
   item_t head;
   logic head_valid;
