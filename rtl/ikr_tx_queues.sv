@@ -88,13 +88,33 @@ module ikr_tx_queues
 
   assign p_hdr_bucket = host_p_hdr.requester_id[BucketWidth-1:0];
 
+  // Counts plus one come from the counters alone, so the late push only selects between them.
+  // The push comes from the host bridge across the die, and an increment behind it misses the clock.
+  logic [TxStampWidth-1:0] p_entered_total_next;
+  logic [BucketCount-1:0][TxStampWidth-1:0] p_entered_bucket_next;
+  logic [BucketCount-1:0] p_bucket_push;
+
+  always_comb begin
+    p_entered_total_next = p_entered_total + 1'b1;
+    for (int unsigned bucket = 0; bucket < BucketCount; bucket++) begin
+      p_entered_bucket_next[bucket] = p_entered_bucket[bucket] + 1'b1;
+      p_bucket_push[bucket] = p_hdr_push && (p_hdr_bucket == BucketWidth'(bucket));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p_entered_total  <= '0;
       p_entered_bucket <= '0;
-    end else if (p_hdr_push) begin
-      p_entered_total <= p_entered_total + 1'b1;
-      p_entered_bucket[p_hdr_bucket] <= p_entered_bucket[p_hdr_bucket] + 1'b1;
+    end else begin
+      if (p_hdr_push) begin
+        p_entered_total <= p_entered_total_next;
+      end
+      for (int unsigned bucket = 0; bucket < BucketCount; bucket++) begin
+        if (p_bucket_push[bucket]) begin
+          p_entered_bucket[bucket] <= p_entered_bucket_next[bucket];
+        end
+      end
     end
   end
 
@@ -103,10 +123,10 @@ module ikr_tx_queues
   logic [TxStampWidth-1:0] stamp_total;
 
   always_comb begin
-    stamp_total = p_entered_total + TxStampWidth'(p_hdr_push);
+    stamp_total = p_hdr_push ? p_entered_total_next : p_entered_total;
     for (int unsigned bucket = 0; bucket < BucketCount; bucket++) begin
-      stamp_bucket[bucket] = p_entered_bucket[bucket]
-          + TxStampWidth'(p_hdr_push && (p_hdr_bucket == BucketWidth'(bucket)));
+      stamp_bucket[bucket] = p_bucket_push[bucket] ? p_entered_bucket_next[bucket]
+          : p_entered_bucket[bucket];
     end
   end
 
