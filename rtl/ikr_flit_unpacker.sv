@@ -235,8 +235,11 @@ module ikr_flit_unpacker
   logic report_malformed;
   logic [HeaderWidth-1:0] header_wire;
 
-  assign header_look = (remaining_after_beat == '0) && (beat_emit || (remaining == '0));
-  assign header_position = after_beat;
+  // The next header starts where the remaining payload ends, so its position comes from flops
+  // and the wide header select does not wait for the beat decision.
+  assign header_look = (remaining == '0)
+      || (beat_emit && (remaining <= RemainingWidth'(WideDwords)));
+  assign header_position = base + PositionWidth'(remaining);
   assign header_in_lower = (header_position < PositionWidth'(RegionDwords));
 
   always_comb begin
@@ -365,6 +368,8 @@ module ikr_flit_unpacker
   arrival_into_allocated_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       arrive_valid && !arrive_dropped |-> arrive_slot < SlotIndexWidth'(SlotCount));
+  header_at_payload_end :
+  assert property (@(posedge clk) disable iff (!rst_n) header_look |-> header_position == after_beat);
   fifo_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(header_fill) <= FifoDepth && int'(beat_fill) <= FifoDepth);
