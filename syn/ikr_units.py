@@ -39,6 +39,8 @@ def main():
     parser.add_argument("--groups", type=int, default=30)
     parser.add_argument("--group-bits", type=int, default=1024,
                         help="list register groups of at least this many bits")
+    parser.add_argument("--registers-only", action="store_true",
+                        help="the netlist names only its registers by unit, so leave cells out")
     args = parser.parse_args()
 
     cells = collections.Counter()
@@ -79,12 +81,20 @@ def main():
 
     total_cells = sum(cells.values())
     total_registers = sum(registers.values())
-    print(f"{'unit':<48} {'cells':>9} {'registers':>10} {'latches':>8} {'macros':>7}")
-    for unit in sorted(cells, key=lambda name: -cells[name]):
-        print(f"{unit:<48} {cells[unit]:>9} {registers[unit]:>10} {latches[unit]:>8} "
-              f"{macros[unit]:>7}")
-    print(f"{'total':<48} {total_cells:>9} {total_registers:>10} {sum(latches.values()):>8} "
-          f"{sum(macros.values()):>7}")
+    if args.registers_only:
+        print(f"{'unit':<48} {'registers':>10} {'latches':>8} {'macros':>7}")
+        for unit in sorted(registers, key=lambda name: -registers[name]):
+            print(f"{unit:<48} {registers[unit]:>10} {latches[unit]:>8} {macros[unit]:>7}")
+        print(f"{'total':<48} {total_registers:>10} {sum(latches.values()):>8} "
+              f"{sum(macros.values()):>7}")
+        print(f"cells in all {total_cells}")
+    else:
+        print(f"{'unit':<48} {'cells':>9} {'registers':>10} {'latches':>8} {'macros':>7}")
+        for unit in sorted(cells, key=lambda name: -cells[name]):
+            print(f"{unit:<48} {cells[unit]:>9} {registers[unit]:>10} {latches[unit]:>8} "
+                  f"{macros[unit]:>7}")
+        print(f"{'total':<48} {total_cells:>9} {total_registers:>10} {sum(latches.values()):>8} "
+              f"{sum(macros.values()):>7}")
     print()
     print(f"Register groups of {args.group_bits} bits or more")
     print(f"{'bits':>7}  group")
