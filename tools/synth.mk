@@ -14,6 +14,8 @@ SYNTH_LEFS     = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT  ?= medium
 SYNTH_MEMORY_BITS ?= 4096
+# 1 keeps the units as modules, so that size.rpt counts cells by unit; timing is then worse
+SYNTH_UNITS   ?= 0
 
 # Synthesis of one block: $(call synthesize,top,file list,output folder,more words)
 synthesize = $(SYNTHESIS) tools/synth.tcl top=$(1) filelist=$(2) out=$(3) \
@@ -36,8 +38,9 @@ synth-files:
 synth: tools-check-synth synth-files
 	@mkdir -p $(BUILD)/synth
 	@echo "synth ikr_top"
-	@$(call synthesize,ikr_top,syn/ikr_layout.f,$(BUILD)/synth/ikr_top,units=1)
-	@python3 syn/ikr_units.py $(BUILD)/synth/ikr_top/ikr_top.v > $(BUILD)/synth/ikr_top/size.rpt
+	@$(call synthesize,ikr_top,syn/ikr_layout.f,$(BUILD)/synth/ikr_top,units=$(SYNTH_UNITS))
+	@python3 syn/ikr_units.py $(if $(filter 1,$(SYNTH_UNITS)),,--registers-only) \
+	  $(BUILD)/synth/ikr_top/ikr_top.v > $(BUILD)/synth/ikr_top/size.rpt
 	@$(call synth_timing,ikr_top,$(BUILD)/synth/ikr_top)
 	@cat $(BUILD)/synth/ikr_top/summary.rpt $(BUILD)/synth/ikr_top/timing.rpt
 	@grep -q '^worst_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
