@@ -25,7 +25,9 @@ module ikr_ram_1r1w #(
   if (UseMacros) begin : g_macros
 `ifdef IKR_RAM_MACROS
     // Tile shape
-    localparam int unsigned TileDepth = (Depth > 64) ? 128 : ((Depth > 32) ? 64 : 32);
+    // Deeper arrays take rows of 64-word tiles, because the 128-word macro carries its M4 supply
+    // straps onto the tracks of its pins, and the router cannot reach those pins.
+    localparam int unsigned TileDepth = (Depth > 32) ? 64 : 32;
     localparam int unsigned TileWidth = (TileDepth == 32) ? 46 : 64;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
@@ -57,19 +59,7 @@ module ikr_ram_1r1w #(
     // Tiles
     for (genvar row = 0; row < Rows; row++) begin : g_row
       for (genvar column = 0; column < Columns; column++) begin : g_column
-        if (TileDepth == 128) begin : g_128x64
-          fakeregfile_128x64 u_tile (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (row_read[row]),
-              .wen_in   (row_write[row]),
-              .raddr_in (read_address_full[TileAddrWidth-1:0]),
-              .waddr_in (write_address_full[TileAddrWidth-1:0]),
-              .wdata_in (write_data_padded[column*TileWidth+:TileWidth]),
-              .wmask_in ({TileWidth{1'b1}}),
-              .rdata_out(row_read_data[row][column*TileWidth+:TileWidth])
-          );
-        end else if (TileDepth == 64) begin : g_64x64
+        if (TileDepth == 64) begin : g_64x64
           fakeregfile_64x64 u_tile (
               .rclk     (clk),
               .wclk     (clk),
