@@ -2,8 +2,7 @@
 
 ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIBS     = $(ASAP7_DIR)/lib/NLDM
-SYNTH_MACROS  := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
-                 fakeram7_256x256 fakeram7_64x256
+SYNTH_MACROS  := fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
 SYNTH_CELLS   := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
                  SIMPLE_RVT_SS_nldm_211120.lib.gz
