@@ -112,6 +112,31 @@ foreach unit [lsort [array names unit_paths]] {
   report_checks -path_delay max -to $endpoint >> $out/unit_paths.rpt
 }
 
+# Paths that set the clock before
+# Worst endpoint of each group, matched on its full name
+set watched {
+  unpacker_start_loop {u_unpacker\.(base|shift)\[?}
+  posted_counts {u_tx\.p_entered_}
+  stamped_header_queues {u_tx\.u_(np|cpl)_headers\.}
+}
+set channel [open $out/watched.rpt w]
+foreach {label pattern} $watched {
+  set found 0
+  foreach path $paths {
+    set endpoint [get_full_name [get_property $path endpoint]]
+    if {[regexp $pattern $endpoint]} {
+      puts $channel [format "%-22s %10.1f  %s <- %s" $label [get_property $path slack] $endpoint \
+          [get_full_name [get_property $path startpoint]]]
+      set found 1
+      break
+    }
+  }
+  if {!$found} {
+    puts $channel [format "%-22s %10s" $label "no endpoint"]
+  }
+}
+close $channel
+
 set channel [open $out/timing.rpt w]
 puts $channel "worst_setup_slack [format %.1f $worst_setup]"
 puts $channel "total_negative_slack [format %.1f $negative_total]"
