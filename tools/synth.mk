@@ -44,7 +44,7 @@ synth: tools-check-synth synth-files
 	@cat $(BUILD)/synth/ikr_top/summary.rpt $(BUILD)/synth/ikr_top/timing.rpt
 	@grep -q '^worst_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
 	  || { echo "no slack in timing.rpt"; exit 1; }
-	@cat $(BUILD)/synth/ikr_top/units.rpt $(BUILD)/synth/ikr_top/size.rpt
+	@cat $(BUILD)/synth/ikr_top/watched.rpt $(BUILD)/synth/ikr_top/units.rpt $(BUILD)/synth/ikr_top/size.rpt
 
 # Place and route of one block under the stock flow, then equivalence of the routed netlist
 # The port clock of the constraints follows the clock tree from the floorplan hook on.
