@@ -283,8 +283,12 @@ module ikr_tx_arbiter
       p_left_bucket <= '0;
     end else if (p_pop) begin
       p_left_total <= p_left_total + 1'b1;
-      p_left_bucket[p_head.requester_id[BucketWidth-1:0]] <=
-          p_left_bucket[p_head.requester_id[BucketWidth-1:0]] + 1'b1;
+      // Each bucket increments on its own, so the head's requester ID only selects the enable
+      for (int unsigned bucket = 0; bucket < BucketCount; bucket++) begin
+        if (p_head.requester_id[BucketWidth-1:0] == BucketWidth'(bucket)) begin
+          p_left_bucket[bucket] <= p_left_bucket[bucket] + 1'b1;
+        end
+      end
     end
   end
 
