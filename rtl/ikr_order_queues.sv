@@ -264,11 +264,17 @@ module ikr_order_queues
   // ---------------------------------------------------------------------------
   // Dropped posted writes
   // ---------------------------------------------------------------------------
+  // The drops of both directions are summed in one cycle and counted in the next, because the
+  // receive drop decision and a 32-bit add do not fit one cycle.
+  logic [1:0] dropped_now;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dropped_now <= '0;
       posted_dropped <= '0;
     end else begin
-      posted_dropped <= posted_dropped + 32'(tx_dropped) + 32'(rx_dropped);
+      dropped_now <= tx_dropped + 2'(rx_dropped);
+      posted_dropped <= posted_dropped + 32'(dropped_now);
     end
   end
 
