@@ -34,6 +34,8 @@ module ikr_flit_unpacker
   localparam int unsigned ViewDwords = 2 * RegionDwords;
   localparam int unsigned PositionWidth = $clog2(ViewDwords);
   localparam int unsigned ViewSpan = 2 ** PositionWidth;
+  localparam int unsigned FrameIndexWidth = PositionWidth + 1;
+  localparam int unsigned FrameSpan = 2 ** FrameIndexWidth;
   localparam int unsigned RemainingWidth = $clog2(MaxPayloadBytes / 4 + 1);
   localparam int unsigned MaxPayloadDwords = MaxPayloadBytes / 4;
   localparam int unsigned FifoDepth = 2;
@@ -53,16 +55,20 @@ module ikr_flit_unpacker
 
   // Parser
   logic [PositionWidth-1:0] base;
+  logic [PositionWidth-1:0] frame_base;
   logic [PositionWidth-1:0] position_next;
   logic [RemainingWidth-1:0] remaining;
   logic first_beat;
 
-  // Shift and base come from flops, so the wide selects start early in the cycle
+  // Shift and base come from flops, so the wide selects start early in the cycle. The frame base
+  // is the base counted from slot 0, before a pending shift.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base  <= '0;
+      base <= '0;
+      frame_base <= '0;
       shift <= 1'b0;
     end else begin
+      frame_base <= position_next;
       shift <= (position_next >= PositionWidth'(RegionDwords));
       base     <= (position_next >= PositionWidth'(RegionDwords)) ?
           position_next - PositionWidth'(RegionDwords) : position_next;
@@ -242,9 +248,18 @@ module ikr_flit_unpacker
   assign header_position = base + PositionWidth'(remaining);
   assign header_in_lower = (header_position < PositionWidth'(RegionDwords));
 
+  // The header dwords are taken from all three slots at the frame position, so that the shift
+  // flop, which drives every view select, stays off the start loop.
+  dword_t [FrameSpan-1:0] frame;
+  logic [FrameIndexWidth-1:0] header_frame_position;
+
+  assign frame = {(DwordWidth * (FrameSpan - SlotCount * RegionDwords))'(0), slot_data};
+  assign header_frame_position = FrameIndexWidth'(frame_base)
+      + FrameIndexWidth'(PositionWidth'(remaining));
+
   always_comb begin
     for (int k = 0; k < HeaderDwords; k++) begin
-      header_dwords[k]  = view[header_position+PositionWidth'(k)];
+      header_dwords[k]  = frame[header_frame_position+FrameIndexWidth'(k)];
       header_present[k] = (header_position + PositionWidth'(k)) < view_end;
     end
   end
@@ -370,6 +385,15 @@ module ikr_flit_unpacker
       arrive_valid && !arrive_dropped |-> arrive_slot < SlotIndexWidth'(SlotCount));
   header_at_payload_end :
   assert property (@(posedge clk) disable iff (!rst_n) header_look |-> header_position == after_beat);
+  frame_base_follows_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_base == base + (shift ? PositionWidth'(RegionDwords) : '0));
+  for (genvar k = 0; k < HeaderDwords; k++) begin : g_header_check
+    header_from_view :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        header_look && header_present[k]
+        |-> header_dwords[k] == view[header_position+PositionWidth'(k)]);
+  end
   fifo_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(header_fill) <= FifoDepth && int'(beat_fill) <= FifoDepth);
