@@ -265,16 +265,20 @@ module ikr_order_queues
   // Dropped posted writes
   // ---------------------------------------------------------------------------
   // The drops of both directions are summed in one cycle and counted in the next, because the
-  // receive drop decision and a 32-bit add do not fit one cycle.
-  logic [1:0] dropped_now;
+  // receive drop decision and a 32-bit add do not fit one cycle. The register file reads a copy of
+  // the count, so that the add drives no wire across the die.
+  logic [ 1:0] dropped_now;
+  logic [31:0] dropped_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dropped_now <= '0;
+      dropped_count <= '0;
       posted_dropped <= '0;
     end else begin
       dropped_now <= tx_dropped + 2'(rx_dropped);
-      posted_dropped <= posted_dropped + 32'(dropped_now);
+      dropped_count <= dropped_count + 32'(dropped_now);
+      posted_dropped <= dropped_count;
     end
   end
 
