@@ -100,10 +100,23 @@ module ikr_fifo #(
     end
   end
 
+  // The storage read is a select over the stored items only. A pointer value that reset never
+  // reaches then still reads an item, and the equivalence checker has no unknown to match.
+  item_t stored_item;
+
+  always_comb begin
+    stored_item = storage[0];
+    for (int unsigned index = 1; index < StorageDepth; index++) begin
+      if (read_pointer == PointerWidth'(index)) begin
+        stored_item = storage[index];
+      end
+    end
+  end
+
   // Data registers need no reset
   always_ff @(posedge clk) begin
     if (refill) begin
-      head <= storage[read_pointer];
+      head <= stored_item;
     end else if (bypass) begin
       head <= push_item;
     end
@@ -119,6 +132,9 @@ module ikr_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= Depth);
   head_matches_count :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count != '0));
+  pointers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(read_pointer) < StorageDepth && 32'(write_pointer) < StorageDepth);
   storage_pointers_match :
   assert property (@(posedge clk) disable iff (!rst_n)
       count <= CountWidth'(1) |-> write_pointer == read_pointer);
