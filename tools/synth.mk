@@ -106,13 +106,18 @@ GATE_SIM     = $(SIMULATOR) sim --timescale 1ns/1ps --threads $(GATE_THREADS) -n
 
 .PHONY: gate-netlist gate-reset gate-traffic
 
-gate-netlist: tools-check-test
-	@test -f $(GATE_NETLIST) || { echo "missing netlist $(GATE_NETLIST): run make synth first"; exit 1; }
+gate-netlist: tools-check-test $(GATE_DIR)/ikr_top_netlist.v
 	@test -n "$(GATE_CELLS)" || { echo "missing cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+
+$(GATE_NETLIST):
+	@echo "missing netlist $@: run make synth first"; exit 1
+
+# The renamed copy is made again only when the netlist changes, so that runs can share it
+$(GATE_DIR)/ikr_top_netlist.v: $(GATE_NETLIST)
 	@mkdir -p $(GATE_DIR)
-	@sed '0,/^module ikr_top(/s//module ikr_top_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/ikr_top_netlist.v
-	@grep -q '^module ikr_top_netlist(' $(GATE_DIR)/ikr_top_netlist.v \
-	  || { echo "no module ikr_top in $(GATE_NETLIST)"; exit 1; }
+	@sed '0,/^module ikr_top(/s//module ikr_top_netlist(/' $< > $@.tmp
+	@grep -q '^module ikr_top_netlist(' $@.tmp || { echo "no module ikr_top in $<"; exit 1; }
+	@mv $@.tmp $@
 
 gate-reset: gate-netlist
 	@echo "gate-level reset from X"
