@@ -95,8 +95,6 @@ write_netlist -flat -paths $out/$option(top).v
 stat -flat > $out/area.rpt
 report_memories > $out/memories.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
-# The whole design's latest paths, with the longer wires of the estimate's final check
-report_checks -group_path_count 5 > $out/checks.rpt
 
 # Summary
 set channel [open $out/area.rpt]
