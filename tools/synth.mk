@@ -13,7 +13,7 @@ SYNTH_LEFS     = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT  ?= medium
 SYNTH_MEMORY_BITS ?= 4096
-# 1 keeps the units as modules, so that size.rpt counts cells by unit; timing is then worse
+# 1 keeps the units as modules, so that size.rpt counts cells by unit; its timing is not the figure
 SYNTH_UNITS   ?= 0
 
 # Synthesis of one block: $(call synthesize,top,file list,output folder,more words)
