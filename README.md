@@ -106,6 +106,7 @@ the simulator, and `make pnr` lays out one unit. Which tool runs each step is in
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
 | Full-design setup timing is not met | The RAM wrapper's 64-word tiles, which the router needs, made the die a quarter larger. The synthesis estimate then misses by 133 ps in the 32-bit posted drop count (best -23 ps), and after fan-out buffering one tag tracker path misses by 239.7 ps behind two cells that the buffering left with 2 ns slews (see `syn/README.rst`). |
+| `err_cpl_timeout` fails on seed 401 | Only the admission timeout is raised, not ErrCplTimeout. It fails the same way on the RTL before this revision's timing changes, and the cause is not found yet. It is listed as a known issue in `dv/tests/list.txt`. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
