@@ -25,7 +25,17 @@ module ikr_fifo #(
   localparam int unsigned StorageDepth = (Depth > 1) ? Depth - 1 : 1;
   localparam int unsigned PointerWidth = (StorageDepth > 1) ? $clog2(StorageDepth) : 1;
 
-  // Packed, so that synthesis keeps it as registers whatever its size
+  localparam int unsigned ItemBits = $bits(item_t);
+  localparam int unsigned FlopMaxBits = 4096;
+
+  // A larger queue is a buffer and belongs in a RAM FIFO behind the RAM wrapper
+  if (ItemBits * Depth > FlopMaxBits) begin : g_too_large
+    $error(
+        "ikr_fifo: %0d items of %0d bits exceed %0d bits of flops", Depth, ItemBits, FlopMaxBits
+    );
+  end
+
+  // Packed, so that synthesis keeps it as registers
   item_t [StorageDepth-1:0] storage;
   item_t head;
   logic head_valid;
@@ -90,10 +100,23 @@ module ikr_fifo #(
     end
   end
 
+  // The storage read is a select over the stored items only. A pointer value that reset never
+  // reaches then still reads an item, and the equivalence checker has no unknown to match.
+  item_t stored_item;
+
+  always_comb begin
+    stored_item = storage[0];
+    for (int unsigned index = 1; index < StorageDepth; index++) begin
+      if (read_pointer == PointerWidth'(index)) begin
+        stored_item = storage[index];
+      end
+    end
+  end
+
   // Data registers need no reset
   always_ff @(posedge clk) begin
     if (refill) begin
-      head <= storage[read_pointer];
+      head <= stored_item;
     end else if (bypass) begin
       head <= push_item;
     end
@@ -106,9 +129,12 @@ module ikr_fifo #(
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && !push_ready |-> !push);
   count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CountWidth'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= Depth);
   head_matches_count :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count != '0));
+  pointers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(read_pointer) < StorageDepth && 32'(write_pointer) < StorageDepth);
   storage_pointers_match :
   assert property (@(posedge clk) disable iff (!rst_n)
       count <= CountWidth'(1) |-> write_pointer == read_pointer);

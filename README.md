@@ -68,16 +68,15 @@ at once (`make test`).
 | Replay proofs at 3-bit sequence numbers | all proved, unbounded, but the ack timer resend bound (see known issues) | | `make formal` |
 | Receive credit place invariant, posted and non-posted headers, and TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
 | Tag ownership at 8 tags, transmit ordering table | no counterexample in 22 and 11 cycles | | `make formal` |
-| Full design, slow corner, worst setup slack after fan-out buffering | +216.8 ps, no failing endpoint of 207,316 | no negative slack | `make synth` |
-| The same by the synthesis estimate with wires and clock tree | +10.8 ps, in the unpacker's TLP start loop | no negative slack | `make synth` |
-| Full design size | 823,491 cells, 201,400 um², 384 macros | | `make synth` |
+| Full design, slow corner, worst setup slack after fan-out buffering | -239.7 ps, 18 failing endpoints of 224,692, in one tag tracker | no negative slack | `make synth` |
+| The same by the synthesis estimate with wires and clock tree | -133 ps, in the posted drop count | no negative slack | `make synth` |
+| Full design size | 836,463 cells, 141,995 registers, 256,286 um², 680 macros | | `make synth` |
+| Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, 825 output bits of data still unknown at the end of reset | every one known | `make gate-reset` |
+| Synthesized netlist, top-level test `traffic_host`, seed 21 | passes, 8.5 minutes and 3.0 GB | passes | `make gate-traffic` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
-misses its target fails the test. The ranges cover the listed seeds and, for the tests that pass,
-two to four more. `uc1_long` is listed in `dv/tests/regress.txt`, outside CI, and its runs took
-210 to 237 s each on the shared machine. The synthesis figures were taken on the RTL shortly
-before the receive register stage of the replay engine was taken out again (see the known
-issues), and `syn/README.rst` gives the layout results.
+misses its target fails the test. The synthesis figures are for the RTL of this revision, and
+`syn/README.rst` gives the sizes by unit, the earlier runs and the layout results.
 
 ## Layout
 
@@ -106,7 +105,8 @@ deliberate test bugs of `dv/mutants/table.tsv`) and `coverage` (the same tests u
 which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
 Outside CI, `make regress` runs every random test of both builds on new seeds (see below),
 `make model` runs the replay protocol models, `make synth` synthesizes and times the
-full design and `make pnr` lays out one unit. Which tool runs each step is in `tools/README.rst`.
+full design, `make gate-reset` and `make gate-traffic` run its netlist in the simulator, and
+`make pnr` lays out the units. Which tool runs each step is in `tools/README.rst`.
 
 Verilator counts statement blocks and the arms of `if`, `case` and conditional operators. Plain
 continuous assignments, module instances and generate constructs are not in the coverage figures,
@@ -141,6 +141,8 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | `err_frozen_ack` leaves host writes without a B on some seeds | On seed 406, as on others, writes to the contained port never get a B and the other port drops to 85.2%. Listed as a known issue. |
 | `fec_single_byte` in the lite build is left out of `make coverage` | Under Verilator's random stream, seed 68 damages only NOP flits downstream on port 0, so the test's check that the port resent something fails. The test passes in the simulator. The check has to depend on a damaged payload flit. It is listed as a known issue until then. |
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
+| Full-design setup timing is not met | The RAM wrapper's 64-word tiles, which the router needs, made the die a quarter larger. The synthesis estimate then misses by 133 ps in the 32-bit posted drop count (best -23 ps), and after fan-out buffering one tag tracker path misses by 239.7 ps behind two cells that the buffering left with 2 ns slews (see `syn/README.rst`). |
+| `err_cpl_timeout` fails on seed 401 | Only the admission timeout is raised, not ErrCplTimeout. It fails the same way on the RTL before this revision's timing changes, and the cause is not found yet. It is listed as a known issue in `dv/tests/list.txt`. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). Its two counterexamples are not yet directed tests. |
