@@ -22,10 +22,18 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 6 2
 
 # Slow and fast corners
+# The flow reads the slow corner, and ikr_scenes.tcl adds the fast one, each in a timing mode of
+# its own, after the constraints at every step. CORNERS stays unset, because the flow's corners
+# share one mode.
 export CORNER       = WC
-export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(IKR_SYN_DIR)/ikr_scenes.tcl
+
+# Pins
+# The smallest units have more port bits than their die edge holds at every second track, so
+# pins take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 25

@@ -1,21 +1,24 @@
 # Routed block figures at each corner, run by the flow's run target after finish
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set report [open $::env(REPORTS_DIR)/ikr_signoff.rpt w]
 
-# Slack by corner
-foreach corner $::env(CORNERS) {
+# Slack by corner, each in its own mode
+foreach corner {WC BC} {
+  set_mode $corner
+  set_propagated_clock [all_clocks]
   foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 \
+    set path [lindex [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1 \
         -sort_by_slack] 0]
     if {$path eq ""} {
       error "ikr_signoff: no $check path at corner $corner"
     }
     puts $report "slack $corner $check [format %.1f [get_property $path slack]]"
   }
+  report_checks -scenes $corner -path_delay min_max -group_path_count 5 \
+    > $::env(REPORTS_DIR)/ikr_paths_$corner.rpt
 }
 
 # Unrouted nets
@@ -34,16 +37,15 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "unrouted_nets $unrouted"
 
 # Router violations
-set violations 0
+# The router writes this report even when it is clean, so a missing file is an error.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if {[file exists $drc_file]} {
-  set channel [open $drc_file]
-  foreach line [split [read $channel] \n] {
-    if {[string match "violation type:*" [string trim $line]]} {
-      incr violations
-    }
+set channel [open $drc_file]
+set violations 0
+foreach line [split [read $channel] \n] {
+  if {[string match "violation type:*" [string trim $line]]} {
+    incr violations
   }
-  close $channel
 }
+close $channel
 puts $report "route_violations $violations"
 close $report
