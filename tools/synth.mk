@@ -15,8 +15,8 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT  ?= medium
 SYNTH_MEMORY_BITS ?= 4096
 
-# Synthesis of one block: $(call synthesize,top,file list,output folder)
-synthesize = $(SYNTHESIS) tools/synth.tcl top=$(1) filelist=$(2) out=$(3) \
+# Synthesis of one block: $(call synthesize,top,file list,output folder[,parameters])
+synthesize = $(SYNTHESIS) tools/synth.tcl top=$(1) filelist=$(2) out=$(3) params="$(4)" \
   sdc=syn/ikr_synth.sdc libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" threads=$(SYNTH_THREADS) \
   effort=$(SYNTH_EFFORT) memory_bits=$(SYNTH_MEMORY_BITS) > $(3).log 2>&1 \
   || { tail -n 30 $(3).log; echo "synthesis of $(1) failed, log in $(3).log"; exit 1; }
@@ -43,49 +43,57 @@ synth: tools-check-synth synth-files
 	  || { echo "no slack in timing.rpt"; exit 1; }
 	@cat $(BUILD)/synth/ikr_top/units.rpt
 
-# Place and route of one block under the stock flow, then equivalence of the routed netlist
-# The port clock of the constraints follows the clock tree from the floorplan hook on.
-PNR_BLOCK  ?= ikr_replay_engine
-PNR_DIR     = $(abspath $(BUILD))/pnr/$(PNR_BLOCK)
-PNR_RESULTS = $(PNR_DIR)/orfs/results/asap7/$(PNR_BLOCK)/base
-PNR_REPORTS = $(PNR_DIR)/orfs/reports/asap7/$(PNR_BLOCK)/base
-PNR_FLOW    = POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(PNR_DIR)/orfs OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(JOBS) \
-  IKR_BLOCK=$(PNR_BLOCK) IKR_NETLIST=$(PNR_DIR)/synth/$(PNR_BLOCK).v IKR_SYN_DIR=$(CURDIR)/syn
+# Place and route of each unit under the stock flow, then equivalence of the routed netlist
+# make pnr runs every unit of syn/units.mk in turn and fails if any misses; make pnr-NAME runs
+# one unit (NAME without the ikr_ prefix). The port clocks of the constraints follow the clock
+# tree from the floorplan hook on, in the mode of each corner that syn/ikr_scenes.tcl makes.
+include syn/units.mk
+
+PNR_FLOW = POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(1)/orfs OPENROAD_EXE=$$(command -v $(ROUTER)) \
+  NUM_CORES=$(JOBS) IKR_BLOCK=$(2) IKR_NETLIST=$(1)/synth/$(2).v IKR_SYN_DIR=$(CURDIR)/syn
+pnr_params = $(if $(filter $(1),$(IKR_REDUCED_UNITS)),Cfg=$(IKR_REDUCED_CFG))
 
 .PHONY: pnr
 
 pnr: tools-check-pnr synth-files
+	@failed=; for unit in $(IKR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$${unit#ikr_} || failed="$$failed $$unit"; done; \
+	python3 syn/ikr_pnr_check.py $(IKR_UNITS:%=$(abspath $(BUILD))/pnr/%/signoff.rpt); \
+	test -z "$$failed" || { echo "layout failed:$$failed"; exit 1; }
+
+pnr-%: UNIT = ikr_$*
+pnr-%: DIR = $(abspath $(BUILD))/pnr/ikr_$*
+pnr-%: RESULTS = $(DIR)/orfs/results/asap7/ikr_$*/base
+pnr-%: REPORTS = $(DIR)/orfs/reports/asap7/ikr_$*/base
+pnr-%: tools-check-pnr synth-files
 	@test -f $(FLOW_HOME)/Makefile || { echo "missing flow: FLOW_HOME"; exit 1; }
-	@mkdir -p $(PNR_DIR)
-	@echo "synth $(PNR_BLOCK)"
-	@$(call synthesize,$(PNR_BLOCK),syn/ikr_layout.f,$(PNR_DIR)/synth)
-	@echo "layout $(PNR_BLOCK)"
-	@$(PNR_FLOW) finish \
-	  > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
-	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/ikr_signoff.tcl RUN_LOG_NAME_STEM=ikr_signoff \
-	  > $(PNR_DIR)/signoff.log 2>&1 || { tail -n 30 $(PNR_DIR)/signoff.log; exit 1; }
-	@cat $(PNR_REPORTS)/ikr_signoff.rpt
-	@echo "equivalence $(PNR_BLOCK)"
-	@rm -rf $(PNR_DIR)/eq && mkdir -p $(PNR_DIR)/eq/ref $(PNR_DIR)/eq/net
-	@$(SYNTHESIS) ref --top $(PNR_BLOCK) $(SYNTH_LIBS:%=--lib %) -f syn/ikr_layout.f \
-	  -o $(PNR_DIR)/eq/ref/ref.v --findings $(PNR_DIR)/eq/ref/findings.txt \
-	  > $(PNR_DIR)/eq/ref.log 2>&1 || { tail -n 30 $(PNR_DIR)/eq/ref.log; exit 1; }
-	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq/net/net.v
-	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/eq/stages
+	@rm -rf $(DIR) && mkdir -p $(DIR)
+	@date +%s > $(DIR)/start
+	@echo "synth $(UNIT) $(call pnr_params,$(UNIT))"
+	@$(call synthesize,$(UNIT),syn/ikr_layout.f,$(DIR)/synth,$(call pnr_params,$(UNIT)))
+	@cp $(DIR)/synth/summary.rpt $(DIR)/signoff.rpt
+	@echo "layout $(UNIT)"
+	@$(call PNR_FLOW,$(DIR),$(UNIT)) finish > $(DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(DIR)/flow.log; echo "wall_s $$(( $$(date +%s) - $$(cat $(DIR)/start) ))" >> $(DIR)/signoff.rpt; exit 1; }
+	@$(call PNR_FLOW,$(DIR),$(UNIT)) run RUN_SCRIPT=$(CURDIR)/syn/ikr_signoff.tcl RUN_LOG_NAME_STEM=ikr_signoff \
+	  > $(DIR)/signoff.log 2>&1 || { tail -n 30 $(DIR)/signoff.log; exit 1; }
+	@cat $(REPORTS)/ikr_signoff.rpt >> $(DIR)/signoff.rpt
+	@echo "equivalence $(UNIT)"
+	@mkdir -p $(DIR)/eq/ref $(DIR)/eq/net
+	@$(SYNTHESIS) ref --top $(UNIT) $(addprefix -G ,$(call pnr_params,$(UNIT))) $(SYNTH_LIBS:%=--lib %) \
+	  -f syn/ikr_layout.f -o $(DIR)/eq/ref/ref.v --findings $(DIR)/eq/ref/findings.txt \
+	  > $(DIR)/eq/ref.log 2>&1 || { tail -n 30 $(DIR)/eq/ref.log; exit 1; }
+	@cp $(RESULTS)/6_final.v $(DIR)/eq/net/net.v
+	@cp -r $(DIR)/synth/stages $(DIR)/eq/stages
 	@printf '%s\n' \
 	  "input_paths:" "  - ['ref/ref.v', 'ref/ref.v.boxes']" "  - ['net/net.v', 'ref/ref.v.boxes']" \
-	  "verilog_design1_top: '$(PNR_BLOCK)'" "verilog_design2_top: '$(PNR_BLOCK)'" \
+	  "verilog_design1_top: '$(UNIT)'" "verilog_design2_top: '$(UNIT)'" \
 	  "liberty_files: [$(shell echo $(SYNTH_LIBS) | sed 's/ /, /g')]" \
 	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
 	  "hints: ['stages']" "budget_wall_s: 3600" \
-	  "report_json: 'report.json'" "log_file: 'eqcheck.log'" > $(PNR_DIR)/eq/job.yaml
-	@cd $(PNR_DIR)/eq && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; \
-	  echo "equivalence exit $$?" >> $(PNR_REPORTS)/ikr_signoff.rpt
-	@tail -n 1 $(PNR_REPORTS)/ikr_signoff.rpt
-	@awk '/^slack / { if ($$4 == "" || $$4 < 0) bad = 1; seen++ } \
-	  /^unrouted_nets / { if ($$2 != 0) bad = 1; seen++ } \
-	  /^route_violations / { if ($$2 != 0) bad = 1; seen++ } \
-	  /^equivalence exit / { if ($$3 != 0) bad = 1; seen++ } \
-	  END { if (seen != 7 || bad) { print "layout sign-off failed"; exit 1 } }' \
-	  $(PNR_REPORTS)/ikr_signoff.rpt
+	  "report_json: 'report.json'" "log_file: 'eqcheck.log'" > $(DIR)/eq/job.yaml
+	@cd $(DIR)/eq && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; \
+	  echo "equivalence_exit $$?" >> $(DIR)/signoff.rpt
+	@echo "wall_s $$(( $$(date +%s) - $$(cat $(DIR)/start) ))" >> $(DIR)/signoff.rpt
+	@python3 syn/ikr_pnr_check.py $(DIR)/signoff.rpt
