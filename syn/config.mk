@@ -20,6 +20,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # side gets a channel for the pin escapes; with 2 um the router was left with about 4,000
 # M4 spacing and short violations.
 export MACRO_PLACE_HALO = 6 2
+export POST_MACRO_PLACE_TCL = $(IKR_SYN_DIR)/ikr_macro_snap.tcl
 
 # Slow and fast corners
 # The flow reads the slow corner, and ikr_scenes.tcl adds the fast one, each in a timing mode of
