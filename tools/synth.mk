@@ -2,8 +2,7 @@
 
 ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIBS     = $(ASAP7_DIR)/lib/NLDM
-SYNTH_MACROS  := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
-                 fakeram7_256x256 fakeram7_64x256
+SYNTH_MACROS  := fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
 SYNTH_CELLS   := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
                  SIMPLE_RVT_SS_nldm_211120.lib.gz
@@ -14,11 +13,13 @@ SYNTH_LEFS     = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT  ?= medium
 SYNTH_MEMORY_BITS ?= 4096
+# 1 keeps the units as modules, so that size.rpt counts cells by unit; timing is then worse
+SYNTH_UNITS   ?= 0
 
-# Synthesis of one block: $(call synthesize,top,file list,output folder[,parameters])
-synthesize = $(SYNTHESIS) tools/synth.tcl top=$(1) filelist=$(2) out=$(3) params="$(4)" \
+# Synthesis of one block: $(call synthesize,top,file list,output folder,more words)
+synthesize = $(SYNTHESIS) tools/synth.tcl top=$(1) filelist=$(2) out=$(3) \
   sdc=syn/ikr_synth.sdc libs="$(SYNTH_LIBS)" lefs="$(SYNTH_LEFS)" threads=$(SYNTH_THREADS) \
-  effort=$(SYNTH_EFFORT) memory_bits=$(SYNTH_MEMORY_BITS) > $(3).log 2>&1 \
+  effort=$(SYNTH_EFFORT) memory_bits=$(SYNTH_MEMORY_BITS) $(4) > $(3).log 2>&1 \
   || { tail -n 30 $(3).log; echo "synthesis of $(1) failed, log in $(3).log"; exit 1; }
 
 # Timing of a synthesized block with fan-out buffers: $(call synth_timing,top,output folder)
@@ -36,12 +37,14 @@ synth-files:
 synth: tools-check-synth synth-files
 	@mkdir -p $(BUILD)/synth
 	@echo "synth ikr_top"
-	@$(call synthesize,ikr_top,syn/ikr_layout.f,$(BUILD)/synth/ikr_top)
+	@$(call synthesize,ikr_top,syn/ikr_layout.f,$(BUILD)/synth/ikr_top,units=$(SYNTH_UNITS))
+	@python3 syn/ikr_units.py $(if $(filter 1,$(SYNTH_UNITS)),,--registers-only) \
+	  $(BUILD)/synth/ikr_top/ikr_top.v > $(BUILD)/synth/ikr_top/size.rpt
 	@$(call synth_timing,ikr_top,$(BUILD)/synth/ikr_top)
 	@cat $(BUILD)/synth/ikr_top/summary.rpt $(BUILD)/synth/ikr_top/timing.rpt
 	@grep -q '^worst_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
 	  || { echo "no slack in timing.rpt"; exit 1; }
-	@cat $(BUILD)/synth/ikr_top/units.rpt
+	@cat $(BUILD)/synth/ikr_top/watched.rpt $(BUILD)/synth/ikr_top/units.rpt $(BUILD)/synth/ikr_top/size.rpt
 
 # Place and route of each unit under the stock flow, then equivalence of the routed netlist
 # make pnr runs every unit of syn/units.mk in turn and fails if any misses; make pnr-NAME runs
@@ -71,7 +74,7 @@ pnr-%: tools-check-pnr synth-files
 	@rm -rf $(DIR) && mkdir -p $(DIR)
 	@date +%s > $(DIR)/start
 	@echo "synth $(UNIT) $(call pnr_params,$(UNIT))"
-	@$(call synthesize,$(UNIT),syn/ikr_layout.f,$(DIR)/synth,$(call pnr_params,$(UNIT)))
+	@$(call synthesize,$(UNIT),syn/ikr_layout.f,$(DIR)/synth,$(addprefix params=,$(call pnr_params,$(UNIT))))
 	@cp $(DIR)/synth/summary.rpt $(DIR)/signoff.rpt
 	@echo "layout $(UNIT)"
 	@$(call PNR_FLOW,$(DIR),$(UNIT)) finish > $(DIR)/flow.log 2>&1 \
@@ -97,3 +100,42 @@ pnr-%: tools-check-pnr synth-files
 	  echo "equivalence_exit $$?" >> $(DIR)/signoff.rpt
 	@echo "wall_s $$(( $$(date +%s) - $$(cat $(DIR)/start) ))" >> $(DIR)/signoff.rpt
 	@python3 syn/ikr_pnr_check.py $(DIR)/signoff.rpt
+
+# Gate-level runs of the netlist of make synth, with the PDK's cell models and without their
+# timing checks; the memories run on the project's own macro models
+GATE_DIR     = $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/synth/ikr_top/ikr_top.v
+GATE_CELLS   = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_TEST    ?= traffic_host
+GATE_SEED    ?= 21
+GATE_THREADS ?= 1
+GATE_SIM     = $(SIMULATOR) sim --timescale 1ns/1ps --threads $(GATE_THREADS) -nospecify \
+  -f dv/gate/files.f $(GATE_CELLS) $(GATE_DIR)/ikr_top_netlist.v
+
+.PHONY: gate-netlist gate-reset gate-traffic
+
+gate-netlist: tools-check-test
+	@test -f $(GATE_NETLIST) || { echo "missing netlist $(GATE_NETLIST): run make synth first"; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "missing cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@sed '0,/^module ikr_top(/s//module ikr_top_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/ikr_top_netlist.v
+	@grep -q '^module ikr_top_netlist(' $(GATE_DIR)/ikr_top_netlist.v \
+	  || { echo "no module ikr_top in $(GATE_NETLIST)"; exit 1; }
+
+gate-reset: gate-netlist
+	@echo "gate-level reset from X"
+	@$(GATE_SIM) dv/gate/ikr_gate_reset_tb.sv --top ikr_gate_reset_tb > $(GATE_DIR)/reset.log 2>&1 \
+	  || { tail -n 30 $(GATE_DIR)/reset.log; exit 1; }
+	@grep '^MEASURE' $(GATE_DIR)/reset.log
+	@grep -q '^TEST gate_reset PASSED$$' $(GATE_DIR)/reset.log \
+	  || { tail -n 30 $(GATE_DIR)/reset.log; exit 1; }
+	@echo "PASS gate_reset"
+
+gate-traffic: gate-netlist
+	@echo "gate-level $(GATE_TEST), seed $(GATE_SEED)"
+	@$(GATE_SIM) -f dv/tb/files.f --top ikr_tb --seed $(GATE_SEED) +test=$(GATE_TEST) \
+	  > $(GATE_DIR)/$(GATE_TEST).log 2>&1 || { tail -n 30 $(GATE_DIR)/$(GATE_TEST).log; exit 1; }
+	@grep -q '^TEST $(GATE_TEST) PASSED$$' $(GATE_DIR)/$(GATE_TEST).log \
+	  && ! grep -q 'FAILED' $(GATE_DIR)/$(GATE_TEST).log \
+	  || { tail -n 30 $(GATE_DIR)/$(GATE_TEST).log; exit 1; }
+	@echo "PASS $(GATE_TEST) on the netlist"
