@@ -11,7 +11,7 @@ export SYNTH_NETLIST_FILES = $(IKR_NETLIST)
 export SDC_FILE            = $(IKR_SYN_DIR)/ikr.sdc
 
 # RAM macros
-IKR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
+IKR_MACROS = fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
 export ADDITIONAL_LEFS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
