@@ -91,8 +91,8 @@ unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and thr
 start state), `formal` (the replay proofs and their checkers in simulation) and `mutants` (the thirty
 deliberate test bugs of `dv/mutants/table.tsv`). Outside CI, `make coverage` measures line, branch
 and covergroup coverage under Verilator, `make model` runs the replay protocol models, `make synth`
-synthesizes and times the full design and `make pnr` lays out one unit. Which tool runs each step is
-in `tools/README.rst`.
+synthesizes and times the full design and `make pnr` lays out every unit in turn. Which tool runs
+each step is in `tools/README.rst`.
 
 ## Known issues
 
@@ -102,7 +102,7 @@ in `tools/README.rst`.
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). |
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
-| `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
+| `make pnr` is not known to pass | Ten of the twelve units pass layout sign-off at full size, each by its own `make pnr-NAME` target. The flit receiver and the AXI slave bridge, the two largest, have not been laid out to the end, and `make pnr` has not been run as one command (see `syn/README.rst`). No routed netlist has been simulated from X. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
