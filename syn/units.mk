@@ -1,6 +1,7 @@
 # Units laid out by make pnr, smallest first
 # Per-port units are laid out once. A unit in IKR_REDUCED_UNITS would take the layout configuration
-# (IkrLayoutCfg, 32-flit replay buffer); every unit routes at full size, so the list is empty.
+# (IkrLayoutCfg, 32-flit replay buffer). The list is empty, because the replay engine routes at
+# full size on the RAM wrapper's 64-word tiles.
 
 IKR_UNITS = ikr_link_training ikr_credit_manager ikr_error_unit ikr_apb_registers \
             ikr_replay_engine ikr_rx_checker ikr_axi_master_bridge ikr_order_queues \
