@@ -16,7 +16,7 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The register-file macros are 8 um wide with over 200 M4 pins on their long sides, so each
+# The register-file macros are 8 um wide with over 200 M4 pins along one long side, so each
 # side gets a channel for the pin escapes; with 2 um the router was left with about 4,000
 # M4 spacing and short violations.
 export MACRO_PLACE_HALO = 6 2
