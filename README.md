@@ -105,7 +105,7 @@ the simulator, and `make pnr` lays out every unit in turn. Which tool runs each 
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). |
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
-| `make pnr` is not known to pass | Ten of the twelve units pass layout sign-off at full size, each by its own `make pnr-NAME` target. The flit receiver and the AXI slave bridge, the two largest, have not been laid out to the end, and `make pnr` has not been run as one command (see `syn/README.rst`). No routed netlist has been simulated from X. |
+| `make pnr` is not known to pass | Eleven of the twelve units pass layout sign-off at full size, each by its own `make pnr-NAME` target. The flit receiver routes clean with positive slack at both corners, but its equivalence check had not finished, and `make pnr` has not been run as one command (see `syn/README.rst`). No routed netlist has been simulated from X. |
 | Full-design setup timing is not met | The RAM wrapper's 64-word tiles, which the router needs, made the die a quarter larger. The synthesis estimate then misses by 133 ps in the 32-bit posted drop count (best -23 ps), and after fan-out buffering one tag tracker path misses by 239.7 ps behind two cells that the buffering left with 2 ns slews (see `syn/README.rst`). |
 | `err_cpl_timeout` fails on seed 401 | Only the admission timeout is raised, not ErrCplTimeout. It fails the same way on the RTL before this revision's timing changes, and the cause is not found yet. It is listed as a known issue in `dv/tests/list.txt`. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
