@@ -494,6 +494,12 @@ So HEADER_LOG0 reads DW0 of the failing TLP exactly as it was on the wire. The p
 are the values received in training, and they are the counts the transmitter started from, not
 the credits available now.
 
+POSTED_DROPPED includes a dropped write from the third clock edge after the cycle in which it was
+dropped. The count is kept in two 16-bit halves, and the upper half takes the carry one cycle
+after the lower half wraps. The register keeps its old value during that cycle, so a drop that
+carries the count into bit 16 shows one edge later (the fourth), and software never reads a count
+with half of a carry in it.
+
 Bring-up example
 ----------------
 

@@ -264,25 +264,54 @@ module ikr_order_queues
   // ---------------------------------------------------------------------------
   // Dropped posted writes
   // ---------------------------------------------------------------------------
-  // The drops of both directions are summed in one cycle and counted in the next, because the
-  // receive drop decision and a 32-bit add do not fit one cycle. The register file reads a copy of
-  // the count, so that the add drives no wire across the die.
-  logic [ 1:0] dropped_now;
-  logic [31:0] dropped_count;
+  // The drops of both directions are summed in one cycle and counted in the next, in two 16-bit
+  // halves. The upper half takes the lower half's carry a cycle later, and the copy that the
+  // register file reads skips the cycle in which that carry is pending, so software never sees a
+  // half-carried count.
+  localparam int unsigned DroppedHalfWidth = 16;
+
+  logic [                 1:0] dropped_now;
+  logic [DroppedHalfWidth-1:0] dropped_low;
+  logic [DroppedHalfWidth-1:0] dropped_high;
+  logic [  DroppedHalfWidth:0] dropped_low_sum;
+  logic                        dropped_carry;
+
+  assign dropped_low_sum = (DroppedHalfWidth + 1)'(dropped_low)
+      + (DroppedHalfWidth + 1)'(dropped_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dropped_now <= '0;
-      dropped_count <= '0;
+      dropped_low <= '0;
+      dropped_high <= '0;
+      dropped_carry <= 1'b0;
       posted_dropped <= '0;
     end else begin
-      dropped_now <= tx_dropped + 2'(rx_dropped);
-      dropped_count <= dropped_count + 32'(dropped_now);
-      posted_dropped <= dropped_count;
+      dropped_now   <= tx_dropped + 2'(rx_dropped);
+      dropped_low   <= dropped_low_sum[DroppedHalfWidth-1:0];
+      dropped_carry <= dropped_low_sum[DroppedHalfWidth];
+      dropped_high  <= dropped_high + DroppedHalfWidth'(dropped_carry);
+      if (!dropped_carry) begin
+        posted_dropped <= {dropped_high, dropped_low};
+      end
     end
   end
 
 `ifndef SYNTHESIS
+  // Whole-width count to check the halves against
+  logic [31:0] dropped_reference;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_reference <= '0;
+    end else begin
+      dropped_reference <= dropped_reference + 32'(dropped_now);
+    end
+  end
+
+  dropped_halves_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dropped_carry |-> {dropped_high, dropped_low} == dropped_reference);
   non_posted_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_np_valid && !dma_np_ready |=> (dma_np_valid && $stable(
