@@ -244,8 +244,9 @@ module ikr_tag_tracker
   logic           [  SlotWidth:0] probe_ahead;
   logic           [SlotWidth-1:0] probe_slot;
   logic                           probe_room;
+  logic                           probe_advance;
+  logic                           probe_moved;
   logic                           probe_read_valid;
-  logic           [SlotWidth-1:0] probe_read_slot;
   timeout_entry_t                 probe_entry;
   logic                           probe_due;
   logic                           probe_taken;
@@ -262,7 +263,6 @@ module ikr_tag_tracker
   timeout_entry_t timeout_write;
 
   assign timeout_write = '{tag: free_head, grant_time: now};
-  assign probe_slot = fetch_slot + SlotWidth'(probe_ahead);
   assign probe_room = (probe_ahead < pending);
 
   ikr_ram_1r1w #(
@@ -278,14 +278,23 @@ module ikr_tag_tracker
       .read_data    (probe_entry)
   );
 
+  // The probe slot is kept in its own register as the fetch slot plus probe_ahead. The sum
+  // drives the timeout ring's address pins, so formed from logic it reached the state table's
+  // address through the probe decision with a slow edge.
+  assign probe_advance = probe_taken || (fetch && (probe_ahead == '0));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_read_valid <= 1'b0;
-      probe_read_slot <= '0;
+      probe_moved <= 1'b0;
+      probe_slot <= '0;
       probe_ahead <= '0;
     end else begin
       probe_read_valid <= probe_room && !probe_taken;
-      probe_read_slot  <= probe_slot;
+      probe_moved <= probe_advance;
+      if (probe_advance) begin
+        probe_slot <= probe_slot + 1'b1;
+      end
       if (probe_taken && !fetch) begin
         probe_ahead <= probe_ahead + 1'b1;
       end else if (fetch && !probe_taken && probe_ahead != '0) begin
@@ -296,7 +305,7 @@ module ikr_tag_tracker
 
   // Checked only while the slot read last cycle is still the slot to check
   assign probe_age = now - probe_entry.grant_time;
-  assign probe_due = probe_read_valid && probe_room && (probe_read_slot == probe_slot)
+  assign probe_due = probe_read_valid && probe_room && !probe_moved
       && !(fetch && probe_ahead == '0) && (probe_age > timeout_period);
 
   // ---------------------------------------------------------------------------
@@ -587,6 +596,9 @@ module ikr_tag_tracker
   chunks_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       chunks_available <= (ChunkWidth + 1)'(ChunkCount));
+  probe_slot_tracks_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_slot == fetch_slot + SlotWidth'(probe_ahead));
   slots_within_tags :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending) <= 32'(outstanding));
   grant_held_request :
