@@ -58,11 +58,11 @@ at once (`make test`).
 | RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay proofs at 3-bit sequence numbers | all proved, unbounded | | `make formal` |
-| Full design, slow corner, worst setup slack after fan-out buffering | -239.7 ps, 18 failing endpoints of 224,692, in one tag tracker | no negative slack | `make synth` |
-| The same by the synthesis estimate with wires and clock tree | -133 ps, in the posted drop count | no negative slack | `make synth` |
-| Full design size | 836,463 cells, 141,995 registers, 256,286 um², 680 macros | | `make synth` |
-| Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, 825 output bits of data still unknown at the end of reset | every one known | `make gate-reset` |
-| Synthesized netlist, top-level test `traffic_host`, seed 21 | passes, 8.5 minutes and 3.0 GB | passes | `make gate-traffic` |
+| Full design, slow corner, worst setup slack after fan-out buffering | +209.6 ps in port 1's tag tracker, no failing endpoint of 224,700 | no negative slack | `make synth` |
+| The same by the synthesis estimate with wires and clock tree | +8 ps, from the host slave's read decode to its response port | no negative slack | `make synth` |
+| Full design size | 840,203 cells, 141,999 registers, 256,505 um², 680 macros | | `make synth` |
+| Synthesized netlist of the previous revision started from X, control outputs known after reset | all known in each of 201 cycles checked, 825 output bits of data still unknown at the end of reset | every one known | `make gate-reset` |
+| Synthesized netlist of the previous revision, top-level test `traffic_host`, seed 21 | passes, 8.5 minutes and 3.0 GB | passes | `make gate-traffic` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`. The synthesis
 figures are for the RTL of this revision, and `syn/README.rst` gives the sizes by unit, the earlier
@@ -105,7 +105,8 @@ the simulator, and `make pnr` lays out one unit. Which tool runs each step is in
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
-| Full-design setup timing is not met | The RAM wrapper's 64-word tiles, which the router needs, made the die a quarter larger. The synthesis estimate then misses by 133 ps in the 32-bit posted drop count (best -23 ps), and after fan-out buffering one tag tracker path misses by 239.7 ps behind two cells that the buffering left with 2 ns slews (see `syn/README.rst`). |
+| Slew limits are left to layout | Fan-out buffering before placement breaks only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address is one of them, and its path still has 209.6 ps of slack. Setup timing of the full design is met, with 8 ps to spare in the synthesis estimate (see `syn/README.rst`). |
+| `reset_presetn` fails on seed 701 | Port 1's scoreboard waits for a CfgWr that never arrives, the signature of the scoreboard fault that expects requests refused after presetn. It fails the same way on the RTL before this revision's timing changes. It is listed as a known issue in `dv/tests/list.txt`. |
 | `err_cpl_timeout` fails on seed 401 | Only the admission timeout is raised, not ErrCplTimeout. It fails the same way on the RTL before this revision's timing changes, and the cause is not found yet. It is listed as a known issue in `dv/tests/list.txt`. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
