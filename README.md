@@ -105,7 +105,7 @@ the simulator, and `make pnr` lays out every unit in turn. Which tool runs each 
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). |
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
-| `make pnr` is not known to pass | Eleven of the twelve units pass layout sign-off at full size, each by its own `make pnr-NAME` target, the ordering queues and the tag tracker on their RTL before its last timing change. The flit receiver routes clean with positive slack at both corners, but its equivalence check had not finished, and `make pnr` has not been run as one command (see `syn/README.rst`). No routed netlist has been simulated from X. |
+| `make pnr` has not been run as one command | Each of the twelve units passes layout sign-off at full size by its own `make pnr-NAME` target, the ordering queues and the tag tracker on their RTL before its last timing change (see `syn/README.rst`). No routed netlist has been simulated from X. |
 | Slew limits are left to layout | Fan-out buffering before placement breaks only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address is one of them, and its path still has 209.6 ps of slack. Setup timing of the full design is met, with 8 ps to spare in the synthesis estimate (see `syn/README.rst`). |
 | `reset_presetn` fails on seed 701 | Port 1's scoreboard waits for a CfgWr that never arrives, the signature of the scoreboard fault that expects requests refused after presetn. It fails the same way on the RTL before this revision's timing changes. It is listed as a known issue in `dv/tests/list.txt`. |
 | `err_cpl_timeout` fails on seed 401 | Only the admission timeout is raised, not ErrCplTimeout. It fails the same way on the RTL before this revision's timing changes, and the cause is not found yet. It is listed as a known issue in `dv/tests/list.txt`. |
