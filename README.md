@@ -107,7 +107,7 @@ the simulator, and `make pnr` lays out one unit. Which tool runs each step is in
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
 | Slew limits are left to layout | Fan-out buffering before placement breaks only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address is one of them, and its path still has 209.6 ps of slack. Setup timing of the full design is met, with 8 ps to spare in the synthesis estimate (see `syn/README.rst`). |
 | `reset_presetn` fails on seed 701 | Port 1's scoreboard waits for a CfgWr that never arrives, the signature of the scoreboard fault that expects requests refused after presetn. It fails the same way on the RTL before this revision's timing changes. It is listed as a known issue in `dv/tests/list.txt`. |
-| `err_cpl_timeout` fails on seed 401 | Only the admission timeout is raised, not ErrCplTimeout. It fails the same way on the RTL before this revision's timing changes, and the cause is not found yet. It is listed as a known issue in `dv/tests/list.txt`. |
+| `err_cpl_timeout` fails on seed 401, and in the lite build on seed 703 | Only the admission timeout is raised, not ErrCplTimeout. Both fail the same way on the RTL before this revision's timing changes, and the cause is not found yet. It is listed as a known issue in `dv/tests/list.txt`. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The Murphi pipeline model has no transmit side | The replay message model covers the transmitter at message level; resend requests and replay-buffer accesses are not modelled cycle by cycle (see `doc/replay.rst`). |
