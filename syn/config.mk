@@ -11,21 +11,30 @@ export SYNTH_NETLIST_FILES = $(IKR_NETLIST)
 export SDC_FILE            = $(IKR_SYN_DIR)/ikr.sdc
 
 # RAM macros
-IKR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
+IKR_MACROS = fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
 export ADDITIONAL_LEFS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(IKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The register-file macros are 8 um wide with over 200 M4 pins on their long sides, so each
+# The register-file macros are 8 um wide with over 200 M4 pins along one long side, so each
 # side gets a channel for the pin escapes; with 2 um the router was left with about 4,000
 # M4 spacing and short violations.
 export MACRO_PLACE_HALO = 6 2
+export POST_MACRO_PLACE_TCL = $(IKR_SYN_DIR)/ikr_macro_snap.tcl
 
 # Slow and fast corners
+# The flow reads the slow corner, and ikr_scenes.tcl adds the fast one, each in a timing mode of
+# its own, after the constraints at every step. CORNERS stays unset, because the flow's corners
+# share one mode.
 export CORNER       = WC
-export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(IKR_SYN_DIR)/ikr_scenes.tcl
+
+# Pins
+# The smallest units have more port bits than their die edge holds at every second track, so
+# pins take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 25
