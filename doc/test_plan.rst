@@ -451,7 +451,7 @@ full size, in the simulator. The sizes, contracts and rules of each proof are in
    * - After the ack timer fires, A is resent within 18 free cycles
      - replay transmitter, both builds
      - 36 cycles
-     - fails, known issue
+     - no counterexample
    * - Header credits of the posted and non-posted class in exactly one place: advertised and unused, freed and unadvertised, or held in the receive checker and queues
      - receive checker, ordering queues, credit manager
      - unbounded
@@ -471,10 +471,10 @@ full size, in the simulator. The sizes, contracts and rules of each proof are in
 
 The checkers run in the replay, tag tracker and arbiter unit testbenches and in the top-level
 tests ``host_read`` (seed 5), ``dma_read`` (17), ``dma_write`` (4), ``err_malformed`` (41),
-``err_link_down`` (48) and ``err_cpl_timeout`` (47), all passing. The ack timer failure is
-reproduced in the simulator: when the timer expires in the cycle that a go-back NAK of a later
-sequence is taken, the transmitter goes back from that sequence and the older flits wait one more
-timer period. The unpacker's own stream (each payload header followed by one run of beats of its
+``err_link_down`` (48) and ``err_cpl_timeout`` (47), all passing. The ack timer bound first
+failed when the timer expired in the cycle that a go-back NAK of a later sequence was taken, and
+the transmitter went back from that sequence. It now goes back from A, and the bounded run passes.
+The unpacker's own stream (each payload header followed by one run of beats of its
 length) is checked in the simulator only.
 
 What is not covered
