@@ -131,9 +131,9 @@ class ikr_tests_errors extends ikr_tests_traffic;
     return bytes;
   endfunction
 
-  // Steady load on the healthy port for the review containment tests: 512-byte host writes and
-  // reads and partner writes at the windows of the random traffic. Random sizes made two
-  // error-free windows differ by up to 8%, as much as the 95% bound.
+  // Steady load on the healthy port for the containment tests: 512-byte host writes and reads
+  // and partner writes at the windows of the random traffic. Random sizes made two error-free
+  // windows differ by up to 8.7%, as much as the 95% bound.
   int unsigned steady_writes = 12;
   int unsigned steady_reads = 4;
   int unsigned steady_dma_writes = 12;
@@ -396,11 +396,14 @@ class ikr_tests_errors extends ikr_tests_traffic;
     if (kind == "silent_partner") host_read_window[FaultyPort] = 40;
     traffic_weight = long_window ? 4 : 12;
     if (kind == "wrong_length_cpl") read_bytes_max = 4096;
-    for (int p = 0; p < PortCount; p++) begin
-      host_write_window[p] = traffic_weight;
-      dma_write_window[p]  = traffic_weight;
-    end
-    start_traffic();
+    host_write_window[FaultyPort] = traffic_weight;
+    dma_write_window[FaultyPort]  = traffic_weight;
+
+    // Random traffic on port 0 and the steady load on port 1, whose rate is compared
+    steady_writes = traffic_weight;
+    steady_reads = host_read_window[HealthyPort];
+    steady_dma_writes = traffic_weight;
+    start_steady_traffic(HealthyPort);
     env.wait_cycles(3000);
     measure_port(HealthyPort, WindowCycles, rate_before);
 
