@@ -407,6 +407,14 @@ class ikr_tests_errors extends ikr_tests_traffic;
     env.wait_cycles(3000);
     measure_port(HealthyPort, WindowCycles, rate_before);
 
+    // Spread of two error-free windows, only on request because it delays the error
+    if ($test$plusargs("spread_window")) begin
+      real rate_again;
+      measure_port(HealthyPort, WindowCycles, rate_again);
+      $display("MEASURE %s_healthy_port_error_free %.1f percent_of_first", kind,
+               rate_before > 0 ? 100.0 * rate_again / rate_before : 0.0);
+    end
+
     // Error, containment and the response bound. The other port's window starts at the
     // injection, so that it covers the flush of the contained port's responses. A long window
     // also covers an admission timeout, which costs the other port its AR channel before
