@@ -228,8 +228,11 @@ reached by the construction of its test only.
 Error tests
 -----------
 
-Every error test but ``err_wrong_length_cpl`` runs the same sequence. Both ports carry full traffic
-(host writes, reads and configuration requests, DMA writes, MSIs and DMA reads). The error is
+Every error test but ``err_wrong_length_cpl`` runs the same sequence. Port 0 carries full random
+traffic (host writes, reads and configuration requests, DMA writes, MSIs and DMA reads). Port 1
+carries the steady load of the review containment tests, 512-byte host writes, host reads and DMA
+writes with 12, 4 and 12 outstanding (4, 4 and 4 in the silent-partner test), so that its rate
+before and after the error compare. The error is
 injected on port 0, and the test polls LINK_STATUS until CONTAINED. It then checks that every host
 request open on port 0 is answered within 2,000 cycles, that port 1 moves at least 95% of the
 payload per cycle it moved in the 12,000 cycles before the error, that ERROR_STATUS and ERROR_COUNT
@@ -490,11 +493,7 @@ The tests listed with a known issue fail as listed. Each test alone runs as
      - 2,000 cycles
    * - Healthy port rate after an error on the other port (lowest of the passing seeds)
      -
-     - 97.6%
-     - 95%
-   * - The same on the seed listed as a known issue (``err_frozen_ack``, seed 406)
-     -
-     - 85.2%
+     - 97.2%
      - 95%
    * - Last host response after containment with 32 reads and 512 beats outstanding
      - 880 to 959 cycles
@@ -519,16 +518,17 @@ also as the design review expects. With one port busy the host slave takes a W b
 of cycles although the testbench offers one every cycle, so the transmit share is only just above
 85% without errors and falls under 84% with them on most seeds.
 
-While either port carries random traffic, two error-free windows of 12,000 cycles of port 1
-differ by up to 8.7%, about as much as the 5% the rate check allows. The review containment tests therefore give port 1 the
-steady load. In ``review_contain_full_read_budget``, where port 0 carries nothing else, two such
-windows then differ by at most 2.7%. In ``review_contain_slow_memory`` port 0's random host
-requests still share the host slave with port 1, and two windows differ by up to 8.1%. There and
-in the error tests port 1's rate rises by up to a third once port 0 is contained and leaves the
-host slave, so the check catches only a large drop. The steady load in the error tests made
-``err_link_down`` seed 48 and ``err_frozen_ack`` seed 49 leave host writes to port 0 without a B,
-the fault already seen on other ``err_frozen_ack`` seeds, so the error tests keep random traffic
-on port 1.
+With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by
+up to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1
+the steady load. In ``review_contain_full_read_budget``, where port 0 carries nothing else, two
+such windows differ by at most 2.7%. In ``review_contain_slow_memory`` and in the error tests port
+0's random host requests still share the host slave with port 1. With ``+spread_window`` on the
+simulator's command line the error tests measure a second error-free window before the error and
+print its rate relative to the first. Over 20 runs (each error test on its first listed seed and on
+seed 5000 or 2003) the two windows differed by 91.6 to 109.7%, and by 130.3% in one
+``err_silent_partner`` run, whose port 0 keeps 40 host reads open. Port 1's rate rises by up to
+58.8% once port 0 is contained and leaves the host slave, so the check still catches only a large
+drop.
 
 The four runs of ``uc1_long`` (seeds 101 and 102 in the default build, 103 and 104 in the lite
 build) passed. Each reached 100,013 to 101,792 new payload flits from the partner and 105,716 to

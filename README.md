@@ -59,7 +59,7 @@ at once (`make test`).
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
 | Last outstanding response after containment | at most 1,229 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
 | The same with 32 reads and 512 beats outstanding on the port | 880 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
-| Other port's throughput over 12,000 cycles from the error, relative to before | at least 97.6% on every passing seed, 85.2% on a frozen-ack seed (known issue) | 95% | `make test ONLY='^(err_\|review_contain_)'` |
+| Other port's throughput over 12,000 cycles from the error, relative to before | 104.6 to 158.8% in the error tests, at least 97.2% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'` |
 | Use case 1, mixed traffic through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
 | RTL line and branch coverage, procedural code, all passing tests | 98.6% and 98.1% | 90% | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
@@ -130,8 +130,7 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
 | Host-to-link payload share of one port with errors is 82.0 to 85.5%, not 84% | The host slave takes a W beat in about 86% of cycles although the testbench offers one every cycle, so the clean share is only 85.5 to 86.0%, and each uncorrectable flit then costs two to three flit slots of new payload. `perf_host_writes_rt8_noisy` is listed as a known issue. |
-| The other port's rate after containment is a coarse check | While either port carries random traffic, two error-free windows of port 1 differ by up to 8.7%, while its rate rises by up to a third once port 0 leaves the shared host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with a steady load on port 1 and nothing else on port 0, measures within 2.7%. A steady load on port 1 in the error tests made `err_link_down` seed 48 and `err_frozen_ack` seed 49 leave host writes without a B (the fault below), so the error tests keep random traffic. |
-| `err_frozen_ack` leaves host writes without a B on some seeds | On seed 406, as on others, writes to the contained port never get a B and the other port drops to 85.2%. Listed as a known issue. |
+| The other port's rate after containment is a coarse check | Every containment test gives port 1 a steady load of 512-byte requests, but port 0's random host requests still share the host slave with it. In the error tests two error-free windows of port 1 then differ by 91.6 to 109.7% (130.3% in one `err_silent_partner` run), while its rate rises by up to 58.8% once port 0 leaves the host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with nothing else on port 0, measures within 2.7%. The spread is measured by `make test SIM_RUN='... +spread_window' ONLY='^err_'`. |
 | Coverage is not part of CI | One `make coverage` run took 58 minutes on a shared 8-core machine, mostly compiling the testbench twice under Verilator, which is over the half-hour CI aim. In that run `fec_single_byte` in the lite build hit the 1,800 s limit under Verilator (it passes in the simulator), and the covergroups had not been added yet, so no bin figures have been measured. |
 | Coverage figures count procedural code only | Verilator counts no line outside procedural blocks, so continuous assignments and instance-only files are not in the 98.6%. |
 | `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
@@ -139,4 +138,4 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). Its two counterexamples are not yet directed tests. |
 | The ack timer resend bound fails | When the ack timer expires in the cycle that a go-back NAK of a later sequence is taken, the transmitter goes back from that sequence, so older unacked flits wait one more timer period. Only a partner that NAKs beyond its own ack reaches it (`formal/known_issues.txt`). |
-| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress SEEDS=20 JOBS=3` has so far run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), 267 runs, on a shared machine. Only `err_frozen_ack` failed (seed 5003: host writes to the contained port without B, listed as a known issue). Every other random test and build (78) ran on one new seed (5001) and passed. |
+| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress SEEDS=20 JOBS=3` has so far run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), 267 runs, on a shared machine. Only `err_frozen_ack` failed (seed 5003: host writes to the contained port without B), and it passes since the containment drop fix. The containment, reset and recovery tests (19 in the default build) then ran on seeds 6101 to 6103 and passed. Every other random test and build (78) ran on one new seed (5001) and passed. |
