@@ -138,4 +138,4 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). Its two counterexamples are not yet directed tests. |
 | The ack timer resend bound fails | When the ack timer expires in the cycle that a go-back NAK of a later sequence is taken, the transmitter goes back from that sequence, so older unacked flits wait one more timer period. Only a partner that NAKs beyond its own ack reaches it (`formal/known_issues.txt`). |
-| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress SEEDS=20 JOBS=3` has so far run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), 267 runs, on a shared machine. Only `err_frozen_ack` failed (seed 5003: host writes to the contained port without B), and it passes since the containment drop fix. The containment, reset and recovery tests (19 in the default build) then ran on seeds 6101 to 6103 and passed. Every other random test and build (78) ran on one new seed (5001) and passed. |
+| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress SEEDS=20 JOBS=3` has so far run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), 267 runs, on a shared machine. Only `err_frozen_ack` failed (seed 5003: host writes to the contained port without B), and it passes since the containment drop fix. The containment, reset and recovery tests (19 in the default build and 5 in the lite build) then ran on seeds 6101 to 6103 and passed. Every other random test and build (78) ran on one new seed (5001) and passed. |
