@@ -62,7 +62,7 @@ at once (`make test`).
 | The same by the synthesis estimate with wires and clock tree | +8 ps, from the host slave's read decode to its response port | no negative slack | `make synth` |
 | Full design size | 840,203 cells, 141,999 registers, 256,505 um², 680 macros | | `make synth` |
 | Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, 825 output bits of data still unknown at the end of reset | every one known | `make gate-reset` |
-| Synthesized netlist of the previous revision, top-level test `traffic_host`, seed 21 | passes, 8.5 minutes and 3.0 GB | passes | `make gate-traffic` |
+| Synthesized netlist, top-level test `traffic_host`, seed 21 | passes, 3.4 minutes and 3.3 GB | passes | `make gate-traffic` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`. The synthesis
 figures are for the RTL of this revision, and `syn/README.rst` gives the sizes by unit, the earlier
