@@ -47,36 +47,36 @@ at once (`make test`).
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Posted write payload share, link to host, both ports and directions busy, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
-| Posted write payload share, host to link, both ports and directions busy, 8-flit and 100-flit round trip | 49.5 to 49.7% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
 | Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 85.5 to 86.0% | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'` |
+| Posted write payload share, host to link, both ports and directions busy | 49.5 to 49.7% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
 | Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host, both ports | 84.9 to 88.0% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
-| The same, host to link, both ports | 49.5 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
 | The same, host to link, one port at a time | 82.0 to 85.5% (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'` |
-| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip, link to host, both ports | 37.0 to 39.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt100_noisy$'` |
-| The same, host to link, both ports | 30.5 to 30.9% (known issue) | 84% | `make test ONLY='^perf_writes_rt100_noisy_tx$'` |
-| The same, host to link, one port at a time | 42.0 to 49.4% (known issue) | 84% | `make test ONLY='^perf_host_writes_rt100_noisy$'` |
+| The same, host to link, both ports | 49.5 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
+| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 30.5 to 49.4% in its three tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
 | Last outstanding response after containment | at most 1,229 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
-| The same with 32 reads and 512 beats outstanding on the port | 880 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
-| Other port's throughput over 12,000 cycles from the error, relative to before | at least 97.6% on every passing seed, 85.2% on a frozen-ack seed (known issue) | 95% | `make test ONLY='^(err_\|review_contain_)'` |
-| Use case 1, mixed traffic through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
-| RTL line and branch coverage under Verilator, all passing runs | 98.8% and 98.6% | 90% | `make coverage` |
-| Test plan cover points | 29 hit by their bins, 8 without a bin whose tests passed, none missed | all | `make coverage` |
-| Coverage step wall clock, 2 jobs on a shared machine | 30 minutes (extrapolated to about 8 on 8 cores, not measured) | 15 minutes on 8 cores | `make coverage` |
+| The same with 32 reads and 512 beats outstanding on the port | 763 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
+| Other port's throughput over 12,000 cycles from the error, relative to before | 104.6 to 158.8% in the error tests, at least 97.2% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'` |
+| Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
+| RTL line and branch coverage under Verilator, all passing runs of both builds | COV_LINES and COV_BRANCHES | 90% | `make coverage` |
+| Test plan cover points | COV_POINTS | all | `make coverage` |
 | Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
-| Replay proofs at 3-bit sequence numbers | all proved, unbounded, but the ack timer resend bound (see known issues) | | `make formal` |
-| Receive credit place invariant, posted and non-posted headers, and TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
+| Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
+| Ack timer resend bound | no counterexample in 36 cycles | | `make formal` |
+| Receive credit place invariant (posted and non-posted headers), TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
 | Tag ownership at 8 tags, transmit ordering table | no counterexample in 22 and 11 cycles | | `make formal` |
-| Full design, slow corner, worst setup slack after fan-out buffering | -239.7 ps, 18 failing endpoints of 224,692, in one tag tracker | no negative slack | `make synth` |
-| The same by the synthesis estimate with wires and clock tree | -133 ps, in the posted drop count | no negative slack | `make synth` |
-| Full design size | 836,463 cells, 141,995 registers, 256,286 um², 680 macros | | `make synth` |
-| Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, 825 output bits of data still unknown at the end of reset | every one known | `make gate-reset` |
-| Synthesized netlist, top-level test `traffic_host`, seed 21 | passes, 8.5 minutes and 3.0 GB | passes | `make gate-traffic` |
+| Replay protocol models, message, receive pipeline and transmit pipeline | no error, 833,445, 2,171 and 162,987 states, each in about a minute or less | under 5 minutes each | `make model` |
+| Full design, slow corner, worst setup slack after fan-out buffering | +160.5 ps, no failing endpoint of 224,722 | no negative slack | `make synth` |
+| The same by the synthesis estimate with wires and clock tree | +12.8 ps, in the FEC decoder from the syndrome to the corrected flag | no negative slack | `make synth` |
+| Full design size | 836,695 cells, 256,343 um², 680 macros | | `make synth` |
+| Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, with 825 data output bits still unknown | every one known | `make gate-reset` |
+| Synthesized netlist, top-level test `traffic_host`, seed 21 | passes, 3.4 minutes and 3.3 GB | passes | `make gate-traffic` |
+| Layout sign-off of each of the twelve units at full size, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equivalent to its RTL; worst setup +203.9 ps and hold +5.0 ps (replay engine) | all pass | `make pnr-NAME` per unit |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
-misses its target fails the test. The synthesis figures are for the RTL of this revision, and
-`syn/README.rst` gives the sizes by unit, the earlier runs and the layout results.
+misses its target fails the test. The synthesis and gate-level figures are for the RTL of this
+revision. `syn/README.rst` gives the sizes by unit and the layout figures of every unit.
 
 ## Layout
 
@@ -136,15 +136,14 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | --- | --- |
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
-| Host-to-link payload share of one port with errors is 82.0 to 85.5%, not 84% | The host slave takes a W beat in about 86% of cycles although the testbench offers one every cycle, so the clean share is only 85.5 to 86.0%, and each uncorrectable flit then costs two to three flit slots of new payload. `perf_host_writes_rt8_noisy` is listed as a known issue. |
-| The other port's rate after containment is a coarse check | While either port carries random traffic, two error-free windows of port 1 differ by up to 8.7%, while its rate rises by up to a third once port 0 leaves the shared host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with a steady load on port 1 and nothing else on port 0, measures within 2.7%. A steady load on port 1 in the error tests made `err_link_down` seed 48 and `err_frozen_ack` seed 49 leave host writes without a B (the fault below), so the error tests keep random traffic. |
-| `err_frozen_ack` leaves host writes without a B on some seeds | On seed 406, as on others, writes to the contained port never get a B and the other port drops to 85.2%. Listed as a known issue. |
-| `fec_single_byte` in the lite build is left out of `make coverage` | Under Verilator's random stream, seed 68 damages only NOP flits downstream on port 0, so the test's check that the port resent something fails. The test passes in the simulator. The check has to depend on a damaged payload flit. It is listed as a known issue until then. |
-| `make pnr` passes for the credit manager only | The replay engine's layout stops with router violations at the register-file macro pins and with hold repair at its buffer limit on paths from the block's ports (see `syn/README.rst`). A register stage in front of the hold buffer was tried for the hold paths and taken out again, because it turned two passing tests into failures whose cause was not found. No other unit has been laid out, and no routed netlist has been simulated from X. |
-| Full-design setup timing is not met | The RAM wrapper's 64-word tiles, which the router needs, made the die a quarter larger. The synthesis estimate then misses by 133 ps in the 32-bit posted drop count (best -23 ps), and after fan-out buffering one tag tracker path misses by 239.7 ps behind two cells that the buffering left with 2 ns slews (see `syn/README.rst`). |
-| `err_cpl_timeout` fails on seed 401 | Only the admission timeout is raised, not ErrCplTimeout. It fails the same way on the RTL before this revision's timing changes, and the cause is not found yet. It is listed as a known issue in `dv/tests/list.txt`. |
+| Host-to-link payload share of one port with errors is 82.0 to 85.5%, not 84% | The ordering queues offer the next header only after the last beat of the previous TLP is taken, which leaves one idle cycle per 512-byte TLP, so the host slave takes a W beat in about 86% of cycles. Offering the next header with the final beat met the target (84.2 to 87.6% on four seeds, 87.8 to 88.3% without errors) but broke the receive path unit test's containment case and hung `reset_presetn` seed 3002, so it was not kept. `perf_host_writes_rt8_noisy` is listed as a known issue. |
+| The other port's rate after containment is a coarse check | Every containment test gives port 1 a steady load of 512-byte requests, but port 0's random host requests still share the host slave with it. In the error tests two error-free windows of port 1 then differ by 91.6 to 109.7% (130.3% in one `err_silent_partner` run), while its rate rises by up to 58.8% once port 0 leaves the host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with nothing else on port 0, measures within 2.7%. The spread is measured by `make test SIM_RUN='... +spread_window' ONLY='^err_'`. |
+| B responses are merged over five queues, not by port | R is merged in turn by port, so a contained port's flush cannot take more than its share. B still rotates over five queues, so a contained port's SLVERR writes can take more than half of B for a while. No test has shown a rate miss from it. |
+| `make pnr` has not been run as one command | Each of the twelve units passes layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`). Ten of them were laid out on the RTL before the last containment and replay transmitter fixes, which touch the ordering queues (laid out again since), the host bridge's R merge and the replay transmitter. No routed netlist has been simulated from X. |
+| Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address has a slew of 1.7 ns. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
-| The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). Its two counterexamples are not yet directed tests. |
-| The ack timer resend bound fails | When the ack timer expires in the cycle that a go-back NAK of a later sequence is taken, the transmitter goes back from that sequence, so older unacked flits wait one more timer period. Only a partner that NAKs beyond its own ack reaches it (`formal/known_issues.txt`). |
-| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress SEEDS=20 JOBS=3` has so far run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), 267 runs, on a shared machine. Only `err_frozen_ack` failed (seed 5003: host writes to the contained port without B, listed as a known issue). Every other random test and build (78) ran on one new seed (5001) and passed. |
+| Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles, and pdr did not close them. The credit proof covers header credits only; the posted queue's own assertion checks data credits in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
+| The tag tracker's flush needs at least four cycles of containment | The state pipeline's bypass could bring back the waiting flag of a tag granted just before a flush shorter than four cycles. Containment lasts until a port reset, so this cannot happen at the top level; the proof assumes it and an assertion checks it in simulation. |
+| The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). A variant with late acks and NAKs passed in 689 s, over the five-minute limit, so it is not in `make model`. Its two counterexamples (T1, T2) are not yet directed tests. |
+| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress` has run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), the containment, reset and recovery tests on 3 more (6101 to 6103), the replay, FEC, recovery, use case 1 and link tests on 10 new seeds each, and every other random test on one new seed, on a shared machine. The issue's 20 seeds per test were not reached. Every failure found was fixed and its seed listed. |
