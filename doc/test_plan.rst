@@ -492,12 +492,11 @@ multi-completion read by ``replay_link_down_multi_cpl``.
 Results
 -------
 
-The last full run of ``make test`` on a clean clone, as CI runs it, passed every listed test, unit
-and top level, in both builds and from a random start state, before the performance tests checked
-their targets. The figures below come from later runs of the performance, error and review
-containment tests alone, on their listed seeds and, for the tests that pass, two to four more.
-The tests listed with a known issue fail as listed. Each test alone runs as
-``make test ONLY=NAME``.
+The last run of ``make ci`` on a clean clone, as CI runs it, passed every listed test, unit and
+top level, in both builds and from a random start state (161 passed, the seven listed performance
+misses failing as listed). The figures below come from the performance, error and review
+containment tests on their listed seeds and, for the tests that pass, two to four more. Each test
+alone runs as ``make test ONLY=NAME``.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -583,8 +582,11 @@ The tests listed with a known issue fail as listed. Each test alone runs as
 The transmit share is bounded near 50% because both ports share the host slave's one W channel,
 the limit recorded in the design review. At 100 flits with errors the 32-flit hold buffer overruns,
 also as the design review expects. With one port busy the host slave takes a W beat in about 86%
-of cycles although the testbench offers one every cycle, so the transmit share is only just above
-85% without errors and falls under 84% with them on most seeds.
+of cycles although the testbench offers one every cycle, because the ordering queues leave one idle
+cycle per TLP before offering the next header. The transmit share is then only just above 85%
+without errors and falls under 84% with them on most seeds. Offering the next header with the
+final beat of the current TLP gave 84.2 to 87.6% with errors on four seeds, but broke the receive
+path unit test's containment case and ``reset_presetn`` seed 3002, so it is not in the design.
 
 With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by
 up to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1
