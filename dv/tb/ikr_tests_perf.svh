@@ -158,13 +158,12 @@ class ikr_tests_perf extends ikr_tests_errors;
   endtask
 
   // A posted write's B can come before its MWr reaches the partner. After a lost last flit the
-  // MWr waits for a replay, which at the long round trip comes after the traffic has drained,
-  // so wait for every MWr at the partner before the scoreboard looks.
+  // MWr waits for a replay, which at the long round trip can outlast stop_traffic's own wait,
+  // so wait longer for every MWr at the partner before the scoreboard looks.
   task wait_posted_delivered(int unsigned max_cycles = 20000);
     for (int unsigned i = 0; i < max_cycles; i++) begin
       bit delivered = 1;
-      for (int p = 0; p < PortCount; p++)
-      delivered &= env.completer[p].writes.size() - sb.completer_base[p] >= sb.mwr_total[p];
+      for (int p = 0; p < PortCount; p++) delivered &= sb.posted_owed(p) == 0;
       if (delivered) return;
       @(posedge env.pipe_vif[0].clk);
     end
