@@ -42,7 +42,7 @@ module ikr_tx_arbiter
     output logic                             job_valid,
     input  logic                             job_ready,
     output ikr_tx_job_t                      job,
-    input  logic                             payload_phase,
+    input  logic                             header_open,
     input  logic                             first_beat_stored,
     output logic                             payload_start,
     output logic        [SlotBeatsWidth-1:0] payload_beats,
@@ -306,7 +306,9 @@ module ikr_tx_arbiter
   // ---------------------------------------------------------------------------
   // Packer and credit manager
   // ---------------------------------------------------------------------------
-  assign tx_tlp_hdr_valid = pending_valid && !payload_phase
+  // The header may go with the final beat of the TLP before it, and its own first beat must
+  // then already wait behind that beat
+  assign tx_tlp_hdr_valid = pending_valid && header_open
       && ((pending_beats == '0) || first_beat_stored) && link_up && !contained;
   assign tx_tlp_hdr = pending_hdr;
   assign payload_start = handover;
@@ -360,8 +362,8 @@ module ikr_tx_arbiter
   drop_only_contained :
   assert property (@(posedge clk) disable iff (!rst_n)
       (posted_drop_slots != '0) || (cpl_drop_slots != '0) |-> contained);
-  header_not_during_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) payload_phase |-> !tx_tlp_hdr_valid);
+  header_only_with_final_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !header_open |-> !tx_tlp_hdr_valid);
 `endif
 
 endmodule

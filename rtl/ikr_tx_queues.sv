@@ -344,7 +344,7 @@ module ikr_tx_queues
   logic job_valid;
   logic job_ready;
   ikr_tx_job_t job;
-  logic payload_phase;
+  logic header_open;
   logic first_beat_stored;
   logic payload_start;
   logic [SlotBeatsWidth-1:0] payload_beats;
@@ -377,7 +377,7 @@ module ikr_tx_queues
       .job_valid               (job_valid),
       .job_ready               (job_ready),
       .job                     (job),
-      .payload_phase           (payload_phase),
+      .header_open             (header_open),
       .first_beat_stored       (first_beat_stored),
       .payload_start           (payload_start),
       .payload_beats           (payload_beats),
@@ -408,7 +408,7 @@ module ikr_tx_queues
       .cpl_slots_freed   (cpl_slots_freed),
       .payload_start     (payload_start),
       .payload_beats     (payload_beats),
-      .payload_phase     (payload_phase),
+      .header_open       (header_open),
       .first_beat_stored (first_beat_stored),
       .tx_tlp_beat_valid (tx_tlp_beat_valid),
       .tx_tlp_beat_ready (tx_tlp_beat_ready),

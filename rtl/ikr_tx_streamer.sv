@@ -1,7 +1,9 @@
 // Transmit payload streamer.
 // It works through the arbiter's payload orders in turn, reading one 64-byte slot a cycle from the
 // posted or completion buffer into a four-beat FIFO, or skipping the slots of a dropped TLP in one
-// cycle. Beats go to the packer only after the header of their TLP has been taken.
+// cycle. Beats go to the packer only after the header of their TLP has been taken. The next header
+// may be taken together with the final beat of the current TLP, once the first beat of the next
+// one waits behind that final beat, so TLPs leave back to back.
 module ikr_tx_streamer
   import ikr_pkg::*;
   import ikr_order_pkg::*;
@@ -33,7 +35,7 @@ module ikr_tx_streamer
     // header handed over
     input  logic                      payload_start,
     input  logic [SlotBeatsWidth-1:0] payload_beats,
-    output logic                      payload_phase,
+    output logic                      header_open,
     output logic                      first_beat_stored,
 
     // to the flit packer
@@ -177,6 +179,7 @@ module ikr_tx_streamer
   logic out_pop;
   logic discard_beat;
   ikr_beat_t out_beat;
+  logic payload_phase;
   logic [SlotBeatsWidth-1:0] beats_remaining;
 
   always_comb begin
@@ -209,10 +212,23 @@ module ikr_tx_streamer
   // Beats of a TLP dropped before hand-over are read and thrown away
   assign discard_beat = contained && !payload_phase && out_valid;
   assign out_pop = (tx_tlp_beat_valid && tx_tlp_beat_ready) || discard_beat;
-  assign first_beat_stored = out_valid;
 
   assign tx_tlp_beat_valid = payload_phase && out_valid;
   assign tx_tlp_beat = out_beat;
+
+  // ---------------------------------------------------------------------------
+  // Header look-ahead
+  // ---------------------------------------------------------------------------
+  // The packer takes a header on its own or with the final beat of the TLP before, so the next
+  // header is open once that final beat is offered. Its first beat is then the FIFO entry behind
+  // the final beat, or the head entry outside a payload phase.
+  logic final_beat_offered;
+  logic [BeatCountWidth-1:0] beats_ahead;
+
+  assign final_beat_offered = payload_phase && out_valid && (beats_remaining == SlotBeatsWidth'(1));
+  assign header_open = !payload_phase || final_beat_offered;
+  assign beats_ahead = BeatCountWidth'(payload_phase);
+  assign first_beat_stored = header_open && (beat_count > beats_ahead);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,8 +255,17 @@ module ikr_tx_streamer
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> beat_push_ready);
   job_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) job_count <= 3'(JobDepth));
-  start_outside_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) payload_start |-> !payload_phase);
+  start_with_final_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      payload_start && payload_phase |-> final_beat_offered && tx_tlp_beat_ready);
+  start_only_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_start |-> header_open);
+  idle_head_is_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !payload_phase && out_valid && !contained |-> out_beat.first);
+  beat_follows_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      payload_start && (payload_beats != '0) |=> tx_tlp_beat_valid);
   last_flag_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_tlp_beat_valid |-> tx_tlp_beat.last == (beats_remaining == SlotBeatsWidth'(1)));

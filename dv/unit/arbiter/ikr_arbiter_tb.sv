@@ -5,6 +5,7 @@ module ikr_arbiter_tb;
 
   localparam ikr_cfg_t Cfg = IkrDefaultCfg;
   localparam int unsigned ClassCount = 3;
+  localparam int unsigned BackToBackWrites = 12;  // fits the 8 KB posted buffer
   localparam logic [IdWidth-1:0] IdChoices[4] = '{16'h0100, 16'h0101, 16'h0208, 16'h0305};
 
   // One TLP as the testbench sent it
@@ -175,6 +176,7 @@ module ikr_arbiter_tb;
   int unsigned credit_percent;
   int unsigned link_flap_percent;
   int unsigned cpl_ro_percent = 50;
+  int unsigned posted_length = 0;  // DW of every posted write, 0 for random
   bit [2:0] credit_blocked;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -220,7 +222,11 @@ module ikr_arbiter_tb;
       if (!host_p_hdr_valid && !stop_traffic && (posted_count < posted_target) && ($urandom_range(
               0, 99
           ) < 40)) begin
-        automatic tlp_c tlp = new_tlp(ClassPosted, KindMemWrite, $urandom_range(1, 128));
+        automatic
+        tlp_c
+        tlp = new_tlp(
+            ClassPosted, KindMemWrite, (posted_length != 0) ? posted_length : $urandom_range(1, 128)
+        );
         automatic int unsigned beat_count = (tlp.hdr.length + 15) / 16;
         for (int beat = 0; beat < beat_count; beat++) begin
           tlp.beats.push_back(random_beat());
@@ -500,17 +506,59 @@ module ikr_arbiter_tb;
     return (tlp.hdr.length + 3) / 4;
   endfunction
 
+  // Packer model: a header is taken on its own or together with the final beat of the TLP before,
+  // as the flit packer does
+  function automatic int unsigned beats_owed();
+    return (current == null) ? 0 : packer_beats(current) - current_beat;
+  endfunction
+
   initial begin
+    bit header_draw;
     forever begin
       @(negedge clk);
-      tx_tlp_hdr_ready  <= ($urandom_range(0, 99) < ready_percent);
+      header_draw = ($urandom_range(0, 99) < ready_percent);
       tx_tlp_beat_ready <= ($urandom_range(0, 99) < ready_percent);
       #0.5;
+      tx_tlp_hdr_ready = header_draw && ((beats_owed() == 0) || ((beats_owed() == 1)
+          && tx_tlp_beat_valid && tx_tlp_beat_ready));
+      #0.1;
       if (!link_up && tx_tlp_hdr_valid) begin
         fail("header offered while the link is down");
       end
       if (contained && tx_tlp_hdr_valid) begin
         fail("header offered while contained");
+      end
+      // The final beat of one TLP is checked before the header that goes with it
+      if (tx_tlp_beat_valid && tx_tlp_beat_ready) begin
+        if (current == null) begin
+          fail("beat without a header");
+        end else begin
+          automatic int unsigned total_beats = packer_beats(current);
+          automatic
+          int unsigned
+          total_bytes = (current.hdr.kind == KindCfgWrite) ? 4 : 4 * current.hdr.length;
+          automatic
+          int unsigned
+          bytes = (current_beat == total_beats - 1) ? total_bytes - 64 * current_beat : 64;
+          automatic
+          logic [BeatWidth-1:0]
+          expected = (current.hdr.kind == KindCfgWrite) ?
+              BeatWidth'(current.np_data) : current.beats[current_beat];
+          automatic
+          logic [BeatWidth-1:0]
+          mask = (bytes == 64) ? '1 : ((BeatWidth'(1) << (8 * bytes)) - 1);
+          if (((tx_tlp_beat.data ^ expected) & mask) != '0) begin
+            fail($sformatf("TLP %0d beat %0d data", current.id, current_beat));
+          end
+          if (tx_tlp_beat.bytes != 7'(bytes) || tx_tlp_beat.first != (current_beat == 0)
+              || tx_tlp_beat.last != (current_beat == total_beats - 1)) begin
+            fail($sformatf("TLP %0d beat %0d flags", current.id, current_beat));
+          end
+          current_beat++;
+          if (current_beat == total_beats) begin
+            current = null;
+          end
+        end
       end
       if (tx_tlp_hdr_valid && tx_tlp_hdr_ready) begin
         automatic int unsigned id = int'(tx_tlp_hdr.address[63:32]);
@@ -561,43 +609,12 @@ module ikr_arbiter_tb;
       end else if (tx_consume_valid) begin
         fail("credits consumed without a header");
       end
-      if (tx_tlp_beat_valid && tx_tlp_beat_ready) begin
-        if (current == null) begin
-          fail("beat without a header");
-        end else begin
-          automatic int unsigned total_beats = packer_beats(current);
-          automatic
-          int unsigned
-          total_bytes = (current.hdr.kind == KindCfgWrite) ? 4 : 4 * current.hdr.length;
-          automatic
-          int unsigned
-          bytes = (current_beat == total_beats - 1) ? total_bytes - 64 * current_beat : 64;
-          automatic
-          logic [BeatWidth-1:0]
-          expected = (current.hdr.kind == KindCfgWrite) ?
-              BeatWidth'(current.np_data) : current.beats[current_beat];
-          automatic
-          logic [BeatWidth-1:0]
-          mask = (bytes == 64) ? '1 : ((BeatWidth'(1) << (8 * bytes)) - 1);
-          if (((tx_tlp_beat.data ^ expected) & mask) != '0) begin
-            fail($sformatf("TLP %0d beat %0d data", current.id, current_beat));
-          end
-          if (tx_tlp_beat.bytes != 7'(bytes) || tx_tlp_beat.first != (current_beat == 0)
-              || tx_tlp_beat.last != (current_beat == total_beats - 1)) begin
-            fail($sformatf("TLP %0d beat %0d flags", current.id, current_beat));
-          end
-          current_beat++;
-          if (current_beat == total_beats) begin
-            current = null;
-          end
-        end
-      end
     end
   end
 
   // Payload beats come without a gap once the header is taken
   always @(negedge clk) begin
-    #0.6;
+    #0.8;
     if (current != null && (cycle > current_cycle) && !tx_tlp_beat_valid && rst_n) begin
       fail($sformatf("gap in the payload of TLP %0d", current.id));
     end
@@ -834,6 +851,51 @@ module ikr_arbiter_tb;
     finish_test("containment_stalled_packer", errors_before);
   endtask
 
+  // Writes queued behind a stalled packer leave with one beat every cycle once it takes them, each
+  // header going with the final beat of the write before it
+  task automatic test_back_to_back();
+    int unsigned errors_before = errors;
+    int unsigned waited = 0;
+    int unsigned beats = 0;
+    longint unsigned first_beat = 0;
+    longint unsigned final_beat = 0;
+    reset_all();
+    tx_header_infinite <= 3'b111;
+    tx_data_infinite   <= 3'b111;
+    ready_percent = 0;
+    credit_percent = 0;
+    link_flap_percent = 0;
+    posted_length = 128;
+    set_traffic(BackToBackWrites, 0, 0, 0);
+    while (!all_sent() && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (10) @(negedge clk);
+    ready_percent = 100;
+    waited = 0;
+    while (beats < 8 * BackToBackWrites && waited < 2000) begin
+      @(negedge clk);
+      #0.7;
+      if (tx_tlp_beat_valid && tx_tlp_beat_ready) begin
+        if (beats == 0) begin
+          first_beat = cycle;
+        end
+        final_beat = cycle;
+        beats++;
+      end
+      waited++;
+    end
+    $display("back to back: %0d beats of %0d writes in %0d cycles", beats, BackToBackWrites,
+             final_beat - first_beat + 1);
+    if (beats != 8 * BackToBackWrites || final_beat - first_beat + 1 != 8 * BackToBackWrites) begin
+      fail("512-byte posted writes not sent back to back");
+    end
+    drain("back_to_back", 1000);
+    posted_length = 0;
+    finish_test("back_to_back", errors_before);
+  endtask
+
   // Idle-port latency of one 512-byte posted write through the queues
   task automatic test_idle_latency();
     int unsigned errors_before = errors;
@@ -880,6 +942,7 @@ module ikr_arbiter_tb;
     test_containment();
     test_containment_stalled_packer();
     test_idle_latency();
+    test_back_to_back();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "arbiter tests failed");
