@@ -476,13 +476,45 @@ module ikr_rx_path_tb;
     end
   endfunction
 
+  // Packer model: a header is taken on its own or together with the final beat of the TLP before,
+  // as the flit packer does
+  function automatic int unsigned beats_owed();
+    return (current == null) ? 0 : (current.payload.size() + 63) / 64 - current_beat;
+  endfunction
+
   initial begin
+    bit header_draw;
     forever begin
       @(negedge clk);
-      tx_tlp_hdr_ready  <= ($urandom_range(0, 99) < ready_percent);
+      header_draw = ($urandom_range(0, 99) < ready_percent);
       tx_tlp_beat_ready <= ($urandom_range(0, 99) < ready_percent);
       #0.5;
+      tx_tlp_hdr_ready = header_draw && ((beats_owed() == 0) || ((beats_owed() == 1)
+          && tx_tlp_beat_valid && tx_tlp_beat_ready));
+      #0.1;
+      // The final beat of one completion is checked before the header that goes with it
+      if (tx_tlp_beat_valid && tx_tlp_beat_ready) begin
+        if (current == null) begin
+          fail("beat without a header");
+        end else begin
+          for (int lane = 0; lane < 64; lane++) begin
+            automatic int unsigned offset = 64 * current_beat + lane;
+            if (offset < current.payload.size()
+                && tx_tlp_beat.data[8*lane+:8] != current.payload[offset]) begin
+              fail($sformatf("completion tag %0d byte %0d", current.hdr.tag, offset));
+              break;
+            end
+          end
+          current_beat++;
+          if (64 * current_beat >= current.payload.size()) begin
+            current = null;
+          end
+        end
+      end
       if (tx_tlp_hdr_valid && tx_tlp_hdr_ready) begin
+        if (current != null) begin
+          fail("completion header taken before the previous payload ended");
+        end
         while (reads_checked < ar_count && expected_completions.size() == 0) begin
           expect_read(reads_sent[reads_checked]);
           reads_checked++;
@@ -502,24 +534,6 @@ module ikr_rx_path_tb;
           if (expected.kind == KindCplData) begin
             current = completion;
             current_beat = 0;
-          end
-        end
-      end
-      if (tx_tlp_beat_valid && tx_tlp_beat_ready) begin
-        if (current == null) begin
-          fail("beat without a header");
-        end else begin
-          for (int lane = 0; lane < 64; lane++) begin
-            automatic int unsigned offset = 64 * current_beat + lane;
-            if (offset < current.payload.size()
-                && tx_tlp_beat.data[8*lane+:8] != current.payload[offset]) begin
-              fail($sformatf("completion tag %0d byte %0d", current.hdr.tag, offset));
-              break;
-            end
-          end
-          current_beat++;
-          if (64 * current_beat >= current.payload.size()) begin
-            current = null;
           end
         end
       end
