@@ -139,10 +139,23 @@ contained.
 
 The chosen TLP goes to a single output register. Its header is offered to the packer only when
 its first payload beat is already read from the buffer, and the remaining beats follow one per
-cycle, so the packer sees no gap once it has taken the header. The next header is not offered
-until the last beat of the current TLP has been taken. On an idle port the header of a posted
-write is offered 4 cycles after its last beat is stored, and its first beat one cycle after the
-packer takes the header.
+cycle, so the packer sees no gap once it has taken the header. On an idle port the header of a
+posted write is offered 4 cycles after its last beat is stored, and its first beat one cycle after
+the packer takes the header.
+
+While a TLP is in transfer, the next header is offered together with its final beat, as soon as
+the first beat of the next TLP waits behind that final beat in the payload streamer's four-beat
+FIFO. The packer takes a header only on its own or in the same cycle as the final beat of the TLP
+before it (Flit chapter, section Transmitter), so the hand-over and the final beat always go
+together, and a queue of 512-byte writes leaves at one beat a cycle without an idle cycle between
+TLPs. A header without payload can go with the final beat in the same way. If the packer takes
+neither, both stay on offer. If the link goes down or containment starts, the header is withdrawn
+and only the final beat stays on offer.
+
+Example. Two 512-byte writes A and B are queued. The packer takes A's header in cycle 0 and its
+eight beats in cycles 1 to 8. B is picked in cycle 1 and its first beat enters the FIFO while A's
+last beats drain. In cycle 8 A's final beat and B's header are taken together, and B's beats
+follow in cycles 9 to 16.
 
 A completion header from the DMA AXI4 master with kind CplD and a status other than successful
 completion owns ``ceil(length / 16)`` beats of the completion buffer, like any CplD. The arbiter
@@ -223,6 +236,11 @@ While ``contained`` is high the queues act as follows.
    * - TX payload buffers
      - Not written. A dropped TLP frees its slots at once, without waiting for the payload
        streamer.
+
+A header offered with the final beat of the TLP in transfer is dropped like any other TLP not yet
+taken. Its beats, already in the streamer's FIFO behind that final beat, are read and thrown away
+once the final beat has gone. No header is offered while contained, and the port reset at the
+release clears the streamer.
 
 ``posted_dropped`` counts both directions and is cleared only by the port reset. Every posted
 write that entered a queue is therefore either sent on or counted.
