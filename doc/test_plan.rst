@@ -579,12 +579,12 @@ alone runs as ``make test ONLY=NAME``.
 
 The transmit share is bounded near 50% because both ports share the host slave's one W channel,
 the limit recorded in the design review. At 100 flits with errors the 32-flit hold buffer overruns,
-also as the design review expects. With one port busy the host slave takes a W beat in about 86%
-of cycles although the testbench offers one every cycle, because the ordering queues leave one idle
-cycle per TLP before offering the next header. The transmit share is then only just above 85%
-without errors and falls under 84% with them on most seeds. Offering the next header with the
-final beat of the current TLP gave 84.2 to 87.6% with errors on four seeds, but broke the receive
-path unit test's containment case and ``reset_presetn`` seed 3002, so it is not in the design.
+also as the design review expects. With one port busy the ordering queues hand
+each header over with the final beat of the TLP before it, and the transmit share is 87.6 to 88.3%
+without errors (seeds 9100 to 9105 of ``perf_host_writes_rt8`` and ``perf_host_writes_rt100``).
+With errors it is 83.4 to 87.6% on seeds 72 and 9100 to 9105, and port 0 of seed 9100 is the one
+figure under 84%. The arbiter unit test's ``back_to_back`` case checks that twelve queued 512-byte
+writes leave in 96 cycles.
 
 With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by
 up to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1

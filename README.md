@@ -47,10 +47,10 @@ at once (`make test`).
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Posted write payload share, link to host, both ports and directions busy, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
-| Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 85.5 to 86.0% | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'` |
+| Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 87.6 to 88.3% on seeds 9100 to 9105, 87.8 and 88.2% on seed 70 | 85% | `make regress ONLY='^perf_host_writes_rt(8\|100)$' SEEDS=6 SEED_BASE=9100`, `make test ONLY='^perf_host_writes_rt8$'` |
 | Posted write payload share, host to link, both ports and directions busy | 49.5 to 49.7% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
 | Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host, both ports | 84.9 to 88.0% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
-| The same, host to link, one port at a time | 82.0 to 85.5% (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'` |
+| The same, host to link, one port at a time | 83.4 to 87.6% on seeds 72 and 9100 to 9105, 13 of 14 figures at 84% or more (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'`, `make regress ONLY='^perf_host_writes_rt8_noisy$' SEEDS=6 SEED_BASE=9100` |
 | The same, host to link, both ports | 49.5 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
 | Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 30.5 to 49.4% in its three tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
@@ -137,13 +137,14 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | --- | --- |
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
-| Host-to-link payload share of one port with errors is 82.0 to 85.5%, not 84% | The ordering queues offer the next header only after the last beat of the previous TLP is taken, which leaves one idle cycle per 512-byte TLP, so the host slave takes a W beat in about 86% of cycles. Offering the next header with the final beat met the target (84.2 to 87.6% on four seeds, 87.8 to 88.3% without errors) but broke the receive path unit test's containment case and hung `reset_presetn` seed 3002, so it was not kept. `perf_host_writes_rt8_noisy` is listed as a known issue. |
+| Host-to-link payload share of one port with errors misses 84% on one seed | The ordering queues now hand the next header over with the final beat of the TLP before it, so 512-byte writes leave without an idle cycle, and the share without errors rose to 87.6 to 88.3% (85.5 to 86.0% before). With errors, port 0 of seed 9100 measured 83.4%. In that window 314 of 5,000 flits carried no new payload with 66 uncorrectable, where seed 9103 lost 98 with 41, and where the extra flits go after an uncorrectable flit has not been traced. `perf_host_writes_rt8_noisy` stays listed as a known issue, with seed 9100 added. |
+| A host read split across `presetn` can wait for the completion timeout | The host bridge builds an MRd header with the requester ID of a cycle before its tag grant, while the tag tracker keeps the ID of the grant cycle, as the Completion handling chapter asks. When `presetn` returns REQUESTER_ID to zero between the two, the completion carries the old ID and is dropped as foreign. `reset_presetn` seed 3002 shows it in the simulator since the ordering queues hand headers over back to back, and showed the same missing response under Verilator before. It is listed as a known issue until the bridge takes the ID in the grant cycle. |
 | The other port's rate after containment is a coarse check | Every containment test gives port 1 a steady load of 512-byte requests, but port 0's random host requests still share the host slave with it. In the error tests two error-free windows of port 1 then differ by 91.6 to 109.7% (130.3% in one `err_silent_partner` run), while its rate rises by up to 58.8% once port 0 leaves the host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with nothing else on port 0, measures within 2.7%. The spread is measured by `make test SIM_RUN='... +spread_window' ONLY='^err_'`. |
 | B responses are merged over five queues, not by port | R is merged in turn by port, so a contained port's flush cannot take more than its share. B still rotates over five queues, so a contained port's SLVERR writes can take more than half of B for a while. No test has shown a rate miss from it. |
 | `make pnr` has not been run as one command | Each of the twelve units passes layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`). Ten of them were laid out on the RTL before the last containment and replay transmitter fixes, which touch the ordering queues (laid out again since), the host bridge's R merge and the replay transmitter. No routed netlist has been simulated from X. |
 | Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address has a slew of 1.7 ns. |
 | A host write accepted right after a soft reset can be answered OKAY | The bridge decides a write's target when the write reaches the head of its admission queue, not at its AW handshake. In `reset_soft` on seeds 7002, 7004 and 7008 (both builds) the write presented in the first cycle after release waits behind writes to port 1, is admitted after port 0 has trained, and is sent with an OKAY B, while the read presented with it gets SLVERR. The Host AXI4 slave chapter asks for SLVERR when the port is not available at admission, so either the admission point has to be defined at AW or the bridge has to decide there. The six runs are listed as known issues. |
-| Two runs fail only under Verilator | `make coverage` draws its own random stimulus. There `err_cpl_timeout` seed 47 measured port 1 at 91.8% of its rate after the error (the coarse check above), and `reset_presetn` seed 3002 left one host response missing 200,000 cycles after traffic stopped, a possible hang whose cause has not been found. Both pass in the simulator and are listed as known issues, so coverage leaves them out. |
+| One run fails only under Verilator | `make coverage` draws its own random stimulus. There `err_cpl_timeout` seed 47 measured port 1 at 91.8% of its rate after the error (the coarse check above). It passes in the simulator and is listed as a known issue, so coverage leaves it out. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles, and pdr did not close them. The credit proof covers header credits only; the posted queue's own assertion checks data credits in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
