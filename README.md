@@ -47,7 +47,7 @@ at once (`make test`).
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Posted write payload share, link to host, both ports and directions busy, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
-| Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 87.6 to 88.3% on seeds 9100 to 9105, 87.8 and 88.2% on seed 70 | 85% | `make regress ONLY='^perf_host_writes_rt(8\|100)$' SEEDS=6 SEED_BASE=9100`, `make test ONLY='^perf_host_writes_rt8$'` |
+| Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 87.6 to 88.3% on seeds 70, 71 and 9100 to 9105 | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'`, `make regress ONLY='^perf_host_writes_rt(8\|100)$' SEEDS=6 SEED_BASE=9100` |
 | Posted write payload share, host to link, both ports and directions busy | 49.5 to 49.7% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
 | Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host, both ports | 84.9 to 88.0% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
 | The same, host to link, one port at a time | 83.4 to 87.6% on seeds 72 and 9100 to 9105, 13 of 14 figures at 84% or more (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'`, `make regress ONLY='^perf_host_writes_rt8_noisy$' SEEDS=6 SEED_BASE=9100` |
