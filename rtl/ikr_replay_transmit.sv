@@ -442,6 +442,10 @@ module ikr_replay_transmit
   pointer_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       go_back_active |-> (go_back_pointer - oldest) < unacked);
+  // The pick is a cycle old, and its request may have been taken or cleared since
+  pick_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resend_from_request |-> !clear_valid && requested[pick[SlotWidth-1:0]]);
 `endif
 
 endmodule
