@@ -63,6 +63,14 @@ module ikr_replay_tb
   logic              [      SeqWidth-1:0] expected_sequence    [Sides];
   ikr_error_report_t                      report               [Sides];
 
+  // Resend source and the pick checks, read from inside the transmit half
+  logic                                   resend_start_probe   [Sides];
+  logic                                   request_resend_probe [Sides];
+  logic              [      SeqWidth-1:0] candidate_probe      [Sides];
+  logic                                   pick_usable_probe    [Sides];
+  logic                                   pick_requested_probe [Sides];
+  logic                                   clear_pending_probe  [Sides];
+
   for (genvar side = 0; side < Sides; side++) begin : g_side
     ikr_replay_engine #(
         .Cfg(Cfg)
@@ -102,6 +110,18 @@ module ikr_replay_tb
         .expected_sequence    (expected_sequence[side]),
         .report               (report[side])
     );
+
+    assign resend_start_probe[side] = u_dut.u_transmit.resend_start;
+    assign request_resend_probe[side] = u_dut.u_transmit.resend_from_request;
+    assign candidate_probe[side] = u_dut.u_transmit.candidate;
+    assign clear_pending_probe[side] = u_dut.u_transmit.clear_valid;
+    assign pick_requested_probe[side] = u_dut.u_transmit.requested[u_dut.u_transmit.pick[$clog2(
+        Cfg.replay_depth
+    )-1:0]];
+    // A pick in the window that the reader could take in this cycle
+    assign pick_usable_probe[side] = u_dut.u_transmit.pick_valid &&
+        (!u_dut.u_transmit.flit_active || u_dut.u_transmit.flit_done) &&
+        ((u_dut.u_transmit.pick - u_dut.u_transmit.oldest) < u_dut.u_transmit.unacked);
   end
 
   // ---------------------------------------------------------------------------
@@ -409,11 +429,20 @@ module ikr_replay_tb
     endcase
   endtask
 
+  // Ack timeouts written in the cycle after each expiry, in order
+  int timeout_plan         [Sides] [$];
+  bit timeout_write_pending[Sides];
+  int timeout_write_value  [Sides];
+
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
   task automatic monitor_step(int side);
     int step;
+    if (timeout_write_pending[side]) begin
+      control[side].ack_timeout   = 16'(timeout_write_value[side]);
+      timeout_write_pending[side] = 1'b0;
+    end
     if (report[side].events[ErrReplay]) begin
       replay_events[side]++;
     end
@@ -442,6 +471,163 @@ module ikr_replay_tb
       phase = (phase + 1) % 4;
       if (phase == 0) begin
         slot++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transmit rule reference
+  // ---------------------------------------------------------------------------
+  // Transmit rules of the Replay chapter, kept apart from the RTL
+  typedef struct {
+    bit                valid;
+    ikr_link_control_t control;
+  } captured_control_t;
+
+  typedef struct {
+    longint              cycle;
+    logic [SeqWidth-1:0] sequence_number;
+    bit                  from_request;
+  } resend_record_t;
+
+  typedef struct {
+    longint              cycle;
+    logic [SeqWidth-1:0] sequence_number;
+    bit                  selective;
+    bit                  resend_under_way;
+  } nak_record_t;
+
+  typedef struct {
+    longint              cycle;
+    logic [SeqWidth-1:0] sequence_number;
+  } restart_record_t;
+
+  bit                               rule_check        [Sides];
+  logic              [SeqWidth-1:0] rule_oldest       [Sides];
+  logic              [SeqWidth-1:0] rule_next         [Sides];
+  bit                               rule_naked        [Sides] [256];
+  bit                               rule_owed         [Sides] [256];
+  captured_control_t                rule_ack_stage    [Sides];
+  captured_control_t                rule_nak_stage    [Sides];
+  resend_record_t                   resend_log        [Sides] [  $];
+  nak_record_t                      nak_log           [Sides] [  $];
+  restart_record_t                  restart_log       [Sides] [  $];
+  longint                           expiry_log        [Sides] [  $];
+  longint                           nak_event_log     [Sides] [  $];
+  int                               refused_by_clear  [Sides];
+  int                               refused_by_request[Sides];
+
+  function automatic bit rule_in_window(int side, logic [SeqWidth-1:0] sequence_number);
+    return 8'(sequence_number - rule_oldest[side]) < 8'(rule_next[side] - rule_oldest[side]);
+  endfunction
+
+  task automatic rule_go_back(int side, logic [SeqWidth-1:0] from);
+    restart_record_t restart;
+    for (logic [SeqWidth-1:0] s = from; s != rule_next[side]; s++) begin
+      rule_naked[side][s] = 1'b0;
+      rule_owed[side][s]  = 1'b0;
+    end
+    restart.cycle = cycle;
+    restart.sequence_number = from;
+    restart_log[side].push_back(restart);
+  endtask
+
+  // Sampled at the rising edge, when every input of the cycle is settled. The ack is checked
+  // one cycle after its flit is captured and the NAK two cycles after, as in the Transmit
+  // pipeline section. A resend from a request must be owed by the rules as they stood at the
+  // start of its cycle.
+  task automatic rule_step(int side);
+    logic              [SeqWidth-1:0] step;
+    logic              [SeqWidth-1:0] naked_sequence;
+    ikr_link_control_t                flit;
+    resend_record_t                   resend;
+    nak_record_t                      nak;
+
+    // resend start
+    if (resend_start_probe[side]) begin
+      resend.cycle = cycle;
+      resend.sequence_number = candidate_probe[side];
+      resend.from_request = request_resend_probe[side];
+      resend_log[side].push_back(resend);
+      if (resend.from_request) begin
+        if (rule_check[side] && !rule_owed[side][resend.sequence_number]) begin
+          fail($sformatf(
+               "side %0d resent %0d from a request that no rule owes", side, resend.sequence_number
+               ));
+        end
+        rule_owed[side][resend.sequence_number] = 1'b0;
+      end
+    end
+    if (pick_usable_probe[side] && clear_pending_probe[side] && pick_requested_probe[side]) begin
+      refused_by_clear[side]++;
+    end
+    if (pick_usable_probe[side] && !clear_pending_probe[side] && !pick_requested_probe[side]) begin
+      refused_by_request[side]++;
+    end
+
+    // ack check
+    if (rule_ack_stage[side].valid) begin
+      flit = rule_ack_stage[side].control;
+      step = flit.ack + 1'b1 - rule_oldest[side];
+      if (step != 0 && rule_in_window(side, flit.ack)) begin
+        for (int i = 0; i < int'(step); i++) begin
+          rule_naked[side][8'(rule_oldest[side]+i)] = 1'b0;
+          rule_owed[side][8'(rule_oldest[side]+i)]  = 1'b0;
+        end
+        rule_oldest[side] = flit.ack + 1'b1;
+      end
+    end
+
+    // NAK check
+    if (rule_nak_stage[side].valid && rule_nak_stage[side].control.nak_kind inside
+        {NakSelective, NakGoBackN}) begin
+      flit = rule_nak_stage[side].control;
+      naked_sequence = flit.ack + 1'b1 + 8'(flit.nak_offset);
+      if (rule_in_window(side, naked_sequence)) begin
+        nak.cycle = cycle;
+        nak.sequence_number = naked_sequence;
+        nak.selective = (flit.nak_kind == NakSelective);
+        nak.resend_under_way = resend_valid[side] && (resend_sequence[side] == naked_sequence);
+        nak_log[side].push_back(nak);
+        if (nak.selective && Cfg.selective_replay && !rule_naked[side][naked_sequence]) begin
+          rule_naked[side][naked_sequence] = 1'b1;
+          rule_owed[side][naked_sequence]  = 1'b1;
+        end else begin
+          rule_go_back(side, naked_sequence);
+        end
+      end
+    end
+
+    // ack timer and recovery, both back from A after any NAK of the cycle
+    if (report[side].events[ErrReplayStall]) begin
+      expiry_log[side].push_back(cycle);
+    end
+    if (report[side].events[ErrReplay]) begin
+      nak_event_log[side].push_back(cycle);
+    end
+    if (report[side].events[ErrReplayStall] ||
+        (recovery_exit[side] && rule_next[side] != rule_oldest[side])) begin
+      rule_go_back(side, rule_oldest[side]);
+    end
+    if (report[side].events[ErrReplayStall] && timeout_plan[side].size() > 0) begin
+      timeout_write_value[side]   = timeout_plan[side].pop_front();
+      timeout_write_pending[side] = 1'b1;
+    end
+
+    // capture
+    rule_nak_stage[side] = rule_ack_stage[side];
+    rule_ack_stage[side].valid = flit_valid[side] && !flit_half[side] && flit_good[side] &&
+        (flit_control[side].flit_type inside {FlitNop, FlitPayload});
+    rule_ack_stage[side].control = flit_control[side];
+    if (new_flit_sent[side]) begin
+      rule_next[side]++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int side = 0; side < Sides; side++) begin
+        rule_step(side);
       end
     end
   end
@@ -495,8 +681,25 @@ module ikr_replay_tb
       target_times[side] = 0;
       unpack_stall_permille[side] = 0;
       unpack_hold[side] = 1'b0;
+      timeout_plan[side].delete();
+      timeout_write_pending[side] = 1'b0;
+      timeout_write_value[side] = 0;
+      rule_check[side] = 1'b1;
+      rule_oldest[side] = '0;
+      rule_next[side] = '0;
+      rule_ack_stage[side].valid = 1'b0;
+      rule_nak_stage[side].valid = 1'b0;
+      resend_log[side].delete();
+      nak_log[side].delete();
+      restart_log[side].delete();
+      expiry_log[side].delete();
+      nak_event_log[side].delete();
+      refused_by_clear[side]   = 0;
+      refused_by_request[side] = 0;
       for (int s = 0; s < 256; s++) begin
         selective_naks[side][s] = 0;
+        rule_naked[side][s] = 1'b0;
+        rule_owed[side][s] = 1'b0;
         loss_pattern[side][s] = '0;
         copies_sent[side][s] = 0;
         resends[side][s] = 0;
@@ -899,6 +1102,254 @@ module ikr_replay_tb
     finish_test();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Transmit pipeline counterexamples T1 and T2 of the Replay chapter
+  // ---------------------------------------------------------------------------
+  localparam int RaceSequence = 126;
+  localparam int RaceFlits = 3;
+  localparam int AckTimeoutDefault = 1000;
+
+  typedef struct {
+    longint nak_check;
+    bit     resend_under_way;
+    longint first_expiry;
+    longint second_expiry;
+    longint start;
+  } race_result_t;
+
+  // Side 0 sends flits up to x and drains them, then sends x, x + 1 and x + 2, and the channel
+  // loses x once. Side 1 NAKs x when x + 1 arrives and acks x - 1 until x comes back. The ack
+  // timeout is first_timeout, then second_timeout from the cycle after the first expiry (none
+  // when zero), and the default after the last, so that no later expiry adds resends.
+  task automatic race_run(int first_timeout, int second_timeout, output race_result_t result);
+    reset_all();
+    tx_budget[0] = RaceSequence;
+    drain(20000);
+    if (resend_log[0].size() != 0 || expiry_log[0].size() != 0) begin
+      fail("resend or ack timer expiry before the lost flit");
+    end
+    target_valid[0] = 1'b1;
+    target_sequence[0] = 8'(RaceSequence);
+    target_times[0] = 1;
+    control[0].ack_timeout = 16'(first_timeout);
+    if (second_timeout > 0) begin
+      timeout_plan[0].push_back(second_timeout);
+    end
+    timeout_plan[0].push_back(AckTimeoutDefault);
+    result.start = cycle;
+    tx_budget[0] = RaceFlits;
+    drain(20000);
+
+    result.nak_check = -1;
+    result.resend_under_way = 1'b0;
+    for (int i = 0; i < nak_log[0].size(); i++) begin
+      if (nak_log[0][i].sequence_number == 8'(RaceSequence)) begin
+        result.nak_check = nak_log[0][i].cycle;
+        result.resend_under_way = nak_log[0][i].resend_under_way;
+        break;
+      end
+    end
+    result.first_expiry  = (expiry_log[0].size() > 0) ? expiry_log[0][0] : -1;
+    result.second_expiry = (expiry_log[0].size() > 1) ? expiry_log[0][1] : -1;
+  endtask
+
+  // Once the last go-back from x is checked, x is resent from the resend pointer exactly once,
+  // and a flit in [x, S) is resent from a request only for a selective NAK checked after that
+  // go-back. A NAK checked before the go-back or in its cycle has its request cleared by it. A
+  // first NAK checked later sets a new request, which the Transmitter section owes.
+  task automatic race_check(race_result_t result, longint aimed_expiry, bit aim_checked, int offset,
+                            bit resend_first);
+    longint restart;
+    int pointer_resends[RaceFlits];
+    int request_resends;
+    int owed_requests;
+    int offset_seen;
+
+    if (result.nak_check < 0) begin
+      fail("the NAK of the lost flit was never checked");
+      return;
+    end
+    if (!(result.nak_check inside {nak_event_log[0]})) begin
+      fail($sformatf("no NAK accepted in cycle %0d, two after the capture", result.nak_check));
+    end
+    if (aimed_expiry < 0) begin
+      fail("the aimed ack timer expiry never came");
+      return;
+    end
+    offset_seen = int'(aimed_expiry - result.nak_check);
+    if (aim_checked && offset_seen != offset) begin
+      fail($sformatf(
+           "ack timer expired %0d cycles from the NAK check, aimed at %0d", offset_seen, offset));
+    end
+    if (resend_first && !(result.first_expiry < result.nak_check && result.resend_under_way)) begin
+      fail($sformatf(
+           "the resend of x from the first go-back (cycle %0d) was not under way at the NAK check",
+           result.first_expiry
+           ));
+    end
+
+    restart = -1;
+    for (int i = 0; i < restart_log[0].size(); i++) begin
+      if (restart_log[0][i].sequence_number == 8'(RaceSequence)) begin
+        restart = restart_log[0][i].cycle;
+      end
+    end
+    if (restart < aimed_expiry) begin
+      fail($sformatf("the aimed expiry at %0d did not go back from x", aimed_expiry));
+    end
+
+    owed_requests = 0;
+    for (int i = 0; i < nak_log[0].size(); i++) begin
+      if (nak_log[0][i].cycle > restart && nak_log[0][i].selective && Cfg.selective_replay) begin
+        owed_requests++;
+      end
+    end
+    request_resends = 0;
+    for (int i = 0; i < RaceFlits; i++) begin
+      pointer_resends[i] = 0;
+    end
+    for (int i = 0; i < resend_log[0].size(); i++) begin
+      if (resend_log[0][i].cycle > restart &&
+          8'(resend_log[0][i].sequence_number - 8'(RaceSequence)) < 8'(RaceFlits)) begin
+        if (resend_log[0][i].from_request) begin
+          request_resends++;
+        end else begin
+          pointer_resends[8'(resend_log[0][i].sequence_number-8'(RaceSequence))]++;
+        end
+      end
+    end
+    if (pointer_resends[0] != 1) begin
+      fail($sformatf(
+           "x resent %0d times from the pointer after the go-back at %0d",
+           pointer_resends[0],
+           restart
+           ));
+    end
+    for (int i = 1; i < RaceFlits; i++) begin
+      if (pointer_resends[i] > 1) begin
+        fail($sformatf(
+             "x + %0d resent %0d times from the pointer after the go-back", i, pointer_resends[i]));
+      end
+    end
+    if (request_resends != owed_requests) begin
+      fail($sformatf(
+           "%0d resends from requests after the go-back at %0d, %0d owed by later NAKs",
+           request_resends,
+           restart,
+           owed_requests
+           ));
+    end
+    $display(
+        "%s: NAK check %0d, expiries %0d and %0d, go-back from x %0d, then resends of x %0d/%0d/%0d, %0d from requests",
+        test_name, result.nak_check, result.first_expiry, result.second_expiry, restart,
+        pointer_resends[0], pointer_resends[1], pointer_resends[2], request_resends);
+    if (rx_count[1] != RaceSequence + RaceFlits) begin
+      fail($sformatf("side 1 received %0d flits, %0d sent", rx_count[1], RaceSequence + RaceFlits));
+    end
+  endtask
+
+  function automatic string offset_name(int offset);
+    return $sformatf("%s%0d", (offset < 0) ? "m" : "p", (offset < 0) ? -offset : offset);
+  endfunction
+
+  // T2: sweep the only ack timer expiry from 2 cycles before to 4 after the NAK check of x
+  task automatic test_transmit_t2();
+    race_result_t result;
+    int timeout;
+    int shift;
+    int clear_refusals;
+    int request_refusals;
+
+    // Aim: find the NAK check with a long timeout, then the expiry of a first guess
+    test_name = "transmit_t2_aim";
+    race_run(AckTimeoutDefault, 0, result);
+    if (result.first_expiry >= 0 || result.nak_check < 0) begin
+      fail("aim run: expiry with the default timeout, or no NAK check");
+    end
+    timeout = int'(result.nak_check - result.start);
+    race_run(timeout, 0, result);
+    race_check(result, result.first_expiry, 1'b0, 0, 1'b0);
+    shift   = int'(result.first_expiry - result.nak_check);
+    timeout = timeout - shift;
+    finish_test();
+
+    clear_refusals   = 0;
+    request_refusals = 0;
+    for (int offset = -2; offset <= 4; offset++) begin
+      test_name = {"transmit_t2_expiry_", offset_name(offset)};
+      race_run(timeout + offset, 0, result);
+      race_check(result, result.first_expiry, 1'b1, offset, 1'b0);
+      clear_refusals += refused_by_clear[0];
+      request_refusals += refused_by_request[0];
+      finish_test();
+    end
+
+    // The sweep must reach the case: a pick refused only because a clear lands
+    test_name = "transmit_t2_reached";
+    $display("T2 sweep: %0d picks refused by the clear, %0d by their request", clear_refusals,
+             request_refusals);
+    if (Cfg.selective_replay && clear_refusals == 0) begin
+      fail("no pick was refused while a go-back clear landed");
+    end
+    finish_test();
+  endtask
+
+  // T1: the first expiry goes back from x, whose resend is under way when the NAK of x is
+  // checked, and the second expiry sweeps from 2 cycles before to 4 after that check
+  task automatic test_transmit_t1();
+    race_result_t result;
+    longint nak_check;
+    int first_timeout;
+    int second_timeout;
+    int clear_refusals;
+    int request_refusals;
+    localparam int Lead = 6;
+
+    // Aim the first expiry Lead cycles before the NAK check, then the second one
+    test_name = "transmit_t1_aim";
+    race_run(AckTimeoutDefault, 0, result);
+    nak_check = result.nak_check;
+    first_timeout = int'(result.nak_check - result.start) - Lead;
+    race_run(first_timeout, AckTimeoutDefault, result);
+    first_timeout  = first_timeout + int'(nak_check - Lead - result.first_expiry);
+    second_timeout = Lead;
+    race_run(first_timeout, second_timeout, result);
+    if (result.nak_check != nak_check || result.first_expiry != nak_check - Lead) begin
+      fail($sformatf(
+           "aim run: NAK check at %0d (first %0d), first expiry at %0d",
+           result.nak_check,
+           nak_check,
+           result.first_expiry
+           ));
+    end
+    race_check(result, result.second_expiry, 1'b0, 0, 1'b1);
+    second_timeout = second_timeout - int'(result.second_expiry - result.nak_check);
+    finish_test();
+
+    clear_refusals   = 0;
+    request_refusals = 0;
+    for (int offset = -2; offset <= 4; offset++) begin
+      test_name = {"transmit_t1_expiry_", offset_name(offset)};
+      if (second_timeout + offset < 1) begin
+        fail($sformatf("second timeout %0d cannot be aimed", second_timeout + offset));
+      end
+      race_run(first_timeout, second_timeout + offset, result);
+      race_check(result, result.second_expiry, 1'b1, offset, 1'b1);
+      clear_refusals += refused_by_clear[0];
+      request_refusals += refused_by_request[0];
+      finish_test();
+    end
+
+    // The sweep must reach the case: a pick refused only because its request is gone
+    test_name = "transmit_t1_reached";
+    $display("T1 sweep: %0d picks refused by the clear, %0d by their request", clear_refusals,
+             request_refusals);
+    if (Cfg.selective_replay && request_refusals == 0) begin
+      fail("no pick was refused for a cleared request");
+    end
+    finish_test();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -922,6 +1373,8 @@ module ikr_replay_tb
     test_noisy(1500, 40, 8);
     test_noisy(1500, 20, 8, 60);
     test_noisy(1500, 20, 3, 25);
+    test_transmit_t2();
+    test_transmit_t1();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "replay unit tests failed");
