@@ -502,3 +502,44 @@ allowed order.
    * - replay_lite_gap
      - lite build, lose one payload flit in back-to-back traffic
      - a go-back-N NAK for E, the two-flit FIFO is never written while unread
+
+Cases T1 and T2 are directed tests of the replay unit testbench instead, in both builds, because
+they need the ack timer to expire in a chosen cycle. Side 0 sends flits up to x = 126 and drains
+them, then sends x, x + 1 and x + 2, and the channel loses x once. Side 1 NAKs x when x + 1
+arrives (go-back-N in the lite build) and acks x - 1 until x comes back. We call N the cycle in
+which side 0 checks that NAK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Stimulus
+   * - ``transmit_t2_expiry_m2`` to ``transmit_t2_expiry_p4``
+     - one run per ack timeout, so that the only expiry falls on each cycle from N - 2 to N + 4
+   * - ``transmit_t1_expiry_m2`` to ``transmit_t1_expiry_p4``
+     - a first expiry at N - 6 goes back from x, and the resend of x is on the wire at N. The
+       timeout written after that expiry places the second one on each cycle from N - 2 to N + 4.
+
+The default timeout is written back after the swept expiry, so no later expiry adds resends. Aim
+runs (``transmit_t1_aim``, ``transmit_t2_aim``) find the timeouts, and every run fails if its
+expiry did not land where it was aimed. Each run expects the following.
+
+* Once the last go-back from x is checked, x is resent from the resend pointer exactly once, and
+  x + 1 and x + 2 at most once each.
+* After that go-back a flit in [x, S) is resent from a request only for a selective NAK checked
+  later. With the expiry at N - 2 or N - 1 the go-back has already cleared the NAKed flag of x, so
+  the NAK is a first NAK (section Transmitter) and x is resent once more from its request.
+* Every flit reaches the unpacker of side 1 exactly once and in order.
+
+The sweeps must also reach the hazard: at least one pick refused only because a clear lands in
+the T2 runs, and one refused only because its request is gone in the T1 runs (default build).
+Beside the RTL, the testbench keeps the transmitter's NAKed flags and requests by the rules of
+section Transmitter, with the ack taken one cycle and the NAK two cycles after capture, and every
+unit test fails on a resend from a request that these rules do not owe.
+
+With the request check removed (mutant M31), ``transmit_t1_expiry_p3`` fails, and with the clear
+check removed (M32), ``transmit_t2_expiry_p1`` and ``transmit_t1_expiry_p4`` fail. The T2 runs do
+not need the request check. The reader is idle there, so the resend pointer takes it in the cycle
+after the go-back or the cycle after that, and a pick whose request has been cleared only comes
+while the reader is busy. The transmitter's assertion ``pick_current`` checks both rules in every
+test.
