@@ -476,9 +476,8 @@ module ikr_replay_tb
   end
 
   // ---------------------------------------------------------------------------
-  // Transmit rule reference
-  // ---------------------------------------------------------------------------
   // Transmit rules of the Replay chapter, kept apart from the RTL
+  // ---------------------------------------------------------------------------
   typedef struct {
     bit                valid;
     ikr_link_control_t control;
@@ -502,7 +501,6 @@ module ikr_replay_tb
     logic [SeqWidth-1:0] sequence_number;
   } restart_record_t;
 
-  bit                               rule_check        [Sides];
   logic              [SeqWidth-1:0] rule_oldest       [Sides];
   logic              [SeqWidth-1:0] rule_next         [Sides];
   bit                               rule_naked        [Sides] [256];
@@ -550,7 +548,7 @@ module ikr_replay_tb
       resend.from_request = request_resend_probe[side];
       resend_log[side].push_back(resend);
       if (resend.from_request) begin
-        if (rule_check[side] && !rule_owed[side][resend.sequence_number]) begin
+        if (!rule_owed[side][resend.sequence_number]) begin
           fail($sformatf(
                "side %0d resent %0d from a request that no rule owes", side, resend.sequence_number
                ));
@@ -684,7 +682,6 @@ module ikr_replay_tb
       timeout_plan[side].delete();
       timeout_write_pending[side] = 1'b0;
       timeout_write_value[side] = 0;
-      rule_check[side] = 1'b1;
       rule_oldest[side] = '0;
       rule_next[side] = '0;
       rule_ack_stage[side].valid = 1'b0;
