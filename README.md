@@ -149,4 +149,4 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles, and pdr did not close them. The credit proof covers header credits only; the posted queue's own assertion checks data credits in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
 | The tag tracker's flush needs at least four cycles of containment | The state pipeline's bypass could bring back the waiting flag of a tag granted just before a flush shorter than four cycles. Containment lasts until a port reset, so this cannot happen at the top level; the proof assumes it and an assertion checks it in simulation. |
 | The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). A variant with late acks and NAKs passed in 689 s, over the five-minute limit, so it is not in `make model`. Its two counterexamples (T1, T2) are directed tests of the replay unit testbench (Replay chapter, section Directed tests). |
-| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress` has run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), the containment, reset, recovery, traffic and review tests (41 tests and builds) on 10 more (7000 to 7009, 404 of 410 runs passed, the six failures being the soft reset case above), the replay, FEC, recovery, use case 1 and link tests on 10 new seeds each, and every other random test on one new seed, on a shared machine. The 20 seeds per test that the seed regression aims at were not reached. |
+| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress` has run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), the containment, reset, recovery, traffic and review tests (41 tests and builds) on 10 more (7000 to 7009, 404 of 410 runs passed, the six failures being the soft reset case above), the replay, FEC, recovery, use case 1 and link tests on 10 new seeds each, the replay, FEC, recovery and `uc1_noisy_traffic` tests (28 tests and builds) on 3 more (8100 to 8102, all 84 runs passed), and every other random test on one new seed, on a shared machine. The 20 seeds per test that the seed regression aims at were not reached. |
