@@ -62,7 +62,7 @@ at once (`make test`).
 | RTL line and branch coverage under Verilator, all passing runs of both builds | 98.7% (3,295 of 3,337) and 98.5% (1,834 of 1,861) | 90% | `make coverage` |
 | Test plan cover points | 30 hit by their bins, 8 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
 | `make ci` wall clock on a clean clone, 8 cores shared with a synthesis and a layout run | 27.5 minutes, of which coverage 7.5 | 30 minutes | `bash .ci/run` |
-| Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
+| Mutants killed, of 32 | 30, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
 | Ack timer resend bound | no counterexample in 36 cycles | | `make formal` |
 | Receive credit place invariant (posted and non-posted headers), TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
@@ -101,7 +101,7 @@ make ci
 This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and three runs from a random
-start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation), `mutants` (the thirty
+start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation), `mutants` (the thirty-two
 deliberate test bugs of `dv/mutants/table.tsv`) and `coverage` (the same tests under Verilator,
 which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
 Outside CI, `make regress` runs every random test of both builds on new seeds (see below),
