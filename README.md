@@ -62,7 +62,7 @@ at once (`make test`).
 | RTL line and branch coverage under Verilator, all passing runs of both builds | 98.7% (3,295 of 3,337) and 98.5% (1,834 of 1,861) | 90% | `make coverage` |
 | Test plan cover points | 30 hit by their bins, 8 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
 | `make ci` wall clock on a clean clone, 8 cores shared with a synthesis and a layout run | 27.5 minutes, of which coverage 7.5 | 30 minutes | `bash .ci/run` |
-| Mutants killed, of 30 | 28, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
+| Mutants killed, of 32 | 30, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
 | Ack timer resend bound | no counterexample in 36 cycles | | `make formal` |
 | Receive credit place invariant (posted and non-posted headers), TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
@@ -101,7 +101,7 @@ make ci
 This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and three runs from a random
-start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation), `mutants` (the thirty
+start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation), `mutants` (the thirty-two
 deliberate test bugs of `dv/mutants/table.tsv`) and `coverage` (the same tests under Verilator,
 which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
 Outside CI, `make regress` runs every random test of both builds on new seeds (see below),
@@ -149,5 +149,5 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles, and pdr did not close them. The credit proof covers header credits only; the posted queue's own assertion checks data credits in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
 | The tag tracker's flush needs at least four cycles of containment | The state pipeline's bypass could bring back the waiting flag of a tag granted just before a flush shorter than four cycles. Containment lasts until a port reset, so this cannot happen at the top level; the proof assumes it and an assertion checks it in simulation. |
-| The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). A variant with late acks and NAKs passed in 689 s, over the five-minute limit, so it is not in `make model`. Its two counterexamples (T1, T2) are not yet directed tests. |
-| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress` has run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), the containment, reset, recovery, traffic and review tests (41 tests and builds) on 10 more (7000 to 7009, 404 of 410 runs passed, the six failures being the soft reset case above), the replay, FEC, recovery, use case 1 and link tests on 10 new seeds each, and every other random test on one new seed, on a shared machine. The 20 seeds per test that the seed regression aims at were not reached. |
+| The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). A variant with late acks and NAKs passed in 689 s, over the five-minute limit, so it is not in `make model`. Its two counterexamples (T1, T2) are directed tests of the replay unit testbench (Replay chapter, section Directed tests). |
+| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress` has run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), the containment, reset, recovery, traffic and review tests (41 tests and builds) on 10 more (7000 to 7009, 404 of 410 runs passed, the six failures being the soft reset case above), the replay, FEC, recovery, use case 1 and link tests on 10 new seeds each, the replay, FEC, recovery and `uc1_noisy_traffic` tests (28 tests and builds) on 3 more (8100 to 8102, all 84 runs passed), and every other random test on one new seed, on a shared machine. The 20 seeds per test that the seed regression aims at were not reached. |
