@@ -134,8 +134,8 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - The partner resets during recovery and retrains from detect with sequence 0 while our port
        keeps E. Its first flits are dropped as duplicates and nothing reports an error.
      - Silent data loss
-     - Training flits carry a from-detect bit. In recovery that bit, or a recovery timeout, is
-       surprise link down and contains the port.
+     - Training flits carry a from-detect bit. In recovery a TS1 with that bit, or a recovery
+       timeout, is surprise link down and contains the port.
      - Test ``recovery_partner_reset`` (passes)
    * - R5
      - A partner freezes its ack field while granting infinite credit. The packer sends only NOPs, the

@@ -209,9 +209,17 @@ Surprise link down (ERROR_STATUS bit 10) is reported, and the link goes to detec
 these in L0 or recovery:
 
 * a received lane shows electrical idle, or loses lock (``valid`` low), for 4 consecutive cycles,
-* a good training flit (in L0 a TS1) arrives with from_detect, disable or hot reset set, which
-  means the partner has lost its sequence state or is taking the link down,
+* a good TS1 arrives with from_detect set, which means the partner has restarted from detect and
+  lost its sequence state,
+* a good training flit (in L0 a TS1) arrives with disable or hot reset set, which means the
+  partner is taking the link down,
 * recovery has not returned to L0 within RECOVERY_TIMEOUT cycles of entering it.
+
+A TS2 with from_detect is not a link down, because the partner's first config step sends them
+for up to a round trip after the port has entered L0, and a recovery can start in that time (for
+example after a burst of failing flits). A partner that restarts sends TS1 in polling before any
+TS2, so it is still seen. Recovery does not count TS2 with from_detect. If every TS1 of a
+restarted partner is lost, recovery runs into RECOVERY_TIMEOUT instead.
 
 Surprise link down is uncorrectable by default, so the port is contained and the link goes on to
 disabled. With the error masked or made non-fatal the link retrains from detect and keeps its

@@ -112,6 +112,7 @@ module ikr_link_training
   logic rx_shape_ok;
   logic rx_link_ok;
   logic rx_partner_lost;
+  logic rx_partner_gone;
   logic rx_counted;
   logic run_break;
 
@@ -124,6 +125,12 @@ module ikr_link_training
   assign rx_shape_ok = (training_set_rx.lane_count == 8'(LaneCount));
   assign rx_link_ok = (training_set_rx.link_number == control.link_number);
   assign rx_partner_lost = training_set_rx.control.from_detect
+      || training_set_rx.control.disable_link || training_set_rx.control.hot_reset;
+
+  // A TS2 with from_detect can be the tail of the partner's first config step, which arrives for
+  // a round trip after L0 entry and can overlap an early recovery. Only a TS1 with from_detect
+  // shows a partner that restarted, because it sends TS1 in polling before any TS2.
+  assign rx_partner_gone = (training_set_rx.control.from_detect && rx_ts1)
       || training_set_rx.control.disable_link || training_set_rx.control.hot_reset;
 
   always_comb begin
@@ -266,7 +273,7 @@ module ikr_link_training
   assign rx_acts = training_valid && (rx_ts1 || state_q != StateL0);
 
   assign surprise_down = !go_disable && link_active
-      && (lane_down || (rx_acts && rx_partner_lost) || recovery_overrun);
+      && (lane_down || (rx_acts && rx_partner_gone) || recovery_overrun);
   assign enter_recovery = !go_disable && !surprise_down && (state_q == StateL0)
       && (rx_acts || bad_run_reached || tail_exceeded);
 

@@ -91,6 +91,7 @@ module ikr_link_tb;
   logic [7:0] p_link;
   bit partner_silent, partner_from_detect_in_recovery, partner_force_recovery;
   bit partner_send_from_detect;
+  int partner_stale_ts2;
   int partner_wrong_link;
   int corrupt_count;
   int p_sent_target = 16;
@@ -205,9 +206,13 @@ module ikr_link_tb;
 
         // partner transmit toward the DUT
         if (pstate != PDetect && !partner_silent) begin
-          automatic bit ts = pstate != PL0;
-          automatic bit ts2 = pstate inside {PConfig, PRecConfig};
-          automatic bit fd = (pstate inside {PPolling, PConfig}) || partner_send_from_detect;
+          // A stale TS2 stands for the tail of the partner's first config step
+          automatic bit stale = partner_stale_ts2 > 0;
+          automatic bit ts = pstate != PL0 || stale;
+          automatic bit ts2 = pstate inside {PConfig, PRecConfig} || stale;
+          automatic bit fd = (pstate inside {PPolling, PConfig}) || partner_send_from_detect
+              || stale;
+          if (stale) partner_stale_ts2--;
           flit_valid <= 1;
           flit_half <= 0;
           flit_good <= corrupt_count == 0;
@@ -221,7 +226,7 @@ module ikr_link_tb;
             end
             training_set_rx <= sent_set;
           end
-          if (ts2 && p_ts2_seen) p_sent_ts2++;
+          if (ts2 && !stale && p_ts2_seen) p_sent_ts2++;
           if (corrupt_count > 0) corrupt_count--;
           if (pstate inside {PConfig, PRecConfig} && p_run_done && p_sent_ts2 >= p_sent_target)
             pstate = PL0;
@@ -307,6 +312,7 @@ module ikr_link_tb;
     pstate = PDetect;
     partner_silent = 0;
     partner_send_from_detect = 0;
+    partner_stale_ts2 = 0;
     partner_force_recovery = 0;
     partner_wrong_link = 0;
     corrupt_count = 0;
@@ -448,6 +454,18 @@ module ikr_link_tb;
     check(link_state == LinkDisabled && pipe_elec_idle,
           "contained from detect goes straight to disabled");
     check(dut_disable_flits == 0, "no disable flits from detect");
+
+    // the tail of the partner's config TS2 during an early recovery is no surprise link down
+    restart();
+    train("training 2b");
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "early recovery");
+    partner_stale_ts2 = 30;
+    wait_state(LinkL0, 3000, "L0 after early recovery");
+    repeat (200) @(negedge clk);
+    check(partner_stale_ts2 == 0, "stale TS2 all sent");
+    check(link_up && pstate == PL0 && surprise_events == 0 && recovery_events == 1,
+          "late config TS2 in recovery ignored");
 
     // recovery timeout
     restart();
