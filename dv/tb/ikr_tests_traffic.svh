@@ -906,6 +906,68 @@ class ikr_tests_traffic;
     traffic_run(10000);
   endtask
 
+  // presetn while an MRd waits for its tag grant. The partner keeps port 1's NP credits, so that
+  // a second batch of MRds fills the transmit and bridge queues and the next one is held in front
+  // of the grant. presetn returns REQUESTER_ID to zero meanwhile. Every read admitted before
+  // presetn must still complete with its data.
+  task reset_presetn_held_grant();
+    int unsigned read_count = 24;
+    int unsigned read_bytes = 1024;
+    bit ok;
+    bit slverr;
+    bit [31:0] value;
+    int unsigned credits;
+    ikr_host_request reads[$];
+    int unsigned open;
+    bring_up(ok);
+    if (!ok) return;
+
+    // First batch takes every NP credit, and none comes back
+    env.knobs[1].withhold_credits = 1;
+    credits = env.knobs[1].own_credit[ClassNonPosted].header;
+    for (int unsigned i = 0; i < credits / 2; i++)
+      reads.push_back(sb.host_read(1, ikr_env::MmioBase[1] + ReadRegion + AddrWidth'(read_bytes * i),
+                                   read_bytes, port_id(1)));
+    foreach (reads[i]) wait_done(reads[i], 5000);
+    foreach (reads[i]) sb.check_host_read(reads[i]);
+
+    // Second batch waits for credit, well inside the starvation timeout
+    for (int unsigned i = 0; i < read_count; i++)
+      reads.push_back(sb.host_read(1, ikr_env::MmioBase[1] + ReadRegion +
+                                   AddrWidth'(read_bytes * (i + 64)), read_bytes, port_id(1)));
+    env.wait_cycles(600);
+    @(posedge env.pipe_vif[0].clk);
+    #1ps;
+    ikr_hold_presetn = 1;
+    env.wait_cycles(8);
+    fork
+      begin
+        @(posedge env.pipe_vif[0].clk);
+        #1ps;
+        ikr_hold_presetn = 0;
+      end
+      env.apb.read(ikr_env::RegId, value, slverr);
+    join
+    if (slverr || value != 32'h494B_0100)
+      error($sformatf("APB read right after presetn: %08h, PSLVERR %0d", value, slverr));
+
+    // The kept credits come back, and the held MRds leave
+    env.knobs[1].withhold_credits = 0;
+    env.partner[1].own_header_limit[ClassNonPosted] += HeaderCreditWidth'(credits);
+    foreach (reads[i]) wait_done(reads[i], 20000);
+    foreach (reads[i]) if (!reads[i].transfer.done) open++;
+    if (open != 0) begin
+      error($sformatf("%0d of %0d reads admitted before presetn not answered", open, reads.size()));
+      return;
+    end
+    // A read still waiting for admission at presetn finds the port unavailable (SLVERR)
+    foreach (reads[i]) sb.check_host_read(reads[i], 1);
+    foreach (reads[i]) if (reads[i].transfer.resp != AxiRespOkay) open++;
+    $display("%0d of %0d reads of the second batch refused after presetn", open, read_count);
+    stop_traffic(ok);
+    check_all(0, 1);
+  endtask
+
   // Soft reset of port 0 with host traffic in flight; port 1 keeps running
   task reset_soft();
     bit ok;
@@ -978,6 +1040,7 @@ class ikr_tests_traffic;
       "traffic_same_id": traffic_same_id();
       "reset_rst_n": reset_rst_n();
       "reset_presetn": reset_presetn();
+      "reset_presetn_held_grant": reset_presetn_held_grant();
       "reset_soft": reset_soft();
       default: found = 0;
     endcase
