@@ -8,6 +8,7 @@ class ikr_tests_meet extends ikr_tests_long;
   localparam int unsigned StallCycles = 300;
   localparam int unsigned DeliveryCycles = 500;
   localparam int unsigned AnswerCycles = 2000;
+  localparam int unsigned ErrCplStatus = 3;
   localparam int unsigned SettleCycles = 1500;
   localparam bit [AxiIdWidth-1:0] ProbeId = 8'h3C;
   localparam bit [AddrWidth-1:0] ProbeRegion = 64'h3000_0000;
@@ -610,6 +611,764 @@ class ikr_tests_meet extends ikr_tests_long;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Burst forms and address decode
+  // ---------------------------------------------------------------------------
+  // Address beat fields the host agent does not drive, laid over its AW or AR while the
+  // transfer is at the head of its queue. The agent drives LEN + 1 beats as for INCR.
+  ikr_axi_transfer form_transfer[$];
+  ikr_axi_ax_t form_fields[$];
+  bit forms_running;
+  bit [1:0] beat_resps[int][$];
+  bit monitor_running;
+
+  function void set_form(ikr_axi_transfer transfer, bit [1:0] burst, bit [2:0] size, bit lock = 0);
+    ikr_axi_ax_t fields = '0;
+    fields.burst = burst;
+    fields.size  = size;
+    fields.lock  = lock;
+    form_transfer.push_back(transfer);
+    form_fields.push_back(fields);
+  endfunction
+
+  function void lay_form(ikr_axi_transfer transfer, bit write);
+    foreach (form_transfer[i]) begin
+      if (form_transfer[i] != transfer) continue;
+      if (write) begin
+        env.host.vif.req.aw.burst = form_fields[i].burst;
+        env.host.vif.req.aw.size  = form_fields[i].size;
+        env.host.vif.req.aw.lock  = form_fields[i].lock;
+      end else begin
+        env.host.vif.req.ar.burst = form_fields[i].burst;
+        env.host.vif.req.ar.size  = form_fields[i].size;
+        env.host.vif.req.ar.lock  = form_fields[i].lock;
+      end
+    end
+  endfunction
+
+  task lay_forms();
+    forms_running = 1;
+    forever begin
+      @(posedge env.pipe_vif[0].clk);
+      #1ps;
+      if (env.host.aw_queue.size() != 0) lay_form(env.host.aw_queue[0], 1);
+      if (env.host.ar_queue.size() != 0) lay_form(env.host.ar_queue[0], 0);
+    end
+  endtask
+
+  // Response of every R beat, by ID
+  task watch_beats();
+    monitor_running = 1;
+    forever begin
+      ikr_axi_req_t  req;
+      ikr_axi_resp_t resp;
+      @(posedge env.pipe_vif[0].clk);
+      req  = env.host.vif.req;
+      resp = env.host.vif.resp;
+      if (resp.r_valid && req.r_ready) beat_resps[int'(resp.r.id)].push_back(resp.r.resp);
+    end
+  endtask
+
+  function void start_monitors();
+    if (!forms_running)
+      fork
+        lay_forms();
+      join_none
+    if (!monitor_running)
+      fork
+        watch_beats();
+      join_none
+  endfunction
+
+  // Every R beat of a read carries the response
+  function void expect_beats(string what, ikr_axi_transfer transfer, bit [1:0] want);
+    int id = int'(transfer.id);
+    if (!beat_resps.exists(id) || beat_resps[id].size() != transfer.beats()) begin
+      error($sformatf(
+            "%s: %0d R beats on ID %02h, expected %0d",
+            what,
+            beat_resps.exists(
+                id
+            ) ? beat_resps[id].size() : 0,
+            id,
+            transfer.beats()
+            ));
+      return;
+    end
+    foreach (beat_resps[id][k])
+    if (beat_resps[id][k] != want)
+      error($sformatf(
+            "%s: R beat %0d answered %s, expected %s",
+            what,
+            k,
+            resp_name(
+                beat_resps[id][k]
+            ),
+            resp_name(
+                want
+            )
+            ));
+  endfunction
+
+  // Each unsupported form, and an address in no window, answered by the bridge without a TLP.
+  // FIXED with LEN 0 and LOCK set are carried as plain INCR.
+  task meet_unsupported_forms();
+    typedef struct {
+      string what;
+      bit write;
+      bit [AddrWidth-1:0] address;
+      int unsigned bytes;
+      bit [1:0] burst;
+      bit [2:0] size;
+      bit [1:0] want;
+    } form_case_t;
+    form_case_t cases[$];
+    ikr_axi_transfer transfers[$];
+    bit [AddrWidth-1:0] mmio = ikr_env::MmioBase[0] + WriteRegion;
+    bit [AddrWidth-1:0] limit = ikr_env::MmioBase[0] + 64'h0000_0000_0100_0FBF;
+    bit [AddrWidth-1:0] config_address = ikr_env::ConfigBase + 64'h0010_0040;
+    int unsigned received_from[PortCount];
+    bit ok;
+    bring_up(ok);
+    if (!ok) return;
+    start_monitors();
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 0;
+
+    // A window limit inside a 4 KB page, so that a burst can pass it without crossing 4 KB
+    env.write_wide(ikr_env::RegMmioLimit[0], limit);
+    cases = '{
+        '{"FIXED write, LEN 3", 1, mmio + 64'h1000, 256, AxiBurstFixed, 3'd6, AxiRespSlverr},
+        '{"FIXED read, LEN 3", 0, mmio + 64'h2000, 256, AxiBurstFixed, 3'd6, AxiRespSlverr},
+        '{"WRAP write, LEN 3", 1, mmio + 64'h3000, 256, AxiBurstWrap, 3'd6, AxiRespSlverr},
+        '{"WRAP read, LEN 1", 0, mmio + 64'h4000, 128, AxiBurstWrap, 3'd6, AxiRespSlverr},
+        '{"reserved burst write", 1, mmio + 64'h5000, 64, 2'b11, 3'd6, AxiRespSlverr},
+        '{"reserved burst read", 0, mmio + 64'h6000, 64, 2'b11, 3'd6, AxiRespSlverr},
+        '{"SIZE 128 bytes write", 1, mmio + 64'h7000, 64, AxiBurstIncr, 3'd7, AxiRespSlverr},
+        '{"SIZE 128 bytes read", 0, mmio + 64'h8000, 64, AxiBurstIncr, 3'd7, AxiRespSlverr},
+        '{"write across 4 KB", 1, mmio + 64'h9FC0, 128, AxiBurstIncr, 3'd6, AxiRespSlverr},
+        '{"read across 4 KB", 0, mmio + 64'hAFE0, 96, AxiBurstIncr, 3'd6, AxiRespSlverr},
+        '{"write past the window limit", 1, limit - 64'h3F, 128, AxiBurstIncr, 3'd6, AxiRespSlverr},
+        '{"read past the window limit", 0, limit - 64'h2F, 100, AxiBurstIncr, 3'd6, AxiRespSlverr},
+        '{"configuration write, LEN 1", 1, config_address, 128, AxiBurstIncr, 3'd2, AxiRespSlverr},
+        '{"configuration read, LEN 1", 0, config_address, 128, AxiBurstIncr, 3'd2, AxiRespSlverr},
+        '{
+            "configuration write, SIZE 8 bytes",
+            1,
+            config_address,
+            8,
+            AxiBurstIncr,
+            3'd3,
+            AxiRespSlverr
+        },
+        '{
+            "configuration read, SIZE 64 bytes",
+            0,
+            config_address,
+            64,
+            AxiBurstIncr,
+            3'd6,
+            AxiRespSlverr
+        },
+        '{
+            "write between the windows",
+            1,
+            64'h0000_0008_0000_0000,
+            64,
+            AxiBurstIncr,
+            3'd6,
+            AxiRespDecerr
+        },
+        '{
+            "read between the windows",
+            0,
+            64'h0000_0008_0000_1000,
+            256,
+            AxiBurstIncr,
+            3'd6,
+            AxiRespDecerr
+        },
+        '{
+            "write above the last window",
+            1,
+            64'hFFFF_FFFF_FFFF_F000,
+            128,
+            AxiBurstIncr,
+            3'd6,
+            AxiRespDecerr
+        }
+    };
+    for (int p = 0; p < PortCount; p++) received_from[p] = env.partner[p].received.size();
+    foreach (cases[i]) begin
+      ikr_axi_transfer transfer;
+      bit [AxiIdWidth-1:0] id = 8'(8'h60 + i);
+      if (cases[i].write)
+        transfer = env.host.write(cases[i].address, random_bytes(cases[i].bytes), id);
+      else transfer = env.host.read(cases[i].address, cases[i].bytes, id);
+      set_form(transfer, cases[i].burst, cases[i].size);
+      transfers.push_back(transfer);
+    end
+    env.wait_host_idle(20000, ok);
+    env.wait_cycles(DeliveryCycles);
+    foreach (cases[i]) begin
+      if (!transfers[i].done) begin
+        error($sformatf(
+              "%s: no response, %0d host responses missing", cases[i].what, env.host.outstanding));
+        continue;
+      end
+      if (transfers[i].resp != cases[i].want)
+        error($sformatf(
+              "%s: answered %s, expected %s",
+              cases[i].what,
+              resp_name(
+                  transfers[i].resp
+              ),
+              resp_name(
+                  cases[i].want
+              )
+              ));
+      if (!cases[i].write) expect_beats(cases[i].what, transfers[i], cases[i].want);
+    end
+    for (int p = 0; p < PortCount; p++)
+      if (env.partner[p].received.size() != received_from[p])
+        error($sformatf(
+              "port %0d partner received %0d TLPs for requests the bridge refuses",
+              p,
+              env.partner[p].received.size() - received_from[p]
+              ));
+
+    // FIXED with LEN 0 and LOCK are carried as INCR; the scoreboard expects INCR
+    env.write_wide(ikr_env::RegMmioLimit[0], ikr_env::MmioBase[0] + ikr_env::MmioSize - 1);
+    set_form(sb.host_write(0, mmio + 64'hC010, random_bytes(48), 8'h7A).transfer, AxiBurstFixed,
+             3'd6);
+    set_form(sb.host_read(0, mmio + 64'hD000, 64, 8'h7B).transfer, AxiBurstFixed, 3'd6);
+    set_form(sb.host_write(1, ikr_env::MmioBase[1] + 64'h0E00, random_bytes(64), 8'h7C).transfer,
+             AxiBurstIncr, 3'd6, 1);
+    set_form(sb.host_read(1, ikr_env::MmioBase[1] + ReadRegion + 64'h0F00, 256, 8'h7D).transfer,
+             AxiBurstIncr, 3'd6, 1);
+    env.wait_host_idle(20000, ok);
+    stop_traffic(ok);
+    check_all();
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 1;
+    traffic_run(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Completion errors
+  // ---------------------------------------------------------------------------
+  // The partner's answers to port 0, chosen per request: a 1 KB read split into eight MRds of
+  // 128 bytes with the third answered UR, a CfgWr answered UR, a CfgRd answered CA, and a CfgWr
+  // answered only after its completion timeout. Every error is non-fatal or advisory, so the
+  // port stays in service.
+  task meet_completion_errors();
+    localparam int unsigned FailedMrd = 2;
+    bit ok;
+    bit [31:0] value;
+    bit [31:0] link;
+    bit [15:0] unexpected_before;
+    int unsigned requests_from;
+    ikr_axi_transfer read;
+    ikr_axi_transfer cfg_write;
+    ikr_axi_transfer cfg_read;
+    ikr_axi_transfer late_write;
+    ikr_tlp requests[$];
+    ikr_tlp first_failure;
+    ikr_tlp late_completion;
+    ikr_bytes_t data;
+    longint unsigned now;
+    bring_up(ok, 32'h0000_0021);
+    if (!ok) return;
+    start_monitors();
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 0;
+    env.knobs[0].withhold_completions = 1;
+    env.write_register(port_reg(0, PortCplTimeout), 50);
+    requests_from = env.completer[0].requests.size();
+    beat_resps.delete();
+
+    read = env.host.read(ikr_env::MmioBase[0] + ReadRegion + 64'h4000, 1024, 8'h40);
+    for (int k = 0; k < 4; k++) data.push_back(8'($urandom));
+    cfg_write = env.host.write(ikr_env::ConfigBase + 64'h0010_0100, data, 8'h41);
+    cfg_write.size = 3'd2;
+    cfg_read = env.host.read(ikr_env::ConfigBase + 64'h0010_0104, 4, 8'h42);
+    cfg_read.size = 3'd2;
+    late_write = env.host.write(ikr_env::ConfigBase + 64'h0010_0108, data, 8'h43);
+    late_write.size = 3'd2;
+    for (int unsigned i = 0; i < 4000 && env.completer[0].requests.size() - requests_from < 11; i++)
+      @(posedge env.pipe_vif[0].clk);
+    for (int unsigned i = requests_from; i < env.completer[0].requests.size(); i++)
+      requests.push_back(env.completer[0].requests[i]);
+    if (requests.size() != 11) begin
+      error($sformatf("port 0 partner saw %0d of 11 requests", requests.size()));
+      return;
+    end
+
+    // The failing MRd's completion goes first, so that its header is the one logged
+    now = env.phy[0].cycle;
+    foreach (requests[i]) begin
+      ikr_tlp request = requests[i];
+      if (request.kind == KindMemRead && request.address == read.address + 128 * FailedMrd) begin
+        first_failure = env.completer[0].completion(request, CplUnsupported, 0);
+        env.completer[0].queue(first_failure, now);
+      end
+    end
+    foreach (requests[i]) begin
+      ikr_tlp request = requests[i];
+      case (request.kind)
+        KindMemRead:
+        if (request.address != read.address + 128 * FailedMrd)
+          env.completer[0].complete_read(request, now + 200);
+        KindCfgWrite:
+        if (request.address[11:0] == 12'h100)
+          env.completer[0].queue(env.completer[0].completion(request, CplUnsupported, 0),
+                                 now + 200);
+        else late_completion = env.completer[0].completion(request, CplSuccess, 0);
+        KindCfgRead:
+        env.completer[0].queue(env.completer[0].completion(request, CplAbort, 0), now + 200);
+        default: error($sformatf("unexpected request %s", request.describe()));
+      endcase
+    end
+    if (first_failure == null || late_completion == null) begin
+      error("the failing MRd or the CfgWr to time out was not seen at the partner");
+      return;
+    end
+    for (int unsigned i = 0; i < 4000 && !(read.done && cfg_write.done && cfg_read.done); i++)
+      @(posedge env.pipe_vif[0].clk);
+
+    // SLVERR only on the beats of the failing MRd
+    if (!read.done) error("the read with a failing MRd has no response");
+    else if (beat_resps[8'h40].size() != read.beats())
+      error($sformatf("%0d R beats for a read of %0d", beat_resps[8'h40].size(), read.beats()));
+    else
+      foreach (beat_resps[8'h40][k]) begin
+        bit [1:0] want = k / 2 == FailedMrd ? AxiRespSlverr : AxiRespOkay;
+        if (beat_resps[8'h40][k] != want)
+          error($sformatf(
+                "R beat %0d of the read answered %s, expected %s",
+                k,
+                resp_name(
+                    beat_resps[8'h40][k]
+                ),
+                resp_name(
+                    want
+                )
+                ));
+        if (want == AxiRespOkay)
+          for (int b = 0; b < 64; b++)
+          if (read.data[64*k+b] != env.completer[0].read_byte(read.address + 64 * k + b)) begin
+            error($sformatf(
+                  "R beat %0d byte %0d is %02h, partner memory holds %02h",
+                  k,
+                  b,
+                  read.data[64*k+b],
+                  env.completer[0].read_byte(
+                      read.address + 64 * k + b
+                  )
+                  ));
+            break;
+          end
+      end
+    if (!cfg_write.done || cfg_write.resp != AxiRespSlverr)
+      error($sformatf(
+            "CfgWr answered UR: B %s, done %0d, expected SLVERR",
+            resp_name(
+                cfg_write.resp
+            ),
+            cfg_write.done
+            ));
+    expect_beats("CfgRd answered CA", cfg_read, AxiRespSlverr);
+    check_logged(0, ErrCplStatus, first_failure);
+
+    // The CfgWr times out, and its completion afterwards is dropped as unexpected
+    for (int unsigned i = 0; i < 30000 && !late_write.done; i++) @(posedge env.pipe_vif[0].clk);
+    if (!late_write.done || late_write.resp != AxiRespSlverr)
+      error($sformatf(
+            "CfgWr without a completion: B %s, done %0d, expected SLVERR by timeout",
+            resp_name(
+                late_write.resp
+            ),
+            late_write.done
+            ));
+    read_port(0, ikr_env::PortErrorStatus, value);
+    if (!value[ErrCplTimeout])
+      error($sformatf("ERROR_STATUS %04h lacks the completion timeout", value[15:0]));
+    read_port(0, PortErrorCount + 16'(4 * ErrUnexpectedCpl), value);
+    unexpected_before = value[15:0];
+    env.completer[0].queue(late_completion, env.phy[0].cycle);
+    env.wait_cycles(DeliveryCycles);
+    read_port(0, PortErrorCount + 16'(4 * ErrUnexpectedCpl), value);
+    if (value[15:0] != unexpected_before + 1)
+      error($sformatf(
+            "the CfgWr's completion after its timeout counted %0d unexpected completions, expected 1",
+            value[15:0] - unexpected_before
+            ));
+    read_port(0, ikr_env::PortLinkStatus, link);
+    if ((link & StatusContained) != 0) error("non-fatal and advisory errors contained port 0");
+
+    // The port still carries traffic
+    restore_partner(0);
+    stop_traffic(ok);
+    for (int p = 0; p < PortCount; p++) begin
+      sb.restart(p);
+      port_traffic[p] = 1;
+    end
+    traffic_run(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register resets
+  // ---------------------------------------------------------------------------
+  task expect_register(int port, bit [15:0] offset, bit [31:0] want, string what);
+    bit [31:0] value;
+    read_port(port, offset, value);
+    if (value != want)
+      error($sformatf("port %0d %s reads %08h, expected %08h", port, what, value, want));
+  endtask
+
+  // Windows and identities as bring-up writes them, without CONFIG_BASE or ENABLE
+  task write_windows();
+    for (int p = 0; p < PortCount; p++) begin
+      env.write_wide(ikr_env::RegMmioBase[p], ikr_env::MmioBase[p]);
+      env.write_wide(ikr_env::RegMmioLimit[p], ikr_env::MmioBase[p] + ikr_env::MmioSize - 1);
+      env.write_wide(port_reg(p, ikr_env::PortDmaBase), ikr_env::DmaBase);
+      env.write_wide(port_reg(p, ikr_env::PortDmaLimit), ikr_env::DmaLimit);
+      env.write_register(port_reg(p, ikr_env::PortIdentity), {8'd0, 8'(p), ikr_env::RequesterId[p]
+                         });
+    end
+    configure_msi();
+  endtask
+
+  task pulse_presetn();
+    @(posedge env.pipe_vif[0].clk);
+    #1ps;
+    ikr_hold_presetn = 1;
+    env.wait_cycles(8);
+    @(posedge env.pipe_vif[0].clk);
+    #1ps;
+    ikr_hold_presetn = 0;
+    env.wait_cycles(2);
+  endtask
+
+  // presetn with both links in L0, then with port 0 held in soft reset and port 1 contained,
+  // then rst_n alone, each checked against the Registers chapter's list of effects
+  task meet_register_resets();
+    localparam bit [31:0] ControlReset = 32'h0000_0220;
+    localparam bit [31:0] SeverityReset = 32'h003B_FEA7;
+    localparam bit [31:0] MaskReset = 32'h0000_F800;
+    bit ok;
+    bit [31:0] value;
+    bit [31:0] count_before;
+    longint unsigned contained;
+    int unsigned l0_before[PortCount];
+    int unsigned received_other;
+    int unsigned received_from;
+    ikr_tlp stray;
+    ikr_tlp malformed;
+    ikr_axi_transfer write;
+    ikr_axi_transfer read;
+    bring_up(ok);
+    if (!ok) return;
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 0;
+
+    // An advisory error with a header on port 0, and control values away from their reset
+    stray = stray_completion(8'h11);
+    env.partner[0].send(stray);
+    env.wait_cycles(DeliveryCycles);
+    read_port(0, PortErrorCount + 16'(4 * ErrUnexpectedCpl), count_before);
+    env.write_register(port_reg(0, PortMask), 32'h0000_F801);
+    env.write_register(port_reg(0, PortSeverity), 32'h0000_0000);
+    env.write_register(port_reg(0, PortCplTimeout), 32'd1000);
+    env.write_register(port_reg(0, PortStarvation), 32'd20);
+    for (int p = 0; p < PortCount; p++) l0_before[p] = env.partner[p].l0_entries;
+
+    // presetn with both links in L0
+    pulse_presetn();
+    for (int p = 0; p < PortCount; p++) begin
+      expect_register(p, ikr_env::PortControl, ControlReset, "PORT_CONTROL after presetn");
+      read_port(p, ikr_env::PortLinkStatus, value);
+      if (value[2:0] != 3'd3 || env.partner[p].l0_entries != l0_before[p])
+        error($sformatf("port %0d link left L0 on presetn: LINK_STATUS %08h", p, value));
+    end
+    expect_register(0, PortMask, MaskReset, "ERROR_MASK after presetn");
+    expect_register(0, PortSeverity, SeverityReset, "ERROR_SEVERITY after presetn");
+    expect_register(0, PortCplTimeout, 32'd50000, "CPL_TIMEOUT after presetn");
+    expect_register(0, PortStarvation, 32'd10, "STARVATION_TIMEOUT after presetn");
+    read_port(0, ikr_env::PortErrorStatus, value);
+    if (!value[ErrUnexpectedCpl])
+      error($sformatf(
+            "port 0 ERROR_STATUS %04h lost the unexpected completion on presetn", value[15:0]));
+    expect_register(0, PortErrorCount + 16'(4 * ErrUnexpectedCpl), count_before,
+                    "ERROR_COUNT1 after presetn");
+    check_logged(0, ErrUnexpectedCpl, stray);
+
+    // Windows empty, the configuration window at address 0, ENABLE clear
+    received_from = env.partner[0].received.size();
+    write = probe_write(0);
+    wait_transfer(write, AnswerCycles);
+    expect_refused("MMIO write after presetn", 0, write, AxiRespDecerr, received_from);
+    read = env.host.read(64'h0, 4, 8'h44);
+    read.size = 3'd2;
+    wait_transfer(read, AnswerCycles);
+    expect_refused("configuration read at address 0 with ENABLE clear", 0, read, AxiRespSlverr,
+                   received_from);
+    write_windows();
+    received_other = env.partner[1].received.size();
+    write = probe_write(0);
+    read = probe_read(1);
+    wait_transfer(write, AnswerCycles);
+    wait_transfer(read, AnswerCycles);
+    env.wait_cycles(DeliveryCycles);
+    expect_refused("MMIO write in L0 with ENABLE clear", 0, write, AxiRespSlverr, received_from);
+    expect_refused("MMIO read in L0 with ENABLE clear", 1, read, AxiRespSlverr, received_other);
+
+    // ENABLE again: the port is available at once, without training
+    env.write_register(port_reg(0, ikr_env::PortControl), ikr_env::ControlEnable);
+    env.write_register(port_reg(1, ikr_env::PortControl), ikr_env::ControlEnable);
+    read = env.host.read(64'h0, 4, 8'h44);
+    read.size = 3'd2;
+    write = probe_write(0);
+    wait_transfer(read, AnswerCycles);
+    wait_transfer(write, AnswerCycles);
+    if (!read.done || read.resp != AxiRespOkay || read.data.size() != 4)
+      error($sformatf(
+            "configuration read at address 0 after ENABLE: %s, done %0d",
+            resp_name(
+                read.resp
+            ),
+            read.done
+            ));
+    else begin
+      bit [31:0] want = env.completer[0].read_config(28'h0);
+      bit [31:0] seen = {read.data[3], read.data[2], read.data[1], read.data[0]};
+      if (seen != want)
+        error($sformatf(
+              "configuration read at address 0 returned %08h, the partner holds %08h", seen, want));
+    end
+    if (!write.done || write.resp != AxiRespOkay)
+      error($sformatf("MMIO write after ENABLE: %s, done %0d", resp_name(write.resp), write.done));
+    for (int p = 0; p < PortCount; p++)
+      if (env.partner[p].l0_entries != l0_before[p])
+        error($sformatf("port %0d trained again after presetn", p));
+
+    // presetn with port 0 held in soft reset and port 1 contained
+    env.write_wide(ikr_env::RegConfigBase, ikr_env::ConfigBase);
+    env.write_register(port_reg(0, ikr_env::PortControl),
+                       ikr_env::ControlEnable | ControlSoftReset);
+    malformed = malformed_write();
+    env.partner[1].send(malformed);
+    wait_contained(1, 4000, ok, contained);
+    if (!ok) return;
+
+    // presetn clears LINK_NUMBER, so it waits until port 1's disable flits are out
+    for (int i = 0; i < 200; i++) begin
+      read_port(1, ikr_env::PortLinkStatus, value);
+      if (value[2:0] == 3'd5) break;
+      env.wait_cycles(16);
+    end
+    if (value[2:0] != 3'd5)
+      error($sformatf("contained port 1 did not reach disabled: LINK_STATUS %08h", value));
+    env.wait_cycles(2000);
+    forget_port(0);
+    pulse_presetn();
+    expect_register(0, ikr_env::PortControl, ControlReset, "PORT_CONTROL after presetn");
+    read_port(1, ikr_env::PortLinkStatus, value);
+    if ((value & StatusContained) == 0) error("port 1 left containment on presetn");
+    check_logged(1, ErrMalformed, malformed);
+    env.wait_cycles(3000);
+    read_port(0, ikr_env::PortLinkStatus, value);
+    if (value[2:0] != 3'd0 || env.partner[0].link_up())
+      error($sformatf(
+            "port 0 left soft reset on presetn but did not wait in detect: LINK_STATUS %08h", value
+            ));
+    env.configure(1);
+    configure_msi();
+    wait_port_up(0, 400, ok);
+    if (!ok) return;
+    restore_partner(1);
+    release_port(1, ok);
+    if (!ok) return;
+
+    // rst_n alone: register values kept, error state cleared, links train again
+    env.write_register(port_reg(0, PortSeverity), SeverityReset & ~32'h0000_000C);
+    env.partner[0].send(stray_completion(8'h12));
+    env.wait_cycles(DeliveryCycles);
+    stop_traffic(ok);
+    @(posedge env.pipe_vif[0].clk);
+    #1ps;
+    ikr_hold_rst_n = 1;
+    env.wait_cycles(2);
+    sb.stopped = 1;
+    forget_all();
+    env.wait_cycles(20);
+    @(posedge env.pipe_vif[0].clk);
+    #1ps;
+    ikr_hold_rst_n = 0;
+    sb.stopped = 0;
+    env.wait_link_up(400, ok);
+    if (!ok) begin
+      error("links did not train again after rst_n");
+      return;
+    end
+    expect_register(0, PortSeverity, SeverityReset & ~32'h0000_000C, "ERROR_SEVERITY after rst_n");
+    expect_register(0, ikr_env::PortControl, ikr_env::ControlEnable, "PORT_CONTROL after rst_n");
+    for (int p = 0; p < PortCount; p++) begin
+      expect_register(p, ikr_env::PortErrorStatus, 32'h0, "ERROR_STATUS after rst_n");
+      expect_register(p, PortErrorCount + 16'(4 * ErrUnexpectedCpl), 32'h0,
+                      "ERROR_COUNT1 after rst_n");
+      expect_register(p, PortErrorCount + 16'(4 * ErrMalformed), 32'h0, "ERROR_COUNT0 after rst_n");
+      read_port(p, ikr_env::PortLinkStatus, value);
+      if ((value & (StatusContained | StatusHeaderLogValid)) != 0)
+        error($sformatf(
+              "port %0d LINK_STATUS %08h after rst_n, header log or containment kept", p, value));
+    end
+
+    // Traffic on the windows kept by the register file
+    for (int p = 0; p < PortCount; p++) begin
+      sb.restart(p);
+      port_traffic[p] = 1;
+    end
+    traffic_run(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Response order
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit [AxiIdWidth-1:0] id;
+    int port;
+    bit config_space;
+  } order_entry_t;
+
+  order_entry_t ar_order_seen[PortCount][$];
+  order_entry_t aw_order_seen[PortCount][$];
+  int burst_id[PortCount];
+  int unsigned order_errors;
+  int unsigned bursts_seen[PortCount];
+  int unsigned b_seen[PortCount];
+  bit order_running;
+
+  function order_entry_t decode_entry(ikr_axi_ax_t ax);
+    order_entry_t entry;
+    entry.id = ax.id;
+    entry.config_space = ax.addr[63:29] == ikr_env::ConfigBase[63:29];
+    entry.port = entry.config_space ? int'(ax.addr[28]) : (ax.addr >= ikr_env::MmioBase[1] ? 1 : 0);
+    return entry;
+  endfunction
+
+  function void order_error(string what);
+    order_errors++;
+    error(what);
+  endfunction
+
+  // R of a port in AR order and one burst at a time; B of a port's posted writes in AW order,
+  // and of its CfgWr likewise
+  task watch_order();
+    order_running = 1;
+    for (int p = 0; p < PortCount; p++) burst_id[p] = -1;
+    forever begin
+      ikr_axi_req_t  req;
+      ikr_axi_resp_t resp;
+      @(posedge env.pipe_vif[0].clk);
+      req  = env.host.vif.req;
+      resp = env.host.vif.resp;
+      if (req.ar_valid && resp.ar_ready) begin
+        order_entry_t entry = decode_entry(req.ar);
+        ar_order_seen[entry.port].push_back(entry);
+      end
+      if (req.aw_valid && resp.aw_ready) begin
+        order_entry_t entry = decode_entry(req.aw);
+        aw_order_seen[entry.port].push_back(entry);
+      end
+      if (resp.r_valid && req.r_ready) begin
+        int port = -1;
+        for (int p = 0; p < PortCount; p++) begin
+          if (burst_id[p] == int'(resp.r.id)) port = p;
+          else if (burst_id[p] < 0 && ar_order_seen[p].size() != 0 &&
+                   ar_order_seen[p][0].id == resp.r.id && port < 0)
+            port = p;
+        end
+        if (port < 0) begin
+          string heads = "";
+          for (int p = 0; p < PortCount; p++) begin
+            string head = "idle";
+            if (burst_id[p] >= 0) head = $sformatf("burst of ID %02h open", burst_id[p]);
+            else if (ar_order_seen[p].size() != 0)
+              head = $sformatf("next ID %02h", ar_order_seen[p][0].id);
+            heads = {heads, $sformatf(" port %0d: %s", p, head)};
+          end
+          order_error($sformatf("R beat of ID %02h out of its port's order:%s", resp.r.id, heads));
+        end else begin
+          if (burst_id[port] < 0) begin
+            burst_id[port] = int'(resp.r.id);
+            void'(ar_order_seen[port].pop_front());
+            bursts_seen[port]++;
+          end
+          if (resp.r.last) burst_id[port] = -1;
+        end
+      end
+      if (resp.b_valid && req.b_ready) begin
+        int port = -1;
+        int at = -1;
+        for (int p = 0; p < PortCount && at < 0; p++)
+        foreach (aw_order_seen[p][i])
+        if (aw_order_seen[p][i].id == resp.b.id) begin
+          port = p;
+          at   = i;
+          break;
+        end
+        if (at < 0) order_error($sformatf("B of ID %02h with no write seen", resp.b.id));
+        else begin
+          for (int i = 0; i < at; i++)
+          if (aw_order_seen[port][i].config_space == aw_order_seen[port][at].config_space)
+            order_error($sformatf(
+                        "port %0d B of ID %02h before the B of an earlier %s of ID %02h",
+                        port,
+                        resp.b.id,
+                        aw_order_seen[port][i].config_space ? "CfgWr" : "posted write",
+                        aw_order_seen[port][i].id
+                        ));
+          aw_order_seen[port].delete(at);
+          b_seen[port]++;
+        end
+      end
+    end
+  endtask
+
+  // Host reads and writes of both ports on many IDs, with partner latency spread wide so that
+  // completions return out of issue order, and R and B ready at random
+  task meet_response_order();
+    bit ok;
+    int unsigned next_id[PortCount];
+    bring_up(ok);
+    if (!ok) return;
+    backpressure(600, 900, 20);
+    if (!order_running)
+      fork
+        watch_order();
+      join_none
+    for (int p = 0; p < PortCount; p++) begin
+      env.completer[p].latency_min = 4;
+      env.completer[p].latency_max = 1200;
+    end
+    for (int unsigned round = 0; round < 120; round++) begin
+      for (int p = 0; p < PortCount; p++) begin
+        // A fresh ID for each request, reused only once its earlier user is answered
+        bit [AxiIdWidth-1:0] id = 8'({p[0], 1'b0, 6'(next_id[p])});
+        int unsigned draw = $urandom_range(99);
+        next_id[p]++;
+        if (draw < 45) void'(random_host_read(p));
+        else if (draw < 55) void'(random_config(p));
+        else void'(random_host_write(p));
+        if (draw < 45) sb.host_reads[p][$].transfer.id = id;
+        else if (draw >= 55) sb.host_writes[p][$].transfer.id = id;
+      end
+      while (env.host.outstanding > 40) @(posedge env.pipe_vif[0].clk);
+      env.wait_cycles($urandom_range(20));
+    end
+    stop_traffic(ok);
+    for (int p = 0; p < PortCount; p++)
+      $display("port %0d: %0d R bursts and %0d B checked for order", p, bursts_seen[p], b_seen[p]);
+    check_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual task dispatch(string name, output bit found);
@@ -618,6 +1377,10 @@ class ikr_tests_meet extends ikr_tests_long;
       "meet_unavailable_at_handshake": meet_unavailable_at_handshake();
       "meet_reset_outstanding": meet_reset_outstanding();
       "meet_contained_requests": meet_contained_requests();
+      "meet_unsupported_forms": meet_unsupported_forms();
+      "meet_completion_errors": meet_completion_errors();
+      "meet_register_resets": meet_register_resets();
+      "meet_response_order": meet_response_order();
       default: super.dispatch(name, found);
     endcase
   endtask
