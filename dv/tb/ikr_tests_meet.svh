@@ -9,6 +9,7 @@ class ikr_tests_meet extends ikr_tests_long;
   localparam int unsigned DeliveryCycles = 500;
   localparam int unsigned AnswerCycles = 2000;
   localparam int unsigned ErrCplStatus = 3;
+  localparam int unsigned ErrUnsupportedRequest = 9;
   localparam int unsigned SettleCycles = 1500;
   localparam bit [AxiIdWidth-1:0] ProbeId = 8'h3C;
   localparam bit [AddrWidth-1:0] ProbeRegion = 64'h3000_0000;
@@ -1369,6 +1370,428 @@ class ikr_tests_meet extends ikr_tests_long;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DMA master responses
+  // ---------------------------------------------------------------------------
+  bit [AddrWidth-1:0] read_error_address[$];
+  int unsigned read_error_beat[$];
+  bit [1:0] read_error_resp[$];
+  bit read_errors_running;
+
+  // RRESP of chosen beats of port 0's AXI memory, laid over the OKAY it drives
+  task lay_read_errors();
+    read_errors_running = 1;
+    forever begin
+      ikr_axi_memory memory = env.memory[0];
+      @(posedge env.pipe_vif[0].clk);
+      #1ps;
+      if (memory.r_queue.size() == 0 || !memory.vif.resp.r_valid) continue;
+      foreach (read_error_address[i])
+      if (memory.r_queue[0].ax.addr == read_error_address[i] &&
+            memory.r_queue[0].beat == read_error_beat[i])
+        memory.vif.resp.r.resp = read_error_resp[i];
+    end
+  endtask
+
+  function ikr_tlp dma_request(bit [AddrWidth-1:0] address, int unsigned bytes,
+                               bit [TagWidth-1:0] tag);
+    ikr_tlp tlp = env.requester[0].read(address, bytes, 0);
+    void'(env.requester[0].untagged.pop_back());
+    tlp.tag = tag;
+    sb.dma_reads[0].push_back(tlp);
+    env.partner[0].send(tlp);
+    return tlp;
+  endfunction
+
+  function void completions_of(ikr_tlp request, int unsigned from, ref ikr_tlp found[$]);
+    found.delete();
+    for (int unsigned i = from; i < env.partner[0].received.size(); i++) begin
+      ikr_tlp tlp = env.partner[0].received[i];
+      if (tlp.kind inside {KindCpl, KindCplData} && tlp.tag == request.tag &&
+          tlp.requester_id == request.requester_id)
+        found.push_back(tlp);
+    end
+  endfunction
+
+  // One completion without data, status completer abort, byte count and lower address of the
+  // first completion
+  function void expect_abort(string what, ikr_tlp request, int unsigned from);
+    ikr_tlp found[$];
+    int unsigned first;
+    int unsigned count;
+    completions_of(request, from, found);
+    ikr_completer::read_span(request, first, count);
+    if (found.size() != 1) begin
+      error($sformatf("%s: %0d completions, expected one completer abort", what, found.size()));
+      return;
+    end
+    if (found[0].kind != KindCpl || found[0].status != CplAbort ||
+        int'(found[0].byte_count) != count ||
+        found[0].lower_address != 7'(request.address + AddrWidth'(first)) ||
+        found[0].completer_id != ikr_env::RequesterId[0])
+      error($sformatf(
+            "%s: completion %s, expected Cpl CA byte count %0d lower address %02h",
+            what,
+            found[0].describe(),
+            count,
+            7'(request.address + AddrWidth'(first))
+            ));
+  endfunction
+
+  // Completions with data that carry the AXI memory's bytes
+  function void expect_data(string what, ikr_tlp request, int unsigned from);
+    ikr_tlp found[$];
+    int unsigned first;
+    int unsigned count;
+    ikr_bytes_t data;
+    completions_of(request, from, found);
+    ikr_completer::read_span(request, first, count);
+    foreach (found[i]) begin
+      int unsigned offset = found[i].lower_address[1:0];
+      if (found[i].kind != KindCplData || found[i].status != CplSuccess) begin
+        error($sformatf("%s: completion %s", what, found[i].describe()));
+        return;
+      end
+      for (int unsigned k = offset; k < found[i].payload.size() && data.size() < count; k++)
+      data.push_back(found[i].payload[k]);
+    end
+    if (data.size() != count) begin
+      error($sformatf("%s: %0d of %0d bytes returned", what, data.size(), count));
+      return;
+    end
+    foreach (data[k])
+    if (data[k] != env.memory[0].read_byte(request.address + AddrWidth'(first + k))) begin
+      error($sformatf(
+            "%s: byte %0d is %02h, AXI memory holds %02h",
+            what,
+            k,
+            data[k],
+            env.memory[0].read_byte(
+                request.address + AddrWidth'(first + k)
+            )
+            ));
+      return;
+    end
+  endfunction
+
+  // SLVERR and DECERR read beats give one completer abort each, and SLVERR write responses
+  // count like OKAY, so the MSI and the read behind them go out
+  task meet_dma_error_responses();
+    bit ok;
+    int unsigned from;
+    int unsigned msi_bursts;
+    ikr_requester requester;
+    ikr_tlp slverr_read;
+    ikr_tlp decerr_read;
+    ikr_tlp good_read;
+    ikr_tlp after_write;
+    ikr_tlp write;
+    ikr_tlp msi;
+    bit [AddrWidth-1:0] base = ikr_env::DmaBase + ReadRegion;
+    bring_up(ok);
+    if (!ok) return;
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 0;
+    if (!read_errors_running)
+      fork
+        lay_read_errors();
+      join_none
+
+    // The test reads the completions from the partner's log itself
+    requester = env.partner[0].requester;
+    env.partner[0].requester = null;
+    from = env.partner[0].received.size();
+    read_error_address = '{base + 64'h140, base + 64'h1028};
+    read_error_beat = '{1, 0};
+    read_error_resp = '{AxiRespSlverr, AxiRespDecerr};
+    slverr_read = dma_request(base + 64'h140, 256, 8'hA1);
+    decerr_read = dma_request(base + 64'h1028, 16, 8'hA2);
+    good_read = dma_request(base + 64'h2000, 128, 8'hA3);
+
+    // A write answered SLVERR, then an MSI and a read of the written bytes
+    env.memory[0].write_resp = AxiRespSlverr;
+    write = env.requester[0].write(ikr_env::DmaBase + WriteRegion + 64'h3000, 128, 0);
+    void'(env.requester[0].outbound.pop_back());
+    env.partner[0].send(write);
+    msi = env.requester[0].msi(5, 0);
+    void'(env.requester[0].outbound.pop_back());
+    env.partner[0].send(msi);
+    after_write = dma_request(ikr_env::DmaBase + WriteRegion + 64'h3000, 128, 8'hA4);
+    for (int unsigned i = 0; i < 8000; i++) begin
+      ikr_tlp found[$];
+      completions_of(after_write, from, found);
+      if (found.size() != 0) break;
+      @(posedge env.pipe_vif[0].clk);
+    end
+    env.wait_cycles(DeliveryCycles);
+    expect_abort("DMA read with SLVERR on its second beat", slverr_read, from);
+    expect_abort("DMA read with DECERR on its only beat", decerr_read, from);
+    expect_data("DMA read after the two failed reads", good_read, from);
+    expect_data("DMA read behind a write answered SLVERR", after_write, from);
+    foreach (env.memory[0].bursts[i])
+      if (env.memory[0].bursts[i].address == msi.address) msi_bursts++;
+    if (msi_bursts != 1)
+      error($sformatf("%0d MSI writes on AXI behind a write answered SLVERR, expected 1", msi_bursts
+            ));
+
+    // A read above the DMA window gets UR from the receive checker, logged with its header
+    begin
+      ikr_tlp outside = dma_request(ikr_env::DmaLimit + 64'h1001, 8, 8'hA5);
+      ikr_tlp found[$];
+      bit [31:0] value;
+      void'(sb.dma_reads[0].pop_back());
+      for (int unsigned i = 0; i < 4000 && found.size() == 0; i++) begin
+        completions_of(outside, from, found);
+        @(posedge env.pipe_vif[0].clk);
+      end
+      if (found.size() != 1 || found[0].kind != KindCpl || found[0].status != CplUnsupported ||
+          found[0].completer_id != ikr_env::RequesterId[0])
+        error($sformatf(
+              "DMA read above the window: %0d completions%s",
+              found.size(),
+              found.size() != 0 ? {", first ", found[0].describe()} : ""
+              ));
+      check_logged(0, ErrUnsupportedRequest, outside);
+      read_port(0, ikr_env::PortLinkStatus, value);
+      if ((value & StatusContained) != 0) error("an unsupported request contained port 0");
+    end
+
+    // Back to the usual partner and memory
+    env.memory[0].write_resp = AxiRespOkay;
+    read_error_address.delete();
+    read_error_beat.delete();
+    read_error_resp.delete();
+    env.partner[0].requester = requester;
+    stop_traffic(ok);
+    sb.check_dma_writes(0);
+    for (int p = 0; p < PortCount; p++) begin
+      sb.restart(p);
+      port_traffic[p] = 1;
+    end
+    traffic_run(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Admission timeout
+  // ---------------------------------------------------------------------------
+  // Port 0 holds its 32 read slots with reads the partner never answers. The next read waits at
+  // AR until the admission timeout, with a port 1 read behind it. The waiting read gets SLVERR on
+  // every beat after the flushed reads, and the port 1 read then goes through.
+  task meet_admission_timeout();
+    localparam int unsigned AdmissionTimeout = 3200;
+    localparam int unsigned ReadSlots = 32;
+    bit ok;
+    bit [31:0] value;
+    longint unsigned presented;
+    longint unsigned contained;
+    ikr_axi_transfer held[$];
+    ikr_axi_transfer waiting;
+    ikr_axi_transfer other;
+    ikr_axi_transfer late;
+    int unsigned requests_from;
+    bring_up(ok);
+    if (!ok) return;
+    start_monitors();
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 0;
+    env.knobs[0].withhold_completions = 1;
+    requests_from = env.completer[0].requests.size();
+    for (int i = 0; i < ReadSlots; i++)
+      held.push_back(
+          env.host.read(
+          ikr_env::MmioBase[0] + ReadRegion + AddrWidth'(PageBytes * i), 64, 8'(8'h10 + i % 16)));
+    for (int unsigned i = 0; i < 4000; i++) begin
+      if (env.completer[0].requests.size() - requests_from >= ReadSlots) break;
+      @(posedge env.pipe_vif[0].clk);
+    end
+    if (env.completer[0].requests.size() - requests_from != ReadSlots) begin
+      error($sformatf(
+            "port 0 partner saw %0d of %0d reads",
+            env.completer[0].requests.size() - requests_from,
+            ReadSlots
+            ));
+      return;
+    end
+    env.wait_cycles(100);
+    beat_resps.delete();
+    presented = env.host.cycle;
+    waiting = env.host.read(ikr_env::MmioBase[0] + ReadRegion + 64'h0010_0000, 256, 8'h3A);
+    other = sb.host_read(1, ikr_env::MmioBase[1] + ReadRegion + 64'h1000, 128, 8'hBA).transfer;
+    wait_contained(0, AdmissionTimeout + 2000, ok, contained);
+    if (!ok) return;
+    late = env.host.read(ikr_env::MmioBase[0] + ReadRegion + 64'h0020_0000, 64, 8'h3B);
+    for (int unsigned i = 0; i < 4000 && env.host.outstanding != 0; i++)
+      @(posedge env.pipe_vif[0].clk);
+
+    $display("read waiting for a slot: presented at %0d, answered at %0d", presented,
+             waiting.finished);
+    if (waiting.done && waiting.finished < presented + AdmissionTimeout)
+      error($sformatf(
+            "the waiting read was answered %0d cycles after it was presented, before %0d",
+            waiting.finished - presented,
+            AdmissionTimeout
+            ));
+    expect_beats("read timed out waiting for a read slot", waiting, AxiRespSlverr);
+    foreach (held[i]) begin
+      if (!held[i].done || held[i].resp != AxiRespSlverr)
+        error($sformatf(
+              "read %0d holding a slot: %s, done %0d, expected SLVERR",
+              i,
+              resp_name(
+                  held[i].resp
+              ),
+              held[i].done
+              ));
+      else if (held[i].finished > waiting.finished)
+        error($sformatf("read %0d holding a slot answered after the timed-out read", i));
+    end
+    expect_beats("read to the contained port", late, AxiRespSlverr);
+    if (!other.done || other.resp != AxiRespOkay)
+      error($sformatf(
+            "port 1 read behind the waiting read: %s, done %0d", resp_name(other.resp), other.done
+            ));
+    check_logged(0, ErrAdmissionTimeout, null);
+    read_port(0, ikr_env::PortErrorStatus, value);
+    $display("port 0 ERROR_STATUS %04h", value[15:0]);
+
+    // Release and traffic
+    restore_partner(0);
+    release_port(0, ok);
+    if (!ok) return;
+    forget_port(0);
+    stop_traffic(ok);
+    sb.restart(0);
+    check_all();
+    for (int p = 0; p < PortCount; p++) begin
+      sb.restart(p);
+      port_traffic[p] = 1;
+    end
+    traffic_run(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Disabled link and contained posted writes
+  // ---------------------------------------------------------------------------
+  // DISABLE_LINK with reads outstanding ends them with SLVERR, and the disabled port refuses new
+  // requests. Then writes whose data the full posted queue has not taken when the port is
+  // contained are answered SLVERR and their queued MWr are dropped and counted.
+  task meet_disabled_and_contained_posted();
+    localparam bit [31:0] ControlDisable = 32'h0000_0004;
+    bit ok;
+    bit [31:0] value;
+    longint unsigned contained;
+    ikr_axi_transfer held[$];
+    ikr_axi_transfer write;
+    ikr_axi_transfer read;
+    ikr_axi_transfer writes[$];
+    int unsigned received_from;
+    int unsigned requests_from;
+    int unsigned okay_mwr;
+    int unsigned arrived;
+    bring_up(ok);
+    if (!ok) return;
+    start_monitors();
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 0;
+
+    // Reads held by the partner when the link is disabled
+    env.knobs[0].withhold_completions = 1;
+    requests_from = env.completer[0].requests.size();
+    for (int i = 0; i < 4; i++)
+      held.push_back(
+          env.host.read(
+          ikr_env::MmioBase[0] + ReadRegion + AddrWidth'(PageBytes * i), 128, 8'(8'h18 + i)));
+    for (int unsigned i = 0; i < 4000 && env.completer[0].requests.size() - requests_from < 4; i++)
+      @(posedge env.pipe_vif[0].clk);
+    env.write_register(port_reg(0, ikr_env::PortControl), ikr_env::ControlEnable | ControlDisable);
+    for (int i = 0; i < 200; i++) begin
+      read_port(0, ikr_env::PortLinkStatus, value);
+      if (value[2:0] == 3'd5) break;
+      env.wait_cycles(16);
+    end
+    if (value[2:0] != 3'd5) error($sformatf("port 0 not disabled: LINK_STATUS %08h", value));
+    for (int unsigned i = 0; i < AnswerCycles && env.host.outstanding != 0; i++)
+      @(posedge env.pipe_vif[0].clk);
+    foreach (held[i]) begin
+      if (!held[i].done || held[i].resp != AxiRespSlverr)
+        error($sformatf(
+              "read %0d outstanding when the link was disabled: %s, done %0d",
+              i,
+              resp_name(
+                  held[i].resp
+              ),
+              held[i].done
+              ));
+    end
+    received_from = env.partner[0].received.size();
+    write = probe_write(0);
+    read = probe_read(0);
+    wait_transfer(write, AnswerCycles);
+    wait_transfer(read, AnswerCycles);
+    expect_refused("write to the disabled port", 0, write, AxiRespSlverr, received_from);
+    expect_refused("read to the disabled port", 0, read, AxiRespSlverr, received_from);
+    read_port(0, ikr_env::PortErrorStatus, value);
+    if (value[15:0] != 0)
+      error($sformatf("port 0 ERROR_STATUS %04h after DISABLE_LINK", value[15:0]));
+
+    // Soft reset while disabled, then train again
+    env.write_register(port_reg(0, ikr_env::PortControl),
+                       ikr_env::ControlEnable | ControlDisable | ControlSoftReset);
+    env.write_register(port_reg(0, ikr_env::PortControl),
+                       ikr_env::ControlEnable | ControlSoftReset);
+    restore_partner(0);
+    forget_port(0);
+    env.write_register(port_reg(0, ikr_env::PortControl), ikr_env::ControlEnable);
+    wait_port_up(0, 400, ok);
+    if (!ok) return;
+    sb.restart(0);
+
+    // Contained with writes queued in the port and waiting on W
+    build_backlog(0, ok);
+    if (!ok) return;
+    foreach (sb.host_writes[0][i]) begin
+      if (!sb.host_writes[0][i].transfer.done) writes.push_back(sb.host_writes[0][i].transfer);
+      else if (sb.host_writes[0][i].transfer.resp == AxiRespOkay)
+        okay_mwr += sb.host_writes[0][i].expected.size();
+    end
+    env.partner[0].send(malformed_write());
+    wait_contained(0, 4000, ok, contained);
+    if (!ok) return;
+    for (int unsigned i = 0; i < AnswerCycles && env.host.outstanding != 0; i++)
+      @(posedge env.pipe_vif[0].clk);
+    foreach (writes[i])
+      if (!writes[i].done || writes[i].resp != AxiRespSlverr)
+        error($sformatf(
+              "write to %016h waiting on W at containment: %s, done %0d, expected SLVERR",
+              writes[i].address,
+              resp_name(
+                  writes[i].resp
+              ),
+              writes[i].done
+              ));
+    arrived = env.completer[0].writes.size() - sb.completer_base[0];
+    read_port(0, PortPostedDropped, value);
+    $display(
+        "port 0: %0d writes waiting on W, %0d MWr of OKAY writes, %0d at the partner, POSTED_DROPPED %0d",
+        writes.size(), okay_mwr, arrived, value);
+    if (writes.size() == 0) error("stimulus: no write waits on W at containment");
+    if (value < okay_mwr - arrived)
+      error($sformatf(
+            "POSTED_DROPPED %0d, but %0d MWr accepted by the port never left it",
+            value,
+            okay_mwr - arrived
+            ));
+
+    // Release and traffic
+    restore_partner(0);
+    release_port(0, ok);
+    if (!ok) return;
+    forget_port(0);
+    stop_traffic(ok);
+    for (int p = 0; p < PortCount; p++) begin
+      sb.restart(p);
+      port_traffic[p] = 1;
+    end
+    traffic_run(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual task dispatch(string name, output bit found);
@@ -1381,6 +1804,9 @@ class ikr_tests_meet extends ikr_tests_long;
       "meet_completion_errors": meet_completion_errors();
       "meet_register_resets": meet_register_resets();
       "meet_response_order": meet_response_order();
+      "meet_dma_error_responses": meet_dma_error_responses();
+      "meet_admission_timeout": meet_admission_timeout();
+      "meet_disabled_and_contained_posted": meet_disabled_and_contained_posted();
       default: super.dispatch(name, found);
     endcase
   endtask
