@@ -299,6 +299,65 @@ its responses, and port 1 must keep at least 95% of its rate, measured as in the
 port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
 that it moved in the 12,000 cycles before, and port 1's reads must all return their data.
 
+Response rule tests
+-------------------
+
+The ``meet_`` tests check rows of the response, containment and reset tables of "Host AXI4
+slave", "Errors and containment", "Registers" and "DMA AXI4 master" that the random tests reach
+only loosely, because those accept any answer from a contained or reset port. Each expects the
+answer the chapter gives, and that no TLP of a refused request reaches the partner. Burst fields
+the host agent does not drive (FIXED, WRAP, a reserved burst, SIZE above 64 bytes, LOCK) and
+RRESP errors of the AXI memory are laid over the agents' outputs one picosecond after the clock
+edge, while the transfer concerned is at the head of its queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``meet_unavailable_at_handshake``
+     - The port 1 partner stops returning credit until W stops, and short port 1 writes fill AW
+       behind it. A port 0 write and read are then handed over in the last cycles of a soft
+       reset, in the first cycles after it, and (the write) while port 0 is contained. Each gets
+       SLVERR without a TLP, although the backlog clears only after port 0 is available again. A
+       write handed over before a soft reset and admitted in it gets SLVERR too.
+   * - ``meet_reset_outstanding``
+     - Reads, CfgRd and CfgWr that the partner never answers, and writes whose data the full
+       posted queue has not taken, when port 0 goes into soft reset. Each gets SLVERR while the
+       port is still in reset.
+   * - ``meet_contained_requests``
+     - RELEASE to ports that are not contained is ignored. Reads, a CfgWr and a CfgRd held at
+       containment, and new reads, writes and configuration requests afterwards, get SLVERR. A
+       one-beat read on the ID of held four-beat reads comes after them. A soft reset keeps the
+       containment, status and header log.
+   * - ``meet_unsupported_forms``
+     - Every unsupported form of the burst form table, in reads and writes, gets SLVERR on B or on
+       every R beat, and addresses in no window get DECERR, without a TLP. FIXED with LEN 0 and
+       LOCK are carried as INCR.
+   * - ``meet_completion_errors``
+     - One MRd of a split read answered UR gives SLVERR on its two beats only. A CfgWr answered
+       UR, a CfgRd answered CA and a CfgWr that times out get SLVERR, the late completion counts
+       as unexpected, and the completion status header is logged. The port is not contained.
+   * - ``meet_register_resets``
+     - ``presetn`` with both links in L0, then with port 0 in soft reset and port 1 contained,
+       then ``rst_n`` alone, against the list of effects in "Registers", section Resets.
+   * - ``meet_response_order``
+     - Host reads and writes on many IDs with completions returning out of order. R of a port
+       follows AR order one burst at a time, and B of a port's posted writes and of its CfgWr
+       follow AW order.
+   * - ``meet_dma_error_responses``
+     - SLVERR and DECERR read beats give one completer abort each, an SLVERR write response
+       counts like OKAY for an MSI and a read behind it, and a read above the DMA window gets UR
+       with its header logged.
+   * - ``meet_admission_timeout``
+     - A read waits for port 0's 32 read slots until the admission timeout and gets SLVERR on every
+       beat after the flushed reads. A port 1 read behind it is answered.
+   * - ``meet_disabled_and_contained_posted``
+     - DISABLE_LINK ends the outstanding reads with SLVERR and refuses new requests. Writes
+       waiting on W at containment get SLVERR, and POSTED_DROPPED covers the MWr the port had
+       taken.
+
 Measurements
 ------------
 
@@ -481,9 +540,12 @@ length) is checked in the simulator only.
 What is not covered
 -------------------
 
-The top-level tests do not yet cover narrow multi-beat host bursts, FIXED and WRAP bursts, DECERR
-outside the windows (other than after ``presetn``), the admission timeout racing a freed slot, or
-posted writes passing non-posted requests that wait for credit. A completion in the cycle after
+The top-level tests do not yet cover narrow multi-beat host bursts, the admission timeout racing
+a freed slot, containment in the cycle a tag would be granted, an error during the release reset,
+a second RELEASE while one is held, the share of R between the ports and the bridge's own answers
+beat by beat, the hold of an ID whose requests wait at the bridge's error responder, a completion
+timeout ending some beats of a read, or posted writes passing non-posted requests that wait for
+credit. A completion in the cycle after
 its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
 multi-completion read by ``replay_link_down_multi_cpl``.
 
