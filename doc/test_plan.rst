@@ -357,6 +357,10 @@ edge, while the transfer concerned is at the head of its queue.
      - DISABLE_LINK ends the outstanding reads with SLVERR and refuses new requests. Writes
        waiting on W at containment get SLVERR, and POSTED_DROPPED covers the MWr the port had
        taken.
+   * - ``meet_error_responder_id``
+     - With R and B ready one cycle in 20, a port 0 read and write on the IDs of a DECERR read and
+       write reach the partner only after the DECERR answers are taken, and a DECERR read behind
+       a port 0 read of its ID comes after the port's beats.
 
 Measurements
 ------------
@@ -543,9 +547,8 @@ What is not covered
 The top-level tests do not yet cover narrow multi-beat host bursts, the admission timeout racing
 a freed slot, containment in the cycle a tag would be granted, an error during the release reset,
 a second RELEASE while one is held, the share of R between the ports and the bridge's own answers
-beat by beat, the hold of an ID whose requests wait at the bridge's error responder, a completion
-timeout ending some beats of a read, or posted writes passing non-posted requests that wait for
-credit. A completion in the cycle after
+beat by beat, a completion timeout ending some beats of a read, or posted writes passing
+non-posted requests that wait for credit. A completion in the cycle after
 its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
 multi-completion read by ``replay_link_down_multi_cpl``.
 

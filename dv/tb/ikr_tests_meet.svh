@@ -13,6 +13,24 @@ class ikr_tests_meet extends ikr_tests_long;
   localparam int unsigned SettleCycles = 1500;
   localparam bit [AxiIdWidth-1:0] ProbeId = 8'h3C;
   localparam bit [AddrWidth-1:0] ProbeRegion = 64'h3000_0000;
+  localparam int unsigned FailedMrd = 2;
+  localparam int SplitReadId = 'h40;
+  localparam bit [31:0] ControlReset = 32'h0000_0220;
+  localparam bit [31:0] SeverityReset = 32'h003B_FEA7;
+  localparam bit [31:0] MaskReset = 32'h0000_F800;
+  localparam int unsigned AdmissionTimeout = 3200;
+  localparam int unsigned ReadSlots = 32;
+  localparam bit [31:0] ControlDisable = 32'h0000_0004;
+
+  typedef struct {
+    string what;
+    bit write;
+    bit [AddrWidth-1:0] address;
+    int unsigned bytes;
+    bit [1:0] burst;
+    bit [2:0] size;
+    bit [1:0] want;
+  } form_case_t;
 
   int unsigned backlog_from [PortCount];
   int unsigned backlog_slot;
@@ -568,7 +586,7 @@ class ikr_tests_meet extends ikr_tests_long;
       expect_refused($sformatf("%s %0d to the contained port", late[k].write ? "write" : "read", k),
                      0, late[k], AxiRespSlverr, received_from);
     foreach (held_reads[k]) begin
-      if (held_reads[k].done && held_reads[k].finished > contained + ResponseBound)
+      if (held_reads[k].done && held_reads[k].finished > contained + longint'(ResponseBound))
         error($sformatf(
               "read %0d held at containment answered %0d cycles after it",
               k,
@@ -713,15 +731,6 @@ class ikr_tests_meet extends ikr_tests_long;
   // Each unsupported form, and an address in no window, answered by the bridge without a TLP.
   // FIXED with LEN 0 and LOCK set are carried as plain INCR.
   task meet_unsupported_forms();
-    typedef struct {
-      string what;
-      bit write;
-      bit [AddrWidth-1:0] address;
-      int unsigned bytes;
-      bit [1:0] burst;
-      bit [2:0] size;
-      bit [1:0] want;
-    } form_case_t;
     form_case_t cases[$];
     ikr_axi_transfer transfers[$];
     bit [AddrWidth-1:0] mmio = ikr_env::MmioBase[0] + WriteRegion;
@@ -860,7 +869,6 @@ class ikr_tests_meet extends ikr_tests_long;
   // answered only after its completion timeout. Every error is non-fatal or advisory, so the
   // port stays in service.
   task meet_completion_errors();
-    localparam int unsigned FailedMrd = 2;
     bit ok;
     bit [31:0] value;
     bit [31:0] link;
@@ -884,7 +892,7 @@ class ikr_tests_meet extends ikr_tests_long;
     requests_from = env.completer[0].requests.size();
     beat_resps.delete();
 
-    read = env.host.read(ikr_env::MmioBase[0] + ReadRegion + 64'h4000, 1024, 8'h40);
+    read = env.host.read(ikr_env::MmioBase[0] + ReadRegion + 64'h4000, 1024, 8'(SplitReadId));
     for (int k = 0; k < 4; k++) data.push_back(8'($urandom));
     cfg_write = env.host.write(ikr_env::ConfigBase + 64'h0010_0100, data, 8'h41);
     cfg_write.size = 3'd2;
@@ -935,17 +943,18 @@ class ikr_tests_meet extends ikr_tests_long;
 
     // SLVERR only on the beats of the failing MRd
     if (!read.done) error("the read with a failing MRd has no response");
-    else if (beat_resps[8'h40].size() != read.beats())
-      error($sformatf("%0d R beats for a read of %0d", beat_resps[8'h40].size(), read.beats()));
+    else if (beat_resps[SplitReadId].size() != read.beats())
+      error($sformatf("%0d R beats for a read of %0d", beat_resps[SplitReadId].size(), read.beats()
+            ));
     else
-      foreach (beat_resps[8'h40][k]) begin
+      foreach (beat_resps[SplitReadId][k]) begin
         bit [1:0] want = k / 2 == FailedMrd ? AxiRespSlverr : AxiRespOkay;
-        if (beat_resps[8'h40][k] != want)
+        if (beat_resps[SplitReadId][k] != want)
           error($sformatf(
                 "R beat %0d of the read answered %s, expected %s",
                 k,
                 resp_name(
-                    beat_resps[8'h40][k]
+                    beat_resps[SplitReadId][k]
                 ),
                 resp_name(
                     want
@@ -953,14 +962,16 @@ class ikr_tests_meet extends ikr_tests_long;
                 ));
         if (want == AxiRespOkay)
           for (int b = 0; b < 64; b++)
-          if (read.data[64*k+b] != env.completer[0].read_byte(read.address + 64 * k + b)) begin
+          if (read.data[64*k+b] != env.completer[0].read_byte(
+                  read.address + AddrWidth'(64 * k + b)
+              )) begin
             error($sformatf(
                   "R beat %0d byte %0d is %02h, partner memory holds %02h",
                   k,
                   b,
                   read.data[64*k+b],
                   env.completer[0].read_byte(
-                      read.address + 64 * k + b
+                      read.address + AddrWidth'(64 * k + b)
                   )
                   ));
             break;
@@ -1050,9 +1061,6 @@ class ikr_tests_meet extends ikr_tests_long;
   // presetn with both links in L0, then with port 0 held in soft reset and port 1 contained,
   // then rst_n alone, each checked against the Registers chapter's list of effects
   task meet_register_resets();
-    localparam bit [31:0] ControlReset = 32'h0000_0220;
-    localparam bit [31:0] SeverityReset = 32'h003B_FEA7;
-    localparam bit [31:0] MaskReset = 32'h0000_F800;
     bit ok;
     bit [31:0] value;
     bit [31:0] count_before;
@@ -1446,7 +1454,7 @@ class ikr_tests_meet extends ikr_tests_long;
     completions_of(request, from, found);
     ikr_completer::read_span(request, first, count);
     foreach (found[i]) begin
-      int unsigned offset = found[i].lower_address[1:0];
+      int unsigned offset = int'(found[i].lower_address[1:0]);
       if (found[i].kind != KindCplData || found[i].status != CplSuccess) begin
         error($sformatf("%s: completion %s", what, found[i].describe()));
         return;
@@ -1576,8 +1584,6 @@ class ikr_tests_meet extends ikr_tests_long;
   // AR until the admission timeout, with a port 1 read behind it. The waiting read gets SLVERR on
   // every beat after the flushed reads, and the port 1 read then goes through.
   task meet_admission_timeout();
-    localparam int unsigned AdmissionTimeout = 3200;
-    localparam int unsigned ReadSlots = 32;
     bit ok;
     bit [31:0] value;
     longint unsigned presented;
@@ -1622,7 +1628,7 @@ class ikr_tests_meet extends ikr_tests_long;
 
     $display("read waiting for a slot: presented at %0d, answered at %0d", presented,
              waiting.finished);
-    if (waiting.done && waiting.finished < presented + AdmissionTimeout)
+    if (waiting.done && waiting.finished < presented + longint'(AdmissionTimeout))
       error($sformatf(
             "the waiting read was answered %0d cycles after it was presented, before %0d",
             waiting.finished - presented,
@@ -1673,7 +1679,6 @@ class ikr_tests_meet extends ikr_tests_long;
   // requests. Then writes whose data the full posted queue has not taken when the port is
   // contained are answered SLVERR and their queued MWr are dropped and counted.
   task meet_disabled_and_contained_posted();
-    localparam bit [31:0] ControlDisable = 32'h0000_0004;
     bit ok;
     bit [31:0] value;
     longint unsigned contained;
@@ -1792,6 +1797,108 @@ class ikr_tests_meet extends ikr_tests_long;
   endtask
 
   // ---------------------------------------------------------------------------
+  // One ID at the error responder and at a port
+  // ---------------------------------------------------------------------------
+  // Cycle the partner of a port first holds more requests or writes than a count, or 0
+  task arrival_after(int port, bit writes, int unsigned count, int unsigned max_cycles,
+                     output longint unsigned arrived);
+    arrived = 0;
+    for (int unsigned i = 0; i < max_cycles; i++) begin
+      int unsigned seen = writes ? env.completer[port].writes.size() :
+          env.completer[port].requests.size();
+      if (seen > count) begin
+        arrived = env.host.cycle;
+        return;
+      end
+      @(posedge env.pipe_vif[0].clk);
+    end
+  endtask
+
+  // With R and B ready one cycle in 20, a DECERR read and write keep their IDs at the bridge's
+  // error responder for a long time. A port 0 read and write on those IDs must not reach the
+  // partner before the DECERR answers are taken. A DECERR read behind a port 0 read of its ID
+  // comes after the port's beats.
+  task meet_error_responder_id();
+    bit ok;
+    bit [AddrWidth-1:0] nowhere = 64'h0000_0008_0000_0000;
+    longint unsigned arrived;
+    ikr_axi_transfer refused;
+    ikr_axi_transfer held;
+    ikr_axi_transfer later;
+    int unsigned requests_from;
+    int unsigned writes_from;
+    bring_up(ok);
+    if (!ok) return;
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 0;
+
+    // Read: error responder first, then port 0
+    env.host.ready_rate = 50;
+    requests_from = env.completer[0].requests.size();
+    refused = env.host.read(nowhere, 1024, 8'h21);
+    held = env.host.read(ikr_env::MmioBase[0] + ReadRegion, 64, 8'h21);
+    arrival_after(0, 0, requests_from, 20000, arrived);
+    if (!refused.done || refused.resp != AxiRespDecerr)
+      error($sformatf("read in no window: %s, done %0d", resp_name(refused.resp), refused.done));
+    $display("ID 21: DECERR read taken at %0d, last beat at %0d, port 0 MRd at the partner at %0d",
+             refused.issued, refused.finished, arrived);
+    if (arrived == 0) error("port 0 read on the ID of a DECERR read never reached the partner");
+    else if (arrived < refused.finished)
+      error($sformatf(
+            "port 0 MRd on ID 21 at %0d, before the DECERR read's last beat at %0d",
+            arrived,
+            refused.finished
+            ));
+
+    // Write: error responder first, then port 0
+    writes_from = env.completer[0].writes.size();
+    refused = env.host.write(nowhere + 64'h1000, random_bytes(256), 8'h22);
+    later = env.host.write(ikr_env::MmioBase[0] + WriteRegion, random_bytes(64), 8'h22);
+    arrival_after(0, 1, writes_from, 20000, arrived);
+    if (!refused.done || refused.resp != AxiRespDecerr)
+      error($sformatf("write in no window: %s, done %0d", resp_name(refused.resp), refused.done));
+    $display("ID 22: DECERR write taken at %0d, B at %0d, port 0 MWr at the partner at %0d",
+             refused.issued, refused.finished, arrived);
+    if (arrived == 0) error("port 0 write on the ID of a DECERR write never reached the partner");
+    else if (arrived < refused.finished)
+      error($sformatf(
+            "port 0 MWr on ID 22 at %0d, before the DECERR write's B at %0d",
+            arrived,
+            refused.finished
+            ));
+    env.wait_host_idle(20000, ok);
+
+    // Read: port 0 first, held by the partner for 1,000 cycles, then the error responder. The
+    // host agent sees RLAST on the first beat of the four-beat read if the DECERR beat passes.
+    env.host.ready_rate = 1000;
+    env.completer[0].latency_min = 1000;
+    env.completer[0].latency_max = 1000;
+    held = env.host.read(ikr_env::MmioBase[0] + ReadRegion + 64'h1000, 256, 8'h23);
+    refused = env.host.read(nowhere + 64'h2000, 64, 8'h23);
+    env.wait_host_idle(20000, ok);
+    if (!ok) error("reads on ID 23 were not answered");
+    else if (held.resp != AxiRespOkay || refused.resp != AxiRespDecerr)
+      error($sformatf(
+            "port 0 read %s and read in no window %s on ID 23",
+            resp_name(
+                held.resp
+            ),
+            resp_name(
+                refused.resp
+            )
+            ));
+    env.completer[0].latency_min = 4;
+    env.completer[0].latency_max = 400;
+
+    // Traffic under the scoreboard
+    stop_traffic(ok);
+    for (int p = 0; p < PortCount; p++) begin
+      sb.restart(p);
+      port_traffic[p] = 1;
+    end
+    traffic_run(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual task dispatch(string name, output bit found);
@@ -1807,6 +1914,7 @@ class ikr_tests_meet extends ikr_tests_long;
       "meet_dma_error_responses": meet_dma_error_responses();
       "meet_admission_timeout": meet_admission_timeout();
       "meet_disabled_and_contained_posted": meet_disabled_and_contained_posted();
+      "meet_error_responder_id": meet_error_responder_id();
       default: super.dispatch(name, found);
     endcase
   endtask
