@@ -336,9 +336,10 @@ edge, while the transfer concerned is at the head of its queue.
        every R beat, and addresses in no window get DECERR, without a TLP. FIXED with LEN 0 and
        LOCK are carried as INCR.
    * - ``meet_completion_errors``
-     - One MRd of a split read answered UR gives SLVERR on its two beats only. A CfgWr answered
-       UR, a CfgRd answered CA and a CfgWr that times out get SLVERR, the late completion counts
-       as unexpected, and the completion status header is logged. The port is not contained.
+     - One MRd of a split read answered UR, and one of another that times out, give SLVERR on
+       their two beats only. A CfgWr answered UR, a CfgRd answered CA and a CfgWr that times out
+       get SLVERR, the late completion counts as unexpected, and the completion status header is
+       logged. The port is not contained.
    * - ``meet_register_resets``
      - ``presetn`` with both links in L0, then with port 0 in soft reset and port 1 contained,
        then ``rst_n`` alone, against the list of effects in "Registers", section Resets.
@@ -361,6 +362,9 @@ edge, while the transfer concerned is at the head of its queue.
      - With R and B ready one cycle in 20, a port 0 read and write on the IDs of a DECERR read and
        write reach the partner only after the DECERR answers are taken, and a DECERR read behind
        a port 0 read of its ID comes after the port's beats.
+   * - ``meet_release_held_twice``
+     - Two RELEASE writes while port 0 waits for a slow AXI memory release it once. A second
+       containment then stays after QUIESCED until its own RELEASE.
 
 Measurements
 ------------
@@ -546,9 +550,8 @@ What is not covered
 
 The top-level tests do not yet cover narrow multi-beat host bursts, the admission timeout racing
 a freed slot, containment in the cycle a tag would be granted, an error during the release reset,
-a second RELEASE while one is held, the share of R between the ports and the bridge's own answers
-beat by beat, a completion timeout ending some beats of a read, or posted writes passing
-non-posted requests that wait for credit. A completion in the cycle after
+the share of R between the ports and the bridge's own answers beat by beat, or posted writes
+passing non-posted requests that wait for credit. A completion in the cycle after
 its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
 multi-completion read by ``replay_link_down_multi_cpl``.
 

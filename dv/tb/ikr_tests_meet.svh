@@ -15,6 +15,8 @@ class ikr_tests_meet extends ikr_tests_long;
   localparam bit [AddrWidth-1:0] ProbeRegion = 64'h3000_0000;
   localparam int unsigned FailedMrd = 2;
   localparam int SplitReadId = 'h40;
+  localparam int TimedReadId = 'h45;
+  localparam int unsigned TimedMrd = 1;
   localparam bit [31:0] ControlReset = 32'h0000_0220;
   localparam bit [31:0] SeverityReset = 32'h003B_FEA7;
   localparam bit [31:0] MaskReset = 32'h0000_F800;
@@ -864,6 +866,51 @@ class ikr_tests_meet extends ikr_tests_long;
   // ---------------------------------------------------------------------------
   // Completion errors
   // ---------------------------------------------------------------------------
+  // SLVERR on the two beats of one 128-byte MRd of a split read, partner data on the others
+  function void expect_split_beats(string what, ikr_axi_transfer read, int id, int failed);
+    if (!read.done) begin
+      error($sformatf("%s: no response", what));
+      return;
+    end
+    if (beat_resps[id].size() != read.beats()) begin
+      error($sformatf("%s: %0d R beats for a read of %0d", what, beat_resps[id].size(), read.beats()
+            ));
+      return;
+    end
+    foreach (beat_resps[id][k]) begin
+      bit [1:0] want = k / 2 == failed ? AxiRespSlverr : AxiRespOkay;
+      if (beat_resps[id][k] != want)
+        error($sformatf(
+              "%s: R beat %0d answered %s, expected %s",
+              what,
+              k,
+              resp_name(
+                  beat_resps[id][k]
+              ),
+              resp_name(
+                  want
+              )
+              ));
+      if (want == AxiRespOkay)
+        for (int b = 0; b < 64; b++)
+        if (read.data[64*k+b] != env.completer[0].read_byte(
+                read.address + AddrWidth'(64 * k + b)
+            )) begin
+          error($sformatf(
+                "%s: R beat %0d byte %0d is %02h, partner memory holds %02h",
+                what,
+                k,
+                b,
+                read.data[64*k+b],
+                env.completer[0].read_byte(
+                    read.address + AddrWidth'(64 * k + b)
+                )
+                ));
+          break;
+        end
+    end
+  endfunction
+
   // The partner's answers to port 0, chosen per request: a 1 KB read split into eight MRds of
   // 128 bytes with the third answered UR, a CfgWr answered UR, a CfgRd answered CA, and a CfgWr
   // answered only after its completion timeout. Every error is non-fatal or advisory, so the
@@ -878,6 +925,7 @@ class ikr_tests_meet extends ikr_tests_long;
     ikr_axi_transfer cfg_write;
     ikr_axi_transfer cfg_read;
     ikr_axi_transfer late_write;
+    ikr_axi_transfer timed_read;
     ikr_tlp requests[$];
     ikr_tlp first_failure;
     ikr_tlp late_completion;
@@ -900,12 +948,13 @@ class ikr_tests_meet extends ikr_tests_long;
     cfg_read.size = 3'd2;
     late_write = env.host.write(ikr_env::ConfigBase + 64'h0010_0108, data, 8'h43);
     late_write.size = 3'd2;
-    for (int unsigned i = 0; i < 4000 && env.completer[0].requests.size() - requests_from < 11; i++)
+    timed_read = env.host.read(ikr_env::MmioBase[0] + ReadRegion + 64'h8000, 512, 8'(TimedReadId));
+    for (int unsigned i = 0; i < 4000 && env.completer[0].requests.size() - requests_from < 15; i++)
       @(posedge env.pipe_vif[0].clk);
     for (int unsigned i = requests_from; i < env.completer[0].requests.size(); i++)
       requests.push_back(env.completer[0].requests[i]);
-    if (requests.size() != 11) begin
-      error($sformatf("port 0 partner saw %0d of 11 requests", requests.size()));
+    if (requests.size() != 15) begin
+      error($sformatf("port 0 partner saw %0d of 15 requests", requests.size()));
       return;
     end
 
@@ -922,7 +971,8 @@ class ikr_tests_meet extends ikr_tests_long;
       ikr_tlp request = requests[i];
       case (request.kind)
         KindMemRead:
-        if (request.address != read.address + 128 * FailedMrd)
+        if (request.address != read.address + 128 * FailedMrd &&
+            request.address != timed_read.address + 128 * TimedMrd)
           env.completer[0].complete_read(request, now + 200);
         KindCfgWrite:
         if (request.address[11:0] == 12'h100)
@@ -942,41 +992,7 @@ class ikr_tests_meet extends ikr_tests_long;
       @(posedge env.pipe_vif[0].clk);
 
     // SLVERR only on the beats of the failing MRd
-    if (!read.done) error("the read with a failing MRd has no response");
-    else if (beat_resps[SplitReadId].size() != read.beats())
-      error($sformatf("%0d R beats for a read of %0d", beat_resps[SplitReadId].size(), read.beats()
-            ));
-    else
-      foreach (beat_resps[SplitReadId][k]) begin
-        bit [1:0] want = k / 2 == FailedMrd ? AxiRespSlverr : AxiRespOkay;
-        if (beat_resps[SplitReadId][k] != want)
-          error($sformatf(
-                "R beat %0d of the read answered %s, expected %s",
-                k,
-                resp_name(
-                    beat_resps[SplitReadId][k]
-                ),
-                resp_name(
-                    want
-                )
-                ));
-        if (want == AxiRespOkay)
-          for (int b = 0; b < 64; b++)
-          if (read.data[64*k+b] != env.completer[0].read_byte(
-                  read.address + AddrWidth'(64 * k + b)
-              )) begin
-            error($sformatf(
-                  "R beat %0d byte %0d is %02h, partner memory holds %02h",
-                  k,
-                  b,
-                  read.data[64*k+b],
-                  env.completer[0].read_byte(
-                      read.address + AddrWidth'(64 * k + b)
-                  )
-                  ));
-            break;
-          end
-      end
+    expect_split_beats("read with an MRd answered UR", read, SplitReadId, FailedMrd);
     if (!cfg_write.done || cfg_write.resp != AxiRespSlverr)
       error($sformatf(
             "CfgWr answered UR: B %s, done %0d, expected SLVERR",
@@ -988,8 +1004,11 @@ class ikr_tests_meet extends ikr_tests_long;
     expect_beats("CfgRd answered CA", cfg_read, AxiRespSlverr);
     check_logged(0, ErrCplStatus, first_failure);
 
-    // The CfgWr times out, and its completion afterwards is dropped as unexpected
-    for (int unsigned i = 0; i < 30000 && !late_write.done; i++) @(posedge env.pipe_vif[0].clk);
+    // The CfgWr and one MRd of the second read time out, and the CfgWr's completion afterwards
+    // is dropped as unexpected
+    for (int unsigned i = 0; i < 30000 && !(late_write.done && timed_read.done); i++)
+      @(posedge env.pipe_vif[0].clk);
+    expect_split_beats("read with an MRd timed out", timed_read, TimedReadId, TimedMrd);
     if (!late_write.done || late_write.resp != AxiRespSlverr)
       error($sformatf(
             "CfgWr without a completion: B %s, done %0d, expected SLVERR by timeout",
@@ -1899,6 +1918,97 @@ class ikr_tests_meet extends ikr_tests_long;
   endtask
 
   // ---------------------------------------------------------------------------
+  // RELEASE written twice while held
+  // ---------------------------------------------------------------------------
+  // Port 0's AXI memory answers after 3,000 to 4,000 cycles and owes 40 writes when a malformed
+  // TLP contains the port, so the two RELEASE writes that follow are held. The port is released
+  // once and trains again. A second containment afterwards must wait for a new RELEASE, so
+  // nothing of the held pair is left over.
+  task meet_release_held_twice();
+    bit ok;
+    bit [31:0] link;
+    longint unsigned contained;
+    int unsigned l0_before;
+    ikr_tlp header;
+    bring_up(ok);
+    if (!ok) return;
+    for (int p = 0; p < PortCount; p++) port_traffic[p] = 0;
+    env.memory[0].latency_min = 3000;
+    env.memory[0].latency_max = 4000;
+    for (int i = 0; i < 40; i++)
+      void'(sb.dma_write(0, ikr_env::DmaBase + WriteRegion + AddrWidth'(PageBytes * i), 64, i % 8));
+    for (int unsigned i = 0; i < 4000 && env.memory[0].b_queue.size() < 40; i++)
+      @(posedge env.pipe_vif[0].clk);
+    if (env.memory[0].b_queue.size() != 40) begin
+      error($sformatf("%0d of 40 writes waiting for B", env.memory[0].b_queue.size()));
+      return;
+    end
+
+    // Contained and released once
+    env.partner[0].send(malformed_write());
+    wait_contained(0, 4000, ok, contained);
+    if (!ok) return;
+    l0_before = env.partner[0].l0_entries;
+    env.write_register(port_reg(0, ikr_env::PortErrorStatus), 32'h0000_FFFF);
+    env.write_register(port_reg(0, PortCommand), 32'h3);
+    env.write_register(port_reg(0, PortCommand), 32'h1);
+    read_port(0, ikr_env::PortLinkStatus, link);
+    if ((link & StatusContained) == 0 || !memory_busy(0))
+      error($sformatf(
+            "stimulus: released or memory idle before the second RELEASE, LINK_STATUS %08h", link));
+    for (int i = 0; i < 600; i++) begin
+      read_port(0, ikr_env::PortLinkStatus, link);
+      if ((link & StatusContained) == 0) break;
+      env.wait_cycles(16);
+    end
+    if ((link & StatusContained) != 0) begin
+      error("port 0 not released after its memory finished");
+      return;
+    end
+    restore_partner(0);
+    env.memory[0].latency_min = 1;
+    env.memory[0].latency_max = 20;
+    wait_port_up(0, 400, ok);
+    if (!ok) return;
+    env.wait_cycles(2000);
+    if (env.partner[0].l0_entries != l0_before + 1)
+      error($sformatf(
+            "port 0 entered L0 %0d times after two held RELEASE writes, expected once",
+            env.partner[0].l0_entries - l0_before
+            ));
+
+    // A second containment stays until its own RELEASE
+    sb.restart(0);
+    header = malformed_write();
+    env.partner[0].send(header);
+    wait_contained(0, 4000, ok, contained);
+    if (!ok) return;
+    for (int i = 0; i < 200; i++) begin
+      read_port(0, ikr_env::PortLinkStatus, link);
+      if ((link & StatusQuiesced) != 0) break;
+      env.wait_cycles(16);
+    end
+    if ((link & StatusQuiesced) == 0)
+      error($sformatf("port 0 never quiesced, LINK_STATUS %08h", link));
+    env.wait_cycles(2000);
+    read_port(0, ikr_env::PortLinkStatus, link);
+    if ((link & StatusContained) == 0)
+      error("port 0 released from its second containment without a RELEASE");
+    check_logged(0, ErrMalformed, header);
+    restore_partner(0);
+    release_port(0, ok);
+    if (!ok) return;
+
+    // Traffic on both ports
+    stop_traffic(ok);
+    for (int p = 0; p < PortCount; p++) begin
+      sb.restart(p);
+      port_traffic[p] = 1;
+    end
+    traffic_run(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual task dispatch(string name, output bit found);
@@ -1915,6 +2025,7 @@ class ikr_tests_meet extends ikr_tests_long;
       "meet_admission_timeout": meet_admission_timeout();
       "meet_disabled_and_contained_posted": meet_disabled_and_contained_posted();
       "meet_error_responder_id": meet_error_responder_id();
+      "meet_release_held_twice": meet_release_held_twice();
       default: super.dispatch(name, found);
     endcase
   endtask
