@@ -39,25 +39,6 @@ module ikr_tag_formal
     first_cycle <= 1'b0;
   end
 
-  // A flush lasts at least four cycles, as the tag checker asserts in simulation
-  logic [2:0] flush_run;
-  logic last_contained;
-
-  always_ff @(posedge clk) begin
-    last_contained <= rst_n && contained;
-    if (!rst_n || !contained) begin
-      flush_run <= '0;
-    end else if (flush_run != '1) begin
-      flush_run <= flush_run + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (!first_cycle && rst_n && last_contained && !contained) begin
-      assume (flush_run >= 3'd4);
-    end
-  end
-
   // At full size every 8-bit tag names a table entry, so partner tags stay below the small count
   always_comb begin
     if (first_cycle) begin

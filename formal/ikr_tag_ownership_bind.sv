@@ -4,7 +4,6 @@ bind ikr_tag_tracker ikr_tag_ownership_checker #(
 ) u_tag_ownership_checker (
     .clk               (clk),
     .rst_n             (rst_n),
-    .contained         (contained),
     .filled            (filled),
     .free_push         (free_push),
     .free_push_tag     (free_push_tag),

@@ -7,7 +7,6 @@ module ikr_tag_ownership_checker
     input logic clk,
     input logic rst_n,
 
-    input logic contained,
     input logic filled,
     input logic free_push,
     input logic [TagWidth-1:0] free_push_tag,
@@ -27,7 +26,6 @@ module ikr_tag_ownership_checker
 
   localparam int unsigned TagCount = Cfg.tag_count;
   localparam int unsigned CountWidth = $clog2(TagCount + 1) + 1;
-  localparam int unsigned MinFlushCycles = 4;
 
   typedef logic [TagCount-1:0] tag_set_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -99,30 +97,7 @@ module ikr_tag_ownership_checker
   assign release_push = free_push && filled && release_valid && !release_quarantine;
   assign exit_push = free_push && filled && !(release_valid && !release_quarantine);
 
-  // Containment lasts until the port reset, and a link out of service retrains over many cycles.
-  // The state pipeline's bypass relies on it, because a flush shorter than the pipeline can let a
-  // grant written before the flush look waiting again after it.
-  logic [2:0] flush_run;
-  logic last_contained;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_run <= '0;
-      last_contained <= 1'b0;
-    end else begin
-      last_contained <= contained;
-      if (!contained) begin
-        flush_run <= '0;
-      end else if (flush_run != '1) begin
-        flush_run <= flush_run + 1'b1;
-      end
-    end
-  end
-
   // Properties
-  flush_long_enough :
-  assert property (@(posedge clk) !rst_n || contained || !last_contained
-      || (flush_run >= 3'(MinFlushCycles)));
   grant_of_free_tag :
   assert property (@(posedge clk) !rst_n || !grant
       || ((32'(free_head) < TagCount) && in_free[free_head]));

@@ -285,14 +285,33 @@ module ikr_tag_state_pipeline
     if (read_valid) begin
       write_tag <= read_op.tag;
       write_entry <= next_entry;
-      write_waiting <= next_waiting;
       descriptor <= next_descriptor;
       error_header <= completion_wire(header);
     end
     if (write_valid) begin
-      last_tag <= write_tag;
+      last_tag   <= write_tag;
       last_entry <= write_entry;
-      last_waiting <= write_waiting;
+    end
+  end
+
+  // A flush also clears the waiting flags still in the write and bypass stages. A grant decided
+  // just before the flush would otherwise be written back, or bypassed to the next operation,
+  // as waiting after a flush shorter than the pipeline.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_waiting <= 1'b0;
+      last_waiting  <= 1'b0;
+    end else begin
+      if (flush) begin
+        write_waiting <= 1'b0;
+      end else if (read_valid) begin
+        write_waiting <= next_waiting;
+      end
+      if (flush) begin
+        last_waiting <= 1'b0;
+      end else if (write_valid) begin
+        last_waiting <= write_waiting;
+      end
     end
   end
 
@@ -311,6 +330,10 @@ module ikr_tag_state_pipeline
       descriptor_valid && descriptor.finish |-> write_enable && !write_waiting);
   nothing_waits_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n) $past(flush) |-> waiting == '0);
+  flush_clears_stages :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      flush
+  ) |-> !write_waiting && !last_waiting);
   completion_fits_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid && read_op.op == OpCompletion && next_descriptor.write

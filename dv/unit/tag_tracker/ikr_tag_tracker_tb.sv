@@ -823,6 +823,41 @@ module ikr_tag_tracker_tb;
     wait_returned(100);
   endtask
 
+  // A one-cycle containment right after a grant, with the tag's completion arriving a few cycles
+  // later: the flush ends the request, and the completion finds the tag no longer waiting
+  task automatic test_short_flush();
+    int index;
+    int unsigned before_count;
+    completion_t parts[$];
+    for (int unsigned delay = 0; delay < 6; delay++) begin
+      before_count = count_unexpected;
+      issue(WaitMemRead, 4, 0, ExpectError, index);
+      split(index, parts, 1);
+      contained = 1'b1;
+      fork
+        begin
+          @(negedge clk);
+          contained = 1'b0;
+        end
+        begin
+          repeat (delay) @(negedge clk);
+          send_all(parts);
+        end
+      join
+      drain_completions();
+      wait_returned(1000);
+      wait_cycles(10);
+      check(count_unexpected == before_count + 1, $sformatf(
+            "completion %0d cycles after a one-cycle flush counted %0d unexpected",
+            delay,
+            count_unexpected - before_count
+            ));
+    end
+    logged_headers.delete();
+    headerless_reports = 0;
+    check(idle, "not idle after the short flushes");
+  endtask
+
   task automatic test_containment_flush();
     int index;
     completion_t parts[$];
@@ -890,6 +925,8 @@ module ikr_tag_tracker_tb;
     $display("test_timeout_race");
     test_timeout_race();
     check(idle, "not idle with nothing outstanding");
+    $display("test_short_flush");
+    test_short_flush();
     $display("test_containment_flush");
     test_containment_flush();
 
