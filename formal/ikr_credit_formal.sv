@@ -92,6 +92,7 @@ module ikr_credit_formal
   logic rx_consume_valid;
   ikr_class_e rx_consume_class;
   logic [DataCreditWidth-1:0] rx_consume_data;
+  logic [HeaderWidth-1:0] rx_consume_hdr;
   logic rx_drop_valid;
   ikr_class_e rx_drop_class;
   logic [DataCreditWidth-1:0] rx_drop_data;
@@ -133,6 +134,7 @@ module ikr_credit_formal
       .rx_consume_valid(rx_consume_valid),
       .rx_consume_class(rx_consume_class),
       .rx_consume_data (rx_consume_data),
+      .rx_consume_hdr  (rx_consume_hdr),
       .rx_drop_valid   (rx_drop_valid),
       .rx_drop_class   (rx_drop_class),
       .rx_drop_data    (rx_drop_data),
@@ -275,6 +277,7 @@ module ikr_credit_formal
       .rx_consume_valid     (rx_consume_valid),
       .rx_consume_class     (rx_consume_class),
       .rx_consume_data      (rx_consume_data),
+      .rx_consume_hdr       (rx_consume_hdr),
       .rx_release_valid     (rx_release_valid),
       .rx_release_class     (rx_release_class),
       .rx_release_data      (rx_release_data),
@@ -302,6 +305,10 @@ module ikr_credit_formal
         .consume_class           (rx_consume_class),
         .drop_valid              (rx_drop_valid),
         .drop_class              (rx_drop_class),
+        .checker_raw_valid       (u_rx_checker.raw_valid),
+        .checker_raw_class       (u_rx_checker.raw_class),
+        .checker_decoded_valid   (u_rx_checker.decoded_valid),
+        .checker_decoded_class   (u_rx_checker.decoded.tlp_class),
         .checker_posted_held     (u_rx_checker.rx_p_hdr_valid),
         .checker_non_posted_held (u_rx_checker.rx_np_valid),
         .posted_length_count     (u_order_queues.u_rx_posted.length_count),

@@ -18,7 +18,11 @@ module ikr_credit_place_checker
     input logic drop_valid,
     input ikr_class_e drop_class,
 
-    // receive checker output registers
+    // receive checker stages, counted from the header's arrival, and output registers
+    input logic checker_raw_valid,
+    input ikr_class_e checker_raw_class,
+    input logic checker_decoded_valid,
+    input ikr_class_e checker_decoded_class,
     input logic checker_posted_held,
     input logic checker_non_posted_held,
 
@@ -70,6 +74,15 @@ module ikr_credit_place_checker
     end
   end
 
+  // Headers inside the receive checker, ahead of its routing stage
+  count_t posted_staged;
+  count_t non_posted_staged;
+
+  assign posted_staged = count_t'(checker_raw_valid && (checker_raw_class == ClassPosted))
+      + count_t'(checker_decoded_valid && (checker_decoded_class == ClassPosted));
+  assign non_posted_staged = count_t'(checker_raw_valid && (checker_raw_class == ClassNonPosted))
+      + count_t'(checker_decoded_valid && (checker_decoded_class == ClassNonPosted));
+
   // Places of the header credits
   count_t posted_advertised;
   count_t posted_unadvertised;
@@ -84,7 +97,7 @@ module ikr_credit_place_checker
   assign posted_unadvertised = count_t'(header_count_t'(
       limit[ClassPosted].header - sent[ClassPosted].header
       + HeaderCreditWidth'(posted_drop_pending)));
-  assign posted_held = count_t'(checker_posted_held) + count_t'(posted_length_count)
+  assign posted_held = posted_staged + count_t'(checker_posted_held) + count_t'(posted_length_count)
       + count_t'(posted_release_count);
 
   assign non_posted_advertised = count_t'(header_count_t'(
@@ -93,7 +106,8 @@ module ikr_credit_place_checker
   assign non_posted_unadvertised = count_t'(header_count_t'(
       limit[ClassNonPosted].header - sent[ClassNonPosted].header
       + HeaderCreditWidth'(non_posted_drop_pending)));
-  assign non_posted_held = count_t'(checker_non_posted_held) + count_t'(non_posted_count)
+  assign non_posted_held = non_posted_staged + count_t'(checker_non_posted_held)
+      + count_t'(non_posted_count)
       + count_t'(non_posted_release_count);
 
   // Properties

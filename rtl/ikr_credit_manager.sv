@@ -34,6 +34,7 @@ module ikr_credit_manager
     input logic rx_consume_valid,
     input ikr_class_e rx_consume_class,
     input logic [DataCreditWidth-1:0] rx_consume_data,
+    input logic [HeaderWidth-1:0] rx_consume_hdr,
     input logic rx_release_valid,
     input ikr_class_e rx_release_class,
     input logic [DataCreditWidth-1:0] rx_release_data,
@@ -293,6 +294,10 @@ module ikr_credit_manager
       report <= '0;
       report.events[ErrCreditOverflow] <= (overflow != '0);
       report.events[ErrCreditStarvation] <= (starve_expire != '0);
+      if (overflow != '0) begin
+        report.header_valid <= 1'b1;
+        report.header <= rx_consume_hdr;
+      end
     end
   end
 

@@ -177,6 +177,7 @@ module ikr_port
   logic rx_consume_valid;
   ikr_class_e rx_consume_class;
   logic [DataCreditWidth-1:0] rx_consume_data;
+  logic [HeaderWidth-1:0] rx_consume_hdr;
   logic rx_drop_valid;
   ikr_class_e rx_drop_class;
   logic [DataCreditWidth-1:0] rx_drop_data;
@@ -405,6 +406,7 @@ module ikr_port
       .rx_consume_valid(rx_consume_valid),
       .rx_consume_class(rx_consume_class),
       .rx_consume_data (rx_consume_data),
+      .rx_consume_hdr  (rx_consume_hdr),
       .rx_drop_valid   (rx_drop_valid),
       .rx_drop_class   (rx_drop_class),
       .rx_drop_data    (rx_drop_data),
@@ -441,6 +443,7 @@ module ikr_port
       .rx_consume_valid     (rx_consume_valid),
       .rx_consume_class     (rx_consume_class),
       .rx_consume_data      (rx_consume_data),
+      .rx_consume_hdr       (rx_consume_hdr),
       .rx_release_valid     (rx_release_valid),
       .rx_release_class     (rx_release_class),
       .rx_release_data      (rx_release_data),

@@ -1,6 +1,7 @@
 // Receive TLP checker of one port. A header is registered, decoded and checked in the next
 // stage, and routed with its ordering stamp in the third; payload beats wait in a short queue
-// until their header's route is known. Malformed TLPs are reported and dropped, and unsupported
+// until their header's route is known. Each header's credits are reported as it enters, ahead of
+// the queues that AXI can stall. Malformed TLPs are reported and dropped, and unsupported
 // requests are dropped or answered with a UR completion.
 module ikr_rx_checker
   import ikr_pkg::*;
@@ -40,6 +41,7 @@ module ikr_rx_checker
     output logic rx_consume_valid,
     output ikr_class_e rx_consume_class,
     output logic [DataCreditWidth-1:0] rx_consume_data,
+    output logic [HeaderWidth-1:0] rx_consume_hdr,
     output logic rx_drop_valid,
     output ikr_class_e rx_drop_class,
     output logic [DataCreditWidth-1:0] rx_drop_data,
@@ -81,31 +83,61 @@ module ikr_rx_checker
     logic [DataCreditWidth-1:0] data_units;
   } decoded_t;
 
-  // ---------------------------------------------------------------------------
-  // Stage 1, raw header
-  // ---------------------------------------------------------------------------
-  logic                   raw_valid;
-  logic [HeaderWidth-1:0] raw;
-  logic                   raw_advance;
-  logic                   decoded_valid;
-  logic                   decoded_advance;
+  function automatic ikr_class_e class_of(logic [7:0] type_byte);
+    unique case (type_byte)
+      TlpMwr32, TlpMwr64: return ClassPosted;
+      TlpMrd32, TlpMrd64, TlpCfgRd, TlpCfgWr: return ClassNonPosted;
+      TlpCpl, TlpCplD: return ClassCpl;
+      default: return ClassNone;
+    endcase
+  endfunction
 
-  assign raw_advance   = raw_valid && (!decoded_valid || decoded_advance);
+  // ---------------------------------------------------------------------------
+  // Stage 1, raw header and its credits
+  // ---------------------------------------------------------------------------
+  logic                             raw_valid;
+  logic       [    HeaderWidth-1:0] raw;
+  ikr_class_e                       raw_class;
+  logic       [DataCreditWidth-1:0] raw_units;
+  logic                             raw_advance;
+  logic                             decoded_valid;
+  logic                             decoded_advance;
+  logic       [                7:0] arriving_type;
+  logic       [    LengthWidth-1:0] arriving_length;
+  logic                             arriving;
+
+  assign raw_advance = raw_valid && (!decoded_valid || decoded_advance);
   assign tlp_hdr_ready = !raw_valid || raw_advance;
+  assign arriving = tlp_hdr_valid && tlp_hdr_ready;
+  assign arriving_type = tlp_hdr[HeaderWidth-1-:8];
+  assign arriving_length = tlp_hdr[HeaderWidth-32+:LengthWidth];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raw_valid <= 1'b0;
-    end else if (tlp_hdr_ready) begin
-      raw_valid <= tlp_hdr_valid;
+      rx_consume_valid <= 1'b0;
+    end else begin
+      if (tlp_hdr_ready) begin
+        raw_valid <= tlp_hdr_valid;
+      end
+      rx_consume_valid <= arriving;
     end
   end
 
+  // The length of a type without payload is not counted, even when it is malformed
   always_ff @(posedge clk) begin
-    if (tlp_hdr_valid && tlp_hdr_ready) begin
+    if (arriving) begin
       raw <= tlp_hdr;
+      raw_class <= class_of(arriving_type);
+      raw_units <= arriving_type[6] ? DataCreditWidth'(((LengthWidth + 2)'(arriving_length)
+          + (LengthWidth + 2)'(3)) >> 2) : '0;
     end
   end
+
+  // The credit count takes each header in the cycle after it enters
+  assign rx_consume_class = raw_class;
+  assign rx_consume_data  = raw_units;
+  assign rx_consume_hdr   = raw;
 
   // ---------------------------------------------------------------------------
   // Stage 2, decode and check
@@ -224,16 +256,8 @@ module ikr_rx_checker
     decode.start_in_window = (address >= control.dma_base);
     decode.end_address = address + AddrWidth'({length, 2'b00}) - AddrWidth'(1);
     decode.payload = payload;
-    decode.data_units = payload ? DataCreditWidth'(((LengthWidth + 2)'(length) + (LengthWidth + 2)'(3)) >> 2) : '0;
-    if (!known_type) begin
-      decode.tlp_class = ClassNone;
-    end else if (completion) begin
-      decode.tlp_class = ClassCpl;
-    end else if (type_byte inside {TlpMwr32, TlpMwr64}) begin
-      decode.tlp_class = ClassPosted;
-    end else begin
-      decode.tlp_class = ClassNonPosted;
-    end
+    decode.data_units = raw_units;
+    decode.tlp_class = raw_class;
 
     unique case (type_byte)
       TlpMrd32, TlpMrd64: decode.header.kind = KindMemRead;
@@ -368,9 +392,6 @@ module ikr_rx_checker
       ur_valid <= 1'b0;
       posted_total <= '0;
       posted_bucket <= '0;
-      rx_consume_valid <= 1'b0;
-      rx_consume_class <= ClassNone;
-      rx_consume_data <= '0;
       rx_drop_valid <= 1'b0;
       rx_drop_class <= ClassNone;
       rx_drop_data <= '0;
@@ -396,10 +417,6 @@ module ikr_rx_checker
           end
         endcase
       end
-
-      rx_consume_valid <= decoded_advance;
-      rx_consume_class <= decoded.tlp_class;
-      rx_consume_data <= decoded.data_units;
 
       // A dropped request never reaches a queue, so its credits come back at once
       rx_drop_valid <= decoded_advance && target inside {TargetDrop, TargetUnsupported}

@@ -68,6 +68,7 @@ class ikr_link_partner;
   bit [DataCreditWidth-1:0] design_data_limit[ClassCount];
   bit [HeaderCreditWidth-1:0] header_consumed[ClassCount];
   bit [DataCreditWidth-1:0] data_consumed[ClassCount];
+  ikr_tlp first_overflow;  // first TLP sent past the design's credit, kept until a test clears it
 
   // Receive side
   ikr_replay_rx replay_rx;
@@ -162,10 +163,13 @@ class ikr_link_partner;
   // Credits
   // ---------------------------------------------------------------------------
   function bit has_credit(ikr_tlp tlp);
+    return knobs.ignore_credits || within_credit(tlp);
+  endfunction
+
+  function bit within_credit(ikr_tlp tlp);
     int c;
     bit [HeaderCreditWidth-1:0] header_room;
     bit [DataCreditWidth-1:0] data_room;
-    if (knobs.ignore_credits) return 1'b1;
     c = int'(tlp.tlp_class());
     header_room = design_header_limit[c] - header_consumed[c];
     data_room = design_data_limit[c] - data_consumed[c];
@@ -238,6 +242,7 @@ class ikr_link_partner;
       if (tx_stream.size() == 0) begin
         tlp = pick_tlp();
         if (tlp == null) break;
+        if (first_overflow == null && !within_credit(tlp)) first_overflow = tlp;
         consume_credit(tlp);
         if ($urandom_range(9999) < knobs.malformed_rate) tlp.raw_type = 8'h7F;
         if (observer != null) observer.tlp_sent(port, tlp);

@@ -238,6 +238,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
   function void restore_partner(int port);
     env.knobs[port].malformed_rate = 0;
     env.knobs[port].ignore_credits = 0;
+    env.partner[port].first_overflow = null;
     env.knobs[port].withhold_completions = 0;
     env.knobs[port].withhold_credits = 0;
     env.knobs[port].freeze_acks = 0;
@@ -299,9 +300,10 @@ class ikr_tests_errors extends ikr_tests_traffic;
       "wrong_length_cpl": shorten_completion(port, header);
       "credit_overflow": begin
         env.memory[port].ready_rate = 0;
-        env.knobs[port].ignore_credits = 1;
         for (int i = 0; i < 120; i++)
         void'(sb.dma_write(port, ikr_env::DmaBase + WriteRegion + AddrWidth'(512 * i), 16, i));
+        wait_posted_blocked(port);
+        env.knobs[port].ignore_credits = 1;
       end
       "cpl_timeout", "silent_partner": env.knobs[port].withhold_completions = 1;
       "link_down": env.phy[port].link_down = 1;
@@ -309,6 +311,28 @@ class ikr_tests_errors extends ikr_tests_traffic;
       "withheld_credit": env.knobs[port].withhold_credits = 1;
       default: error({"unknown error kind ", kind});
     endcase
+  endtask
+
+  // Wait until the partner's next posted write lacks credit and the design's limits as the
+  // partner sees them have been still for a while, so that the first TLP it then sends past its
+  // credit is also the first the design finds beyond the limit it sent
+  task wait_posted_blocked(int port);
+    ikr_link_partner partner = env.partner[port];
+    int unsigned still = 0;
+    bit [HeaderCreditWidth-1:0] header_limit = partner.design_header_limit[ClassPosted];
+    bit [DataCreditWidth-1:0] data_limit = partner.design_data_limit[ClassPosted];
+    for (int unsigned i = 0; i < 20000 && still < 400; i++) begin
+      @(posedge env.pipe_vif[0].clk);
+      if (partner.tx_queue[ClassPosted].size() != 0 &&
+          !partner.within_credit(partner.tx_queue[ClassPosted][0]) &&
+          partner.design_header_limit[ClassPosted] == header_limit &&
+          partner.design_data_limit[ClassPosted] == data_limit)
+        still++;
+      else still = 0;
+      header_limit = partner.design_header_limit[ClassPosted];
+      data_limit = partner.design_data_limit[ClassPosted];
+    end
+    if (still < 400) error($sformatf("port %0d partner never ran out of posted credit", port));
   endtask
 
   // Length 1 with last byte enables set breaks rule M7
@@ -433,6 +457,10 @@ class ikr_tests_errors extends ikr_tests_traffic;
       return;
     end
     check_responses(FaultyPort, contained);
+    if (kind == "credit_overflow") begin
+      header = env.partner[FaultyPort].first_overflow;
+      if (header == null) error("the partner sent nothing past its credit");
+    end
     wait (measured);
     $display("MEASURE %s_healthy_port_rate %.1f percent_of_before 95", kind,
              rate_before > 0 ? 100.0 * after / rate_before : 0.0);
