@@ -153,6 +153,10 @@ reached by the construction of its test only.
      - Flow control
      - ``err_credit_overflow``
      - ``error_cg.error_bit.credit_overflow``
+   * - Credit overflow while the DMA master is held off and the RX posted buffer is full
+     - Flow control, errors and containment
+     - ``err_credit_overflow_stalled``
+     - ``error_cg.error_bit.credit_overflow``
    * - Completion flood
      - Tags and completions
      - ``err_cpl_flood``
@@ -281,6 +285,14 @@ sends thirty 512-byte and thirty-four 16-byte writes (64 headers, 994 units), an
 464 bytes (64 headers, 1,856 units, 48 bytes of padding each, so the buffer is exactly full). The
 partner must be able to send them all, must never hold more room than was advertised, and the
 port must raise no error and drop nothing. Once W resumes every write must land once with its data.
+
+``err_credit_overflow_stalled`` leaves eight host reads open on port 0 by withholding their
+completions, holds the DMA master's AW, W and AR off, and has the partner fill every posted
+credit with 64 writes of 464 bytes. The port must stay uncontained. The partner then ignores the
+credits and sends 16 more such writes. The port must be contained within 2,000 cycles of the
+first of them, every open host read must be answered within 2,000 cycles of the containment, no
+AXI burst may have moved meanwhile, and the header log must hold the first extra write's header.
+AXI then resumes, the port is released and carries random traffic under the scoreboard.
 
 ``review_contain_slow_memory`` gives port 0 a memory that answers B and R after 3,000 to 4,000
 cycles, puts 20 DMA reads and then 40 DMA writes on AXI, contains the port with a malformed TLP and

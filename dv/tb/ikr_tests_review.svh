@@ -16,6 +16,7 @@ class ikr_tests_review extends ikr_tests_replay;
 
   bit credit_watch;
   int unsigned credit_excess[PortCount];
+  ikr_axi_transfer open_at_error[$];
 
   function new(ikr_env env);
     super.new(env);
@@ -408,6 +409,96 @@ class ikr_tests_review extends ikr_tests_replay;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Credit overflow with the DMA master held off
+  // ---------------------------------------------------------------------------
+  // The partner fills every posted credit while AW, W and AR are held, so the receive posted
+  // queue is full, and then sends past its limit. The overflow must contain the port and every
+  // open host request must be answered while AXI is still held.
+  task err_credit_overflow_stalled();
+    bit ok;
+    int port = FaultyPort;
+    int unsigned sizes[$];
+    int unsigned bursts_held;
+    int unsigned reads_open;
+    ikr_tlp header;
+    longint unsigned sent;
+    longint unsigned contained;
+    bit [31:0] value;
+    bring_up(ok);
+    if (!ok) return;
+
+    // Host reads left open at the partner, to be answered by the containment
+    env.knobs[port].withhold_completions = 1;
+    for (int i = 0; i < 8; i++)
+      void'(sb.host_read(
+          port, ikr_env::MmioBase[port] + ReadRegion + AddrWidth'(512 * i), 512, port_id(port)
+      ));
+
+    // Every posted header and data unit in use, AXI held from here to the end of the checks
+    for (int unsigned i = 0; i < PostedHeaders; i++)
+      sizes.push_back(PostedUnits / PostedHeaders * 16);
+    env.memory[port].ready_rate = 0;
+    foreach (sizes[i]) begin
+      void'(sb.dma_write(port, ikr_env::DmaBase + WriteRegion + AddrWidth'(PageBytes * i), sizes[i],
+                         i % 8));
+    end
+    for (
+        int unsigned i = 0;
+        i < 20000 && !(env.partner[port].idle() && env.requester[port].outbound.size() == 0);
+        i++
+    )
+      @(posedge env.pipe_vif[0].clk);
+    if (!env.partner[port].idle() || env.requester[port].outbound.size() != 0) begin
+      error("the partner could not send its credited writes");
+      return;
+    end
+    env.wait_cycles(1000);
+    bursts_held = env.memory[port].bursts.size();
+    read_port(port, ikr_env::PortLinkStatus, value);
+    if ((value & StatusContained) != 0) begin
+      error("port contained within the advertised credit");
+      return;
+    end
+
+    // Writes past the limit; the first is the failing TLP the header log must hold
+    env.knobs[port].ignore_credits = 1;
+    header = sb.dma_write(port, ikr_env::DmaBase + WriteRegion + AddrWidth'(PageBytes * 64),
+                          sizes[0], 0);
+    sent = env.host.cycle;
+    for (int unsigned i = 1; i < 16; i++)
+      void'(sb.dma_write(
+          port, ikr_env::DmaBase + WriteRegion + AddrWidth'(PageBytes * (64 + i)), sizes[0], 0
+      ));
+    wait_contained(port, ResponseBound, ok, contained);
+    if (!ok) return;
+    $display("MEASURE credit_overflow_stalled_detect %0d cycles %0d",
+             contained > sent ? contained - sent : 0, ResponseBound);
+    open_requests(port, open_at_error);
+    reads_open = open_at_error.size();
+    check_responses(port, contained);
+    if (env.memory[port].bursts.size() != bursts_held || env.memory[port].ready_rate != 0)
+      error("AXI moved on the contained port before its responses were checked");
+    $display("port %0d: contained with %0d host requests open and AXI held", port, reads_open);
+    if (env.partner[port].first_overflow != header)
+      error("the partner found an earlier TLP past its credit than the first extra write");
+    check_logged(port, ErrCreditOverflow, header);
+
+    // AXI resumes, the port is released and carries traffic again
+    env.memory[port].ready_rate = 800;
+    restore_partner(port);
+    for (int unsigned i = 0; i < 20000 && host_pending(port, 1) + host_pending(port, 0) != 0; i++)
+      @(posedge env.pipe_vif[0].clk);
+    sb.check_host_requests(port, 1);
+    release_port(port, ok);
+    if (!ok) return;
+    sb.restart(port);
+    start_traffic();
+    env.wait_cycles(6000);
+    stop_traffic(ok);
+    check_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Row 6: containment with a slow AXI memory, release written at once
   // ---------------------------------------------------------------------------
   function bit memory_busy(int port);
@@ -706,6 +797,7 @@ class ikr_tests_review extends ikr_tests_replay;
       "review_rx_posted_padding": review_rx_posted_padding();
       "review_contain_slow_memory": review_contain_slow_memory();
       "review_contain_full_read_budget": review_contain_full_read_budget();
+      "err_credit_overflow_stalled": err_credit_overflow_stalled();
       default: super.dispatch(name, found);
     endcase
   endtask
