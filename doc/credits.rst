@@ -61,7 +61,7 @@ bytes take 64 headers and 994 units and occupy 17,536 bytes of the buffer, well 
 
 Our limit of each finite field starts at the initial credit and grows by what the receive queues
 release (rx_release) as their entries leave toward AXI. A TLP that the receive checker drops
-without queuing it gives its credits back at the same time.
+without queuing it gives its credits back when it leaves the checker.
 
 Credit updates
 --------------
@@ -75,11 +75,23 @@ flits, because the next update of that class carries the whole cumulative limit.
 Overflow
 --------
 
-Every received TLP is reported on rx_consume with its class and data units. For a finite field
-the credit manager compares it with the last limit it sent for the class (the initial credit
+Every received TLP is reported on rx_consume with its class, data units and wire header in the
+cycle after its header enters the receive checker from the unpacker. This is ahead of the
+checker's routing stage and the receive queues, which stall while AXI holds the DMA master off,
+so credits are counted as TLPs arrive and not as the queues take them. For a finite field the
+credit manager compares the TLP with the last limit it sent for the class (the initial credit
 before any update). A TLP that needs a header when the header room is zero, or more data units
-than the data room, raises ErrCreditOverflow. Its default severity is uncorrectable, so the port
-goes into containment.
+than the data room, raises ErrCreditOverflow with that TLP's header. Its default severity is
+uncorrectable, so the port goes into containment.
+
+The unpacker and the hold buffer ahead of the checker stall only when the checker does. Of the
+checker's outputs, only the posted and non-posted queues wait on the DMA master. Each of them,
+with the checker's output register in front of it, holds more headers than its class's credits,
+and the posted payload buffer holds every data unit advertised. So AXI can stall the checker
+only after a TLP beyond the credits has entered it, and that TLP has been counted. For example,
+with the DMA master held off and all 64 posted headers and 1856 data units in use, the next
+posted write is counted as its header enters and the port is contained while AXI is still held
+(``err_credit_overflow_stalled``).
 
 Credit starvation
 -----------------
@@ -112,10 +124,10 @@ replay slots        free, unacked flits                                         
 hold slots          free, held flits                                                32
 =================== ============================================================== ==========
 
-The credit manager sees the credit places through its own counters. The room at the sender and
-the credits in flight together are the last limit sent less the credits consumed. The credits
-held are those consumed less those released. The credits freed but not yet advertised are our
-current limit less the last limit sent. The assertions check that each of these lies between
-zero and the initial credit and that their sum is the initial credit, modulo the field width.
-On the transmit side the room shown and the credits the partner still holds for us sum to the
-partner's initial credit.
+The credit manager sees the credit places through its own counters. The room at the sender and the
+credits in flight together are the last limit sent less the credits consumed. The credits held are
+those consumed less those released, that is, the TLPs in the receive checker's stages and the
+receive queues. The credits freed but not yet advertised are our current limit less the last limit
+sent. The assertions check that each of these lies between zero and the initial credit and that
+their sum is the initial credit, modulo the field width. On the transmit side the room shown and
+the credits the partner still holds for us sum to the partner's initial credit.

@@ -66,7 +66,7 @@ its counter. Severity codes are 0 correctable, 1 advisory, 2 non-fatal and 3 unc
      - credit manager
      - the partner sends a TLP beyond the credit advertised to it
      - uncorrectable
-     - no
+     - yes
      - none
    * - 6
      - Credit starvation

@@ -145,8 +145,6 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | A host write accepted right after a soft reset can be answered OKAY | The bridge decides a write's target when the write reaches the head of its admission queue, not at its AW handshake. In `reset_soft` on seeds 7002, 7004 and 7008 (both builds) the write presented in the first cycle after release waits behind writes to port 1, is admitted after port 0 has trained, and is sent with an OKAY B, while the read presented with it gets SLVERR. The Host AXI4 slave chapter asks for SLVERR when the port is not available at admission, so either the admission point has to be defined at AW or the bridge has to decide there. The six runs are listed as known issues. |
 | Two runs fail only under Verilator | `make coverage` draws its own random stimulus. There `err_cpl_timeout` seed 47 measured port 1 at 91.8% of its rate after the error (the coarse check above), and `reset_presetn` seed 3002 left one host response missing 200,000 cycles after traffic stopped, a possible hang whose cause has not been found. Both pass in the simulator and are listed as known issues, so coverage leaves them out. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
-| Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles, and pdr did not close them. The credit proof covers header credits only; the posted queue's own assertion checks data credits in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
-| The tag tracker's flush needs at least four cycles of containment | The state pipeline's bypass could bring back the waiting flag of a tag granted just before a flush shorter than four cycles. Containment lasts until a port reset, so this cannot happen at the top level; the proof assumes it and an assertion checks it in simulation. |
 | The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). A variant with late acks and NAKs passed in 689 s, over the five-minute limit, so it is not in `make model`. Its two counterexamples (T1, T2) are not yet directed tests. |
 | Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress` has run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), the containment, reset, recovery, traffic and review tests (41 tests and builds) on 10 more (7000 to 7009, 404 of 410 runs passed, the six failures being the soft reset case above), the replay, FEC, recovery, use case 1 and link tests on 10 new seeds each, and every other random test on one new seed, on a shared machine. The 20 seeds per test that the seed regression aims at were not reached. |
