@@ -138,7 +138,7 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
 | Host-to-link payload share of one port with errors is 82.0 to 85.5%, not 84% | The ordering queues offer the next header only after the last beat of the previous TLP is taken, which leaves one idle cycle per 512-byte TLP, so the host slave takes a W beat in about 86% of cycles. Offering the next header with the final beat met the target (84.2 to 87.6% on four seeds, 87.8 to 88.3% without errors) but broke the receive path unit test's containment case and hung `reset_presetn` seed 3002, so it was not kept. `perf_host_writes_rt8_noisy` is listed as a known issue. |
-| The other port's rate after containment is a coarse check | Every containment test gives port 1 a steady load of 512-byte requests, but port 0's random host requests still share the host slave with it. In the error tests two error-free windows of port 1 then differ by 91.6 to 109.7% (130.3% in one `err_silent_partner` run), while its rate rises by up to 58.8% once port 0 leaves the host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with nothing else on port 0, measures within 2.7%. The spread is measured by `make test SIM_RUN='... +spread_window' ONLY='^err_'`. |
+| The other port's rate after containment is a coarse check | Every containment test gives port 1 a steady load of 512-byte requests, but port 0's random host requests still share the host slave with it. In the error tests two error-free windows of port 1 then differ by 91.6 to 109.7% (130.3% in one `err_silent_partner` run), while its rate rises by up to 58.8% once port 0 leaves the host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with nothing else on port 0, measures within 2.7%. The spread is measured by `make test SIM_RUN='... +spread_window' ONLY='^err_'`. In `make regress` on seeds 7100 to 7102, `err_cpl_timeout` seed 7101 measured port 1 at 91.1% in both builds, and the revision before the receive credit and tag flush changes gives the same figure. Both runs are listed as known issues. |
 | B responses are merged over five queues, not by port | R is merged in turn by port, so a contained port's flush cannot take more than its share. B still rotates over five queues, so a contained port's SLVERR writes can take more than half of B for a while. No test has shown a rate miss from it. |
 | `make pnr` has not been run as one command | Each of the twelve units passes layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`). Ten of them were laid out on the RTL before the last containment and replay transmitter fixes, which touch the ordering queues (laid out again since), the host bridge's R merge and the replay transmitter. No routed netlist has been simulated from X. |
 | Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address has a slew of 1.7 ns. |
