@@ -57,6 +57,7 @@ at once (`make test`).
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
 | Last outstanding response after containment | at most 1,229 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
 | The same with 32 reads and 512 beats outstanding on the port | 763 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
+| Credit overflow with AW, W and AR held and the RX posted buffer full, first write past the credit handed to the partner to containment | 45 cycles, responses 76 cycles later, AXI still held | | `make test ONLY='^err_credit_overflow_stalled$'` |
 | Other port's throughput over 12,000 cycles from the error, relative to before | 104.6 to 158.8% in the error tests, at least 97.2% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'` |
 | Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
 | RTL line and branch coverage under Verilator, all passing runs of both builds | 98.7% (3,295 of 3,337) and 98.5% (1,834 of 1,861) | 90% | `make coverage` |
