@@ -69,9 +69,9 @@ at once (`make test`).
 | Receive credit place invariant (posted and non-posted headers), TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
 | Tag ownership at 8 tags, transmit ordering table | no counterexample in 22 and 11 cycles | | `make formal` |
 | Replay protocol models, message, receive pipeline and transmit pipeline | no error, 833,445, 2,171 and 162,987 states, each in about a minute or less | under 5 minutes each | `make model` |
-| Full design, slow corner, worst setup slack after fan-out buffering | +160.5 ps, no failing endpoint of 224,722 | no negative slack | `make synth` |
-| The same by the synthesis estimate with wires and clock tree | +12.8 ps, in the FEC decoder from the syndrome to the corrected flag | no negative slack | `make synth` |
-| Full design size | 836,695 cells, 256,343 um², 680 macros | | `make synth` |
+| Full design, slow corner, worst setup slack after fan-out buffering | -122.7 ps (known issue), 160 failing endpoints of 225,260, all in the replay engines' hold buffer write address | no negative slack | `make synth` |
+| The same by the synthesis estimate with wires and clock tree | +13.9 ps, from the host slave's read decode to its response port | no negative slack | `make synth` |
+| Full design size | 846,680 cells, 256,857 um², 680 macros | | `make synth` |
 | Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, with 825 data output bits still unknown | every one known | `make gate-reset` |
 | Synthesized netlist, top-level test `traffic_host`, seed 21 | passes, 3.4 minutes and 3.3 GB | passes | `make gate-traffic` |
 | Layout sign-off of each of the twelve units at full size, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equivalent to its RTL; worst setup +203.9 ps and hold +5.0 ps (replay engine) | all pass | `make pnr-NAME` per unit |
@@ -142,6 +142,7 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | The other port's rate after containment is a coarse check | Every containment test gives port 1 a steady load of 512-byte requests, but port 0's random host requests still share the host slave with it. In the error tests two error-free windows of port 1 then differ by 91.6 to 109.7% (130.3% in one `err_silent_partner` run), while its rate rises by up to 58.8% once port 0 leaves the host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with nothing else on port 0, measures within 2.7%. The spread is measured by `make test SIM_RUN='... +spread_window' ONLY='^err_'`. In `make regress` on seeds 7100 to 7102, `err_cpl_timeout` seed 7101 measured port 1 at 91.1% in both builds, and the revision before the receive credit and tag flush changes gives the same figure. Both runs are listed as known issues. |
 | B responses are merged over five queues, not by port | R is merged in turn by port, so a contained port's flush cannot take more than its share. B still rotates over five queues, so a contained port's SLVERR writes can take more than half of B for a while. No test has shown a rate miss from it. |
 | `make pnr` has not been run as one command | Each of the twelve units passes layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`). Ten of them were laid out on the RTL before the last containment and replay transmitter fixes, which touch the ordering queues (laid out again since), the host bridge's R merge and the replay transmitter. No routed netlist has been simulated from X. |
+| The hold buffer write address misses the clock after fan-out buffering | In `make synth` on this revision the path from the replay receiver's expected sequence through its window compare to the write address pins of the hold buffer's 16 tiles has -122.7 ps on port 0 and -79.2 ps on port 1, 80 failing endpoints each. Two gates of the path drive the tiles' address pins with 573 and 439 ps. The replay engine's RTL is the same as in the run that gave +160.5 ps, which had no failing endpoint, and the cause of the difference has not been found. The receive checker, credit manager and tag tracker have at least +437.4 ps in the same run. |
 | Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address has a slew of 1.7 ns. |
 | A host write accepted right after a soft reset can be answered OKAY | The bridge decides a write's target when the write reaches the head of its admission queue, not at its AW handshake. In `reset_soft` on seeds 7002, 7004 and 7008 (both builds) the write presented in the first cycle after release waits behind writes to port 1, is admitted after port 0 has trained, and is sent with an OKAY B, while the read presented with it gets SLVERR. The Host AXI4 slave chapter asks for SLVERR when the port is not available at admission, so either the admission point has to be defined at AW or the bridge has to decide there. The six runs are listed as known issues. |
 | Two runs fail only under Verilator | `make coverage` draws its own random stimulus. There `err_cpl_timeout` seed 47 measured port 1 at 91.8% of its rate after the error (the coarse check above), and `reset_presetn` seed 3002 left one host response missing 200,000 cycles after traffic stopped, a possible hang whose cause has not been found. Both pass in the simulator and are listed as known issues, so coverage leaves them out. |
