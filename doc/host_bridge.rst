@@ -81,8 +81,9 @@ Responses
    * - Unsupported form (table above)
      - SLVERR
      - none
-   * - Target port not available when the request is admitted (contained, disabled, not enabled,
-       in reset or not yet trained since its reset)
+   * - Target port not available at the request's AW or AR handshake, or no longer available when
+       it is admitted (contained, disabled, not enabled, in reset or not yet trained since its
+       reset)
      - SLVERR
      - none
    * - Read completion with an error, completion timeout, or read ended by containment
@@ -105,9 +106,18 @@ Responses
      -
 
 An answer without TLPs (DECERR and the SLVERR cases decided at admission) is returned by the
-bridge itself. A write answered this way still takes all its W beats. A port stays available
-through link recovery, so requests during recovery are accepted and wait in the port's queues, and
-a full queue back-pressures W or holds the read at AR.
+bridge itself. A write answered this way still takes all its W beats.
+
+Port availability is sampled in the cycle of the AW or AR handshake and travels with the request
+through decode. A request can sit in decode for many cycles while the bridge is back-pressured,
+for example behind writes to the other port when the write admission queue is full, so the
+handshake is the only point the host can rely on. The port is checked again at admission, so a
+port that goes down while the request waits also refuses it. A request accepted while its port
+was unavailable therefore gets SLVERR even when the port is back in service by the time the
+request is admitted.
+
+A port stays available through link recovery, so requests during recovery are accepted and wait
+in the port's queues, and a full queue back-pressures W or holds the read at AR.
 
 Writes
 ------
@@ -359,6 +369,11 @@ A port in reset (soft reset or containment release) is not available, so new req
 SLVERR. Its outstanding reads and CfgWr, whose tags the reset forgets, are answered with SLVERR by
 the bridge, and posted data not yet taken by the port is dropped with SLVERR on B. Nothing is sent
 to the port, and no tag is requested, while it is in reset.
+
+The port stays unavailable after its reset ends until its link has trained again. A request for
+it whose AW or AR handshake falls in the first cycle after the release, or in any later cycle
+before training completes, gets SLVERR and sends no TLP, even when back-pressure holds it in
+decode until the port has trained.
 
 Latency
 -------

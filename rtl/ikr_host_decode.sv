@@ -1,7 +1,8 @@
 // Address decode of one host request channel (AW or AR).
 // The request is registered at the handshake, its byte range is computed in the next stage and
 // the window compares in the stage after that. The decoded request waits in the last stage until
-// the admission logic takes it.
+// the admission logic takes it. Port availability is sampled at the handshake and travels with the
+// request, so a port that was not available then refuses the request however long it waits.
 module ikr_host_decode
   import ikr_pkg::*;
   import ikr_host_pkg::*;
@@ -11,6 +12,7 @@ module ikr_host_decode
     input logic [PortCount-1:0][AddrWidth-1:0] mmio_base,
     input logic [PortCount-1:0][AddrWidth-1:0] mmio_limit,
     input logic [AddrWidth-1:ConfigWindowBits] config_base,
+    input logic [PortCount-1:0] port_available,
 
     input  logic         ax_valid,
     output logic         ax_ready,
@@ -30,8 +32,10 @@ module ikr_host_decode
 
   logic input_valid;
   ikr_host_ax_t input_ax;
+  logic [PortCount-1:0] input_available;
   logic range_valid;
   ikr_host_ax_t range_ax;
+  logic [PortCount-1:0] range_available;
   logic [SpanWidth-1:0] range_end;
   logic range_unsupported;
   logic range_config_bad;
@@ -69,6 +73,7 @@ module ikr_host_decode
   always_ff @(posedge clk) begin
     if (ax_valid && ax_ready) begin
       input_ax <= ax;
+      input_available <= port_available;
     end
   end
 
@@ -99,6 +104,7 @@ module ikr_host_decode
   always_ff @(posedge clk) begin
     if (range_ready && input_valid) begin
       range_ax <= input_ax;
+      range_available <= input_available;
       range_end <= span_end;
       range_unsupported <= span_unsupported;
       range_config_bad <= span_config_bad;
@@ -126,6 +132,7 @@ module ikr_host_decode
     decoded.ax = range_ax;
     decoded.last_offset = range_end[PageWidth-1:0];
     decoded.resp = AxiRespSlverr;
+    decoded.handshake_available = range_available;
     if (config_hit) begin
       decoded.port = range_ax.addr[ConfigSelectBit];
       decoded.configuration = 1'b1;

@@ -41,7 +41,8 @@ package ikr_host_pkg;
     logic                 configuration;
     logic                 error;
     logic [1:0]           resp;
-    logic [PageWidth-1:0] last_offset;    // page offset of the last byte
+    logic [PageWidth-1:0] last_offset;          // page offset of the last byte
+    logic [PortCount-1:0] handshake_available;
   } ikr_host_request_t;
 
   typedef enum logic [1:0] {

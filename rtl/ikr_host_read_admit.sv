@@ -2,7 +2,8 @@
 // A read for an available port takes one of its read slots and its R beats from the port's budget;
 // without a free slot it waits at the head of AR. After the admission time it is taken off AR as an
 // error entry in the port's read order and the port's admission timeout is pulsed. Reads answered
-// by the bridge alone go to the local responder, subject to the same-ID hold like any other.
+// by the bridge alone go to the local responder, subject to the same-ID hold like any other. A
+// port must be available both at the AR handshake and at admission.
 module ikr_host_read_admit
   import ikr_pkg::*;
   import ikr_host_pkg::*;
@@ -64,7 +65,7 @@ module ikr_host_read_admit
 
   assign lookup_id = request.ax.id;
   assign port = request.port;
-  assign to_port = !request.error && port_available[port];
+  assign to_port = !request.error && request.handshake_available[port] && port_available[port];
   assign target = to_port ? ikr_host_target_e'({1'b0, port}) : TargetLocal;
   assign hold = lookup_busy && (lookup_target != target);
 
@@ -161,6 +162,9 @@ module ikr_host_read_admit
   end
   total_reads_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) total_reads <= TotalWidth'(Cfg.host_reads));
+  unavailable_port_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid && !request.handshake_available[port] |-> !to_port);
   timeout_only_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) host_admission_timeout != '0 |-> timed_out);
 `endif

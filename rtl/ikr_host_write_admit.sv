@@ -1,5 +1,7 @@
 // Admission of decoded host writes.
 // A write is admitted once its ID is not outstanding at another target and its target has room.
+// It goes to the bridge's error responder when its port was not available at the AW handshake or
+// is not available at admission, because back-pressure can hold it in decode for a long time.
 // The admitted count of the ID becomes the write's ticket, which orders its B against earlier
 // writes of the same ID.
 module ikr_host_write_admit
@@ -46,6 +48,7 @@ module ikr_host_write_admit
   logic [LocalCountWidth-1:0] local_writes;
 
   ikr_host_target_e target;
+  logic available;
   ikr_host_write_t admitted;
   logic hold;
   logic room;
@@ -57,8 +60,8 @@ module ikr_host_write_admit
 
   // Target and form
   always_comb begin
-    target = (request.error || !port_available[request.port]) ? TargetLocal
-        : ikr_host_target_e'({1'b0, request.port});
+    available = request.handshake_available[request.port] && port_available[request.port];
+    target = (request.error || !available) ? TargetLocal : ikr_host_target_e'({1'b0, request.port});
     admitted = '0;
     admitted.port = request.port;
     admitted.id = request.ax.id;
@@ -144,6 +147,9 @@ module ikr_host_write_admit
     assert property (@(posedge clk) disable iff (!rst_n)
         cfg_writes[port] <= CfgCountWidth'(CfgWritesPerPort));
   end
+  unavailable_port_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && !request.handshake_available[request.port] |-> target == TargetLocal);
   local_writes_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       local_writes <= LocalCountWidth'(LocalRequests));
