@@ -2,7 +2,8 @@
 // AW and AR are decoded to a port, the configuration window or the bridge's own error responder,
 // and admitted once their ID is not outstanding at another target. Writes are split into MWr TLPs
 // from the strobes, or become CfgWr; reads become MRds of at most the maximum read request size.
-// R data is rebuilt per port in issue order and merged beat by beat; B leaves in per-ID order.
+// R data is rebuilt per port in issue order and merged beat by beat; B leaves in per-ID order,
+// merged in turn by port like R.
 module ikr_axi_slave_bridge
   import ikr_pkg::*;
   import ikr_host_pkg::*;
@@ -150,7 +151,7 @@ module ikr_axi_slave_bridge
   ikr_host_cfg_write_t cfg_write;
   logic local_b_valid;
   logic local_b_ready;
-  ikr_host_b_t local_b;
+  ikr_host_local_b_t local_b;
   logic [PortCount-1:0] posted_b_valid;
   logic [PortCount-1:0] posted_b_ready;
   ikr_host_b_t posted_b;

@@ -2,6 +2,8 @@
 // Finished writes wait in one queue per source (posted and configuration writes of each port, and
 // writes answered by the bridge), each in AW order. A queue head leaves once every earlier write
 // of its ID has had its B, which the ID table shows as an answered count equal to its ticket.
+// Ready heads are merged in turn between port 0, port 1 and unowned answers. A bridge answer for a
+// port's request takes that port's turn, which it shares with the port's own two queues.
 module ikr_host_b_order
   import ikr_pkg::*;
   import ikr_host_pkg::*;
@@ -11,15 +13,15 @@ module ikr_host_b_order
     input logic clk,
     input logic rst_n,
 
-    input  logic        [PortCount-1:0] posted_valid,
-    output logic        [PortCount-1:0] posted_ready,
-    input  ikr_host_b_t [PortCount-1:0] posted,
-    input  logic        [PortCount-1:0] config_valid,
-    output logic        [PortCount-1:0] config_ready,
-    input  ikr_host_b_t [PortCount-1:0] config_b,
-    input  logic                        local_valid,
-    output logic                        local_ready,
-    input  ikr_host_b_t                 local_b,
+    input  logic              [PortCount-1:0] posted_valid,
+    output logic              [PortCount-1:0] posted_ready,
+    input  ikr_host_b_t       [PortCount-1:0] posted,
+    input  logic              [PortCount-1:0] config_valid,
+    output logic              [PortCount-1:0] config_ready,
+    input  ikr_host_b_t       [PortCount-1:0] config_b,
+    input  logic                              local_valid,
+    output logic                              local_ready,
+    input  ikr_host_local_b_t                 local_b,
 
     // ID table
     output logic [ResponseSources-1:0][ AxiIdWidth-1:0] head_id,
@@ -39,6 +41,12 @@ module ikr_host_b_order
 
   localparam int unsigned LocalSource = 2 * PortCount;
   localparam int unsigned SourceWidth = $clog2(ResponseSources);
+  localparam int unsigned Owners = PortCount + 1;
+  localparam int unsigned UnownedOwner = PortCount;
+  localparam int unsigned OwnerWidth = $clog2(Owners);
+  localparam int unsigned Members = 3;  // posted, configuration, bridge-answered
+  localparam int unsigned LocalMember = 2;
+  localparam int unsigned MemberWidth = $clog2(Members);
 
   logic [ResponseSources-1:0] head_valid;
   logic [ResponseSources-1:0] head_pop;
@@ -84,9 +92,10 @@ module ikr_host_b_order
   end
 
   logic [$clog2(LocalRequests+1)-1:0] local_count_unused;
+  ikr_host_local_b_t local_head;
 
   ikr_fifo #(
-      .item_t(ikr_host_b_t),
+      .item_t(ikr_host_local_b_t),
       .Depth (LocalRequests)
   ) u_local_queue (
       .clk       (clk),
@@ -97,38 +106,83 @@ module ikr_host_b_order
       .push_item (local_b),
       .pop_valid (head_valid[LocalSource]),
       .pop_ready (head_pop[LocalSource]),
-      .pop_item  (head[LocalSource]),
+      .pop_item  (local_head),
       .count     (local_count_unused)
   );
+
+  assign head[LocalSource] = local_head.b;
 
   for (genvar source = 0; source < ResponseSources; source++) begin : g_eligible
     assign head_id[source]  = head[source].id;
     assign eligible[source] = head_valid[source] && head_served[source] == head[source].ticket;
   end
 
-  // Round robin into the B register
+  // Turns by owner, then by queue within a port's turn
   logic load;
-  logic [SourceWidth-1:0] pointer;
+  logic [OwnerWidth-1:0] owner_pointer;
+  logic [PortCount-1:0][MemberWidth-1:0] member_pointer;
+  logic [PortCount-1:0][Members-1:0] member_eligible;
+  logic [PortCount-1:0][MemberWidth-1:0] port_member;
+  logic [Owners-1:0] owner_eligible;
   logic chosen_valid;
+  logic [OwnerWidth-1:0] chosen_owner;
   logic [SourceWidth-1:0] chosen;
   logic [SourceWidth-1:0] b_source;
 
   assign load = !b_valid || b_ready;
 
   always_comb begin
-    chosen_valid = 1'b0;
-    chosen = '0;
-    for (int offset = ResponseSources - 1; offset >= 0; offset--) begin
-      logic [SourceWidth:0] source;
-      source = (SourceWidth + 1)'(pointer) + (SourceWidth + 1)'(offset);
-      if (source >= (SourceWidth + 1)'(ResponseSources)) begin
-        source = source - (SourceWidth + 1)'(ResponseSources);
-      end
-      if (eligible[SourceWidth'(source)]) begin
-        chosen_valid = 1'b1;
-        chosen = SourceWidth'(source);
+    for (int port = 0; port < PortCount; port++) begin
+      member_eligible[port] = {
+        eligible[LocalSource] && local_head.owned && local_head.port == 1'(port),
+        eligible[2*port+1],
+        eligible[2*port]
+      };
+      owner_eligible[port] = |member_eligible[port];
+    end
+    owner_eligible[UnownedOwner] = eligible[LocalSource] && !local_head.owned;
+  end
+
+  // Queue within each port's turn
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      port_member[port] = '0;
+      for (int offset = Members - 1; offset >= 0; offset--) begin
+        logic [MemberWidth:0] member;
+        member = (MemberWidth + 1)'(member_pointer[port]) + (MemberWidth + 1)'(offset);
+        if (member >= (MemberWidth + 1)'(Members)) begin
+          member = member - (MemberWidth + 1)'(Members);
+        end
+        if (member_eligible[port][MemberWidth'(member)]) begin
+          port_member[port] = MemberWidth'(member);
+        end
       end
     end
+  end
+
+  // Owner
+  always_comb begin
+    chosen_valid = 1'b0;
+    chosen_owner = '0;
+    for (int offset = Owners - 1; offset >= 0; offset--) begin
+      logic [OwnerWidth:0] owner;
+      owner = (OwnerWidth + 1)'(owner_pointer) + (OwnerWidth + 1)'(offset);
+      if (owner >= (OwnerWidth + 1)'(Owners)) begin
+        owner = owner - (OwnerWidth + 1)'(Owners);
+      end
+      if (owner_eligible[OwnerWidth'(owner)]) begin
+        chosen_valid = 1'b1;
+        chosen_owner = OwnerWidth'(owner);
+      end
+    end
+
+    chosen = SourceWidth'(LocalSource);
+    for (int port = 0; port < PortCount; port++) begin
+      if (chosen_owner == OwnerWidth'(port) && port_member[port] != MemberWidth'(LocalMember)) begin
+        chosen = SourceWidth'(2 * port) + SourceWidth'(port_member[port]);
+      end
+    end
+
     head_pop = '0;
     if (load && chosen_valid) begin
       head_pop[chosen] = 1'b1;
@@ -137,14 +191,21 @@ module ikr_host_b_order
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid  <= 1'b0;
-      pointer  <= '0;
+      b_valid <= 1'b0;
+      owner_pointer <= '0;
+      member_pointer <= '0;
       b_source <= '0;
     end else if (load) begin
       b_valid <= chosen_valid;
       if (chosen_valid) begin
         b_source <= chosen;
-        pointer  <= (chosen == SourceWidth'(ResponseSources - 1)) ? '0 : chosen + 1'b1;
+        owner_pointer <= (chosen_owner == OwnerWidth'(Owners - 1)) ? '0 : chosen_owner + 1'b1;
+        for (int port = 0; port < PortCount; port++) begin
+          if (chosen_owner == OwnerWidth'(port)) begin
+            member_pointer[port] <= (port_member[port] == MemberWidth'(Members - 1)) ? '0
+                : port_member[port] + 1'b1;
+          end
+        end
       end
     end
   end
@@ -171,6 +232,31 @@ module ikr_host_b_order
   ) && $stable(
       b_resp
   ));
+  // A ready owner waits for at most one turn of each other owner
+  logic [Owners-1:0][OwnerWidth:0] passed_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over <= '0;
+    end else if (load) begin
+      for (int owner = 0; owner < Owners; owner++) begin
+        if (!owner_eligible[owner] || (chosen_valid && chosen_owner == OwnerWidth'(owner))) begin
+          passed_over[owner] <= '0;
+        end else begin
+          passed_over[owner] <= passed_over[owner] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar owner = 0; owner < Owners; owner++) begin : g_turns
+    turn_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        passed_over[owner] <= (OwnerWidth + 1)'(Owners - 1));
+  end
+
+  chosen_is_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) load && chosen_valid |-> eligible[chosen]);
   one_head_per_id :
   assert property (@(posedge clk) disable iff (!rst_n)
       load && chosen_valid && b_valid |-> b_id != head[chosen].id || b_ready);

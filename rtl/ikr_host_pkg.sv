@@ -54,6 +54,7 @@ package ikr_host_pkg;
   // Admitted write, in AW order
   typedef struct packed {
     ikr_host_write_kind_e   kind;
+    logic                   owned;
     logic                   port;
     logic [AxiIdWidth-1:0]  id;
     logic [TicketWidth-1:0] ticket;
@@ -69,6 +70,13 @@ package ikr_host_pkg;
     logic [TicketWidth-1:0] ticket;
     logic [1:0]             resp;
   } ikr_host_b_t;
+
+  // B answered by the bridge alone; owned ones take their port's turn on B
+  typedef struct packed {
+    ikr_host_b_t b;
+    logic        owned;
+    logic        port;
+  } ikr_host_local_b_t;
 
   // Configuration write toward a port
   typedef struct packed {

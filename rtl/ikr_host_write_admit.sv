@@ -63,6 +63,7 @@ module ikr_host_write_admit
     available = request.handshake_available[request.port] && port_available[request.port];
     target = (request.error || !available) ? TargetLocal : ikr_host_target_e'({1'b0, request.port});
     admitted = '0;
+    admitted.owned = !request.error;
     admitted.port = request.port;
     admitted.id = request.ax.id;
     admitted.ticket = lookup_issued;

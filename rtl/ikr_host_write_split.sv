@@ -41,7 +41,7 @@ module ikr_host_write_split
     output ikr_host_cfg_write_t                 cfg_write,
     output logic                                local_b_valid,
     input  logic                                local_b_ready,
-    output ikr_host_b_t                         local_b
+    output ikr_host_local_b_t                   local_b
 );
 
   localparam int unsigned DwordCount = BeatDwords;
@@ -175,7 +175,11 @@ module ikr_host_write_split
 
   // Writes answered by the bridge
   assign local_b_valid = w_accept && beat_last && write.kind == WriteDrain;
-  assign local_b = '{id: write.id, ticket: write.ticket, resp: write.resp};
+  assign local_b = '{
+          b: '{id: write.id, ticket: write.ticket, resp: write.resp},
+          owned: write.owned,
+          port: write.port
+      };
 
   // ---------------------------------------------------------------------------
   // TLP boundaries
