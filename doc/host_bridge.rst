@@ -295,16 +295,16 @@ Response order
        port's own beats. A contained port's flush and its new SLVERR answers together therefore
        never take more than that port's share. The other port gets at least half of R, or a third
        while unowned answers are waiting too.
-   * - B within one port
+   * - B per ID
      - Per ID in AW order. Posted writes of one port release B in AW order among themselves, and
        CfgWr of one port likewise. A B also waits for every earlier write of its ID.
    * - B between sources
      - B responses that are free to leave are merged one at a time in turn between port 0, port 1
-       and the bridge's unowned answers, as on R. Within a port's turn its posted writes, its CfgWr
-       and the SLVERR answers the bridge gives for writes to that port (not available, contained,
-       in reset) take turns. A contained port's SLVERR writes therefore never take more than that
-       port's share. When both ports have a B free to leave, the other port gets at least half of
-       B, or a third while unowned answers are waiting too.
+       and the bridge's unowned answers (DECERR and unsupported forms), as on R. Within a port's
+       turn its posted writes, its CfgWr and the SLVERR answers the bridge gives for writes to that
+       port (not available, contained, in reset) take turns. A contained port's SLVERR writes
+       therefore never take more than that port's share. When both ports have a B free to leave,
+       the other port gets at least half of B, or a third while unowned answers are waiting too.
    * - Same ID at another target
      - An AW or AR whose ID has writes (or reads) outstanding at another target (port 0, port 1 or
        the bridge's error responder) waits at the head of its channel until those have all been
