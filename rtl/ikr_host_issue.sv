@@ -162,7 +162,6 @@ module ikr_host_issue
         - context_read.addr[PageWidth-1:ChunkOffsetWidth]) + 1'b1;
     computed.order.error_only = context_read.error_only;
     computed.no_tag = context_read.error_only;
-    computed.header.requester_id = requester_id;
     computed.header.length = dwords;
     computed.header.first_be = 4'b1111 << start[1:0];
     computed.header.last_be = 4'b1111 >> (2'd3 - finish[1:0]);
@@ -355,6 +354,10 @@ module ikr_host_issue
   always_comb begin
     granted_np.header = request.header;
     granted_np.header.tag = tag_grant;
+
+    // The tag tracker keeps the ID of the grant cycle, so a presetn that clears it while the
+    // request waits for its grant must not leave the two different.
+    granted_np.header.requester_id = requester_id;
     granted_np.data = request.data;
   end
 
