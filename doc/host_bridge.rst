@@ -210,7 +210,9 @@ an MRd asks for at most 128 DW. The bridge would also take any value above 4 as 
 enables end at that byte. Each MRd asks the port's tag tracker for a tag with kind WaitMemRead, its
 length in DW, its byte count (the bytes from its first to its last enabled byte) and the lower
 seven bits of its first enabled byte's address. The MRd is queued on ``host_np`` with the granted
-tag only after the grant. Attributes RO, IDO and NS are zero.
+tag only after the grant. Its requester ID is ``REQUESTER_ID`` in the grant cycle, the value the
+tag tracker records for the tag, so a presetn while the MRd waits for its grant cannot turn its
+completion into an unexpected one. Attributes RO, IDO and NS are zero.
 
 A configuration read becomes one CfgRd of one DW, with first DW byte enables covering the bytes
 of the transfer and a tag request of kind WaitCfgRead, length 1, byte count 4, lower address 0.
