@@ -81,8 +81,9 @@ Responses
    * - Unsupported form (table above)
      - SLVERR
      - none
-   * - Target port not available when the request is admitted (contained, disabled, not enabled,
-       in reset or not yet trained since its reset)
+   * - Target port not available at the request's AW or AR handshake, or no longer available when
+       it is admitted (contained, disabled, not enabled, in reset or not yet trained since its
+       reset)
      - SLVERR
      - none
    * - Read completion with an error, completion timeout, or read ended by containment
@@ -105,9 +106,18 @@ Responses
      -
 
 An answer without TLPs (DECERR and the SLVERR cases decided at admission) is returned by the
-bridge itself. A write answered this way still takes all its W beats. A port stays available
-through link recovery, so requests during recovery are accepted and wait in the port's queues, and
-a full queue back-pressures W or holds the read at AR.
+bridge itself. A write answered this way still takes all its W beats.
+
+Port availability is sampled in the cycle of the AW or AR handshake and travels with the request
+through decode. A request can sit in decode for many cycles while the bridge is back-pressured,
+for example behind writes to the other port when the write admission queue is full, so the
+handshake is the only point the host can rely on. The port is checked again at admission, so a
+port that goes down while the request waits also refuses it. A request accepted while its port
+was unavailable therefore gets SLVERR even when the port is back in service by the time the
+request is admitted.
+
+A port stays available through link recovery, so requests during recovery are accepted and wait
+in the port's queues, and a full queue back-pressures W or holds the read at AR.
 
 Writes
 ------
@@ -200,7 +210,9 @@ an MRd asks for at most 128 DW. The bridge would also take any value above 4 as 
 enables end at that byte. Each MRd asks the port's tag tracker for a tag with kind WaitMemRead, its
 length in DW, its byte count (the bytes from its first to its last enabled byte) and the lower
 seven bits of its first enabled byte's address. The MRd is queued on ``host_np`` with the granted
-tag only after the grant. Attributes RO, IDO and NS are zero.
+tag only after the grant. Its requester ID is ``REQUESTER_ID`` in the grant cycle, the value the
+tag tracker records for the tag, so a presetn while the MRd waits for its grant cannot turn its
+completion into an unexpected one. Attributes RO, IDO and NS are zero.
 
 A configuration read becomes one CfgRd of one DW, with first DW byte enables covering the bytes
 of the transfer and a tag request of kind WaitCfgRead, length 1, byte count 4, lower address 0.
@@ -285,9 +297,16 @@ Response order
        port's own beats. A contained port's flush and its new SLVERR answers together therefore
        never take more than that port's share. The other port gets at least half of R, or a third
        while unowned answers are waiting too.
-   * - B
+   * - B per ID
      - Per ID in AW order. Posted writes of one port release B in AW order among themselves, and
        CfgWr of one port likewise. A B also waits for every earlier write of its ID.
+   * - B between sources
+     - B responses that are free to leave are merged one at a time in turn between port 0, port 1
+       and the bridge's unowned answers (DECERR and unsupported forms), as on R. Within a port's
+       turn its posted writes, its CfgWr and the SLVERR answers the bridge gives for writes to that
+       port (not available, contained, in reset) take turns. A contained port's SLVERR writes
+       therefore never take more than that port's share. When both ports have a B free to leave,
+       the other port gets at least half of B, or a third while unowned answers are waiting too.
    * - Same ID at another target
      - An AW or AR whose ID has writes (or reads) outstanding at another target (port 0, port 1 or
        the bridge's error responder) waits at the head of its channel until those have all been
@@ -359,6 +378,11 @@ A port in reset (soft reset or containment release) is not available, so new req
 SLVERR. Its outstanding reads and CfgWr, whose tags the reset forgets, are answered with SLVERR by
 the bridge, and posted data not yet taken by the port is dropped with SLVERR on B. Nothing is sent
 to the port, and no tag is requested, while it is in reset.
+
+The port stays unavailable after its reset ends until its link has trained again. A request for
+it whose AW or AR handshake falls in the first cycle after the release, or in any later cycle
+before training completes, gets SLVERR and sends no TLP, even when back-pressure holds it in
+decode until the port has trained.
 
 Latency
 -------

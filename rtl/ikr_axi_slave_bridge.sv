@@ -2,7 +2,8 @@
 // AW and AR are decoded to a port, the configuration window or the bridge's own error responder,
 // and admitted once their ID is not outstanding at another target. Writes are split into MWr TLPs
 // from the strobes, or become CfgWr; reads become MRds of at most the maximum read request size.
-// R data is rebuilt per port in issue order and merged beat by beat; B leaves in per-ID order.
+// R data is rebuilt per port in issue order and merged beat by beat; B leaves in per-ID order,
+// merged in turn by port like R.
 module ikr_axi_slave_bridge
   import ikr_pkg::*;
   import ikr_host_pkg::*;
@@ -82,31 +83,33 @@ module ikr_axi_slave_bridge
   ikr_host_request_t ar_request;
 
   ikr_host_decode u_aw_decode (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .mmio_base    (host_control.mmio_base),
-      .mmio_limit   (host_control.mmio_limit),
-      .config_base  (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
-      .ax_valid     (axi_req.aw_valid),
-      .ax_ready     (aw_ready),
-      .ax           (aw),
-      .request_valid(aw_request_valid),
-      .request_ready(aw_request_ready),
-      .request      (aw_request)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mmio_base     (host_control.mmio_base),
+      .mmio_limit    (host_control.mmio_limit),
+      .config_base   (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
+      .port_available(port_available),
+      .ax_valid      (axi_req.aw_valid),
+      .ax_ready      (aw_ready),
+      .ax            (aw),
+      .request_valid (aw_request_valid),
+      .request_ready (aw_request_ready),
+      .request       (aw_request)
   );
 
   ikr_host_decode u_ar_decode (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .mmio_base    (host_control.mmio_base),
-      .mmio_limit   (host_control.mmio_limit),
-      .config_base  (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
-      .ax_valid     (axi_req.ar_valid),
-      .ax_ready     (ar_ready),
-      .ax           (ar),
-      .request_valid(ar_request_valid),
-      .request_ready(ar_request_ready),
-      .request      (ar_request)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mmio_base     (host_control.mmio_base),
+      .mmio_limit    (host_control.mmio_limit),
+      .config_base   (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
+      .port_available(port_available),
+      .ax_valid      (axi_req.ar_valid),
+      .ax_ready      (ar_ready),
+      .ax            (ar),
+      .request_valid (ar_request_valid),
+      .request_ready (ar_request_ready),
+      .request       (ar_request)
   );
 
   // ---------------------------------------------------------------------------
@@ -148,7 +151,7 @@ module ikr_axi_slave_bridge
   ikr_host_cfg_write_t cfg_write;
   logic local_b_valid;
   logic local_b_ready;
-  ikr_host_b_t local_b;
+  ikr_host_local_b_t local_b;
   logic [PortCount-1:0] posted_b_valid;
   logic [PortCount-1:0] posted_b_ready;
   ikr_host_b_t posted_b;
