@@ -163,8 +163,10 @@ module ikr_replay_receive
     end
   end
 
+  // The second-beat register picks the address, so the deep window check behind take_write
+  // drives only the enable and not the address pins of every tile.
   assign ram_write_enable  = take_write || second_pending;
-  assign ram_write_address = take_write ? {arrival_slot, 1'b0} : {second_slot, 1'b1};
+  assign ram_write_address = second_pending ? {second_slot, 1'b1} : {arrival_slot, 1'b0};
 
   // E steps over the accepted flit and every valid slot behind it
   slot_t after_expected;
