@@ -231,6 +231,10 @@ Every register below is read at the start of a cycle and written at its end.
 
 There is no stall and no bypass. E and U are registered, so the check stage uses
 the U of the previous cycle and may see a window one slot short, which is safe.
+The hold buffer's write address is chosen by the second-beat register, between
+the slot of the arriving flit and the slot held from the cycle before. The window
+check therefore reaches only the write enable, and not the address pins of every
+RAM tile.
 A variant of the pipeline model that bypasses the increment of U into the window
 also passes. It is not used.
 
