@@ -173,6 +173,13 @@ forced (case M2). A NOP that was sent before the transmitter went back reveals
 the same holes again after E arrives, and without the table it would NAK them a
 second time.
 
+A lost resend is never NAKed selectively a second time. The receiver finds it
+only when a flit arrives beyond the full hold buffer or the NAK timer expires,
+and with the default NAK timer of 800 cycles the hold buffer fills first. The
+go-back then resends the 32 flits of the window and every flit sent while the
+go-back NAK was on its way, so at a round trip of 8 flits a lost resend costs
+about 45 flit slots, where a lost flit whose resend arrives costs one.
+
 A held flit that was dropped by the fall-back and whose resend is then lost is a
 new loss, and it is NAKed selectively once more. The transmitter may still hold
 the NAKed flag of that flit from the first loss, in which case the NAK counts as
