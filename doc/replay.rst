@@ -173,6 +173,13 @@ forced (case M2). A NOP that was sent before the transmitter went back reveals
 the same holes again after E arrives, and without the table it would NAK them a
 second time.
 
+A lost resend is never NAKed selectively a second time. The receiver finds it
+only when a flit arrives beyond the full hold buffer or the NAK timer expires,
+and with the default NAK timer of 800 cycles the hold buffer fills first. The
+go-back then resends the 32 flits of the window and every flit sent while the
+go-back NAK was on its way, so at a round trip of 8 flits a lost resend costs
+about 45 flit slots, where a lost flit whose resend arrives costs one.
+
 A held flit that was dropped by the fall-back and whose resend is then lost is a
 new loss, and it is NAKed selectively once more. The transmitter may still hold
 the NAKed flag of that flit from the first loss, in which case the NAK counts as
@@ -231,6 +238,10 @@ Every register below is read at the start of a cycle and written at its end.
 
 There is no stall and no bypass. E and U are registered, so the check stage uses
 the U of the previous cycle and may see a window one slot short, which is safe.
+The hold buffer's write address is chosen by the second-beat register, between
+the slot of the arriving flit and the slot held from the cycle before. The window
+check therefore reaches only the write enable, and not the address pins of every
+RAM tile.
 A variant of the pipeline model that bypasses the increment of U into the window
 also passes. It is not used.
 
