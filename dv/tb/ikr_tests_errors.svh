@@ -46,6 +46,8 @@ class ikr_tests_errors extends ikr_tests_traffic;
     env.write_register(port_reg(port, PortSeverity), severity);
   endtask
 
+  longint unsigned contained_at;
+
   // Poll LINK_STATUS until CONTAINED. Returns the cycle the last poll that still read it clear
   // began, which is no later than the containment, so bounds counted from it are not flattered
   // by the poll time.
@@ -55,12 +57,14 @@ class ikr_tests_errors extends ikr_tests_traffic;
     longint unsigned start = env.host.cycle;
     longint unsigned clear_read = start;
     ok = 0;
+    contained_at = 0;
     while (env.host.cycle - start < longint'(max_cycles)) begin
       longint unsigned read_start = env.host.cycle;
       read_port(port, ikr_env::PortLinkStatus, status);
       if ((status & StatusContained) != 0) begin
-        ok   = 1;
+        ok = 1;
         seen = clear_read;
+        contained_at = clear_read;
         return;
       end
       clear_read = read_start;
@@ -166,6 +170,90 @@ class ikr_tests_errors extends ikr_tests_traffic;
     join_none
   endtask
 
+  // Stationary load of the port that will be contained: 512-byte host writes and reads issued on
+  // a fixed period whatever their latency, and 512-byte partner writes and reads. The host slave's
+  // channels are shared, so port 0 has to ask the same of them in every window; a closed loop
+  // would ask far more once containment answers its requests at once.
+  int unsigned paced_write_period = 40;
+  int unsigned paced_read_period = 80;
+  bit paced_on[PortCount];
+  bit paced_dma[PortCount];
+
+  task paced_loop(int port);
+    int unsigned tick;
+    while (traffic_on && paced_on[port]) begin
+      bit [AddrWidth-1:0] offset = AddrWidth'(512 * (tick % (8 * RegionPages)));
+      if (tick % paced_write_period == 0 && host_pending(port, 1) < host_write_window[port])
+        void'(sb.host_write(
+            port, ikr_env::MmioBase[port] + WriteRegion + offset, random_bytes(512), port_id(port)
+        ));
+      if (tick % paced_read_period == 0 && host_pending(port, 0) < host_read_window[port])
+        void'(sb.host_read(
+            port, ikr_env::MmioBase[port] + ReadRegion + offset, 512, port_id(port)
+        ));
+      if (paced_dma[port] && dma_writes_pending(port) < dma_write_window[port])
+        void'(sb.dma_write(port, ikr_env::DmaBase + WriteRegion + offset, 512, 0));
+      if (paced_dma[port] && env.requester[port].reads_outstanding() < dma_read_window[port])
+        void'(sb.dma_read(port, ikr_env::DmaBase + ReadRegion + offset, 512, 0));
+      tick++;
+      @(posedge env.pipe_vif[0].clk);
+    end
+  endtask
+
+  // The paced load in place of the random traffic on a port
+  task start_paced_load(int port);
+    port_traffic[port] = 0;
+    paced_on[port] = 1;
+    paced_dma[port] = 1;
+    fork
+      paced_loop(port);
+    join_none
+  endtask
+
+  // Link payload of a port, one entry a cycle, so that a window can be placed after the fact
+  longint unsigned link_history[$];
+  longint unsigned history_start;
+  bit history_on;
+
+  task record_link_bytes(int port);
+    link_history.delete();
+    history_start = env.host.cycle;
+    history_on = 1;
+    while (history_on) begin
+      link_history.push_back(sb.tx_payload_bytes[port] + sb.rx_payload_bytes[port]);
+      @(posedge env.pipe_vif[0].clk);
+    end
+  endtask
+
+  function longint unsigned link_bytes_at(longint unsigned cycle);
+    longint unsigned index = cycle - history_start;
+    if (index >= link_history.size()) index = link_history.size() - 1;
+    return link_history[index];
+  endfunction
+
+  // Bytes a cycle, both directions: host writes at the partner, host reads returned and DMA
+  // writes taken on AXI
+  function real window_rate(int port, longint unsigned from, longint unsigned to);
+    longint unsigned link_now = sb.tx_payload_bytes[port] + sb.rx_payload_bytes[port];
+    longint unsigned bytes = port_bytes(port, from, to) - link_now;
+    bytes += link_bytes_at(to) - link_bytes_at(from);
+    return real'(bytes) / real'(to - from);
+  endfunction
+
+  // Rate over a window that starts at the containment, or at the injection for the long window.
+  // The containment cycle is the one wait_contained reports, so this waits for it.
+  task measure_after(int port, longint unsigned injected, bit from_injection, int unsigned cycles,
+                     output real rate);
+    longint unsigned from;
+    if (from_injection) from = injected;
+    else begin
+      wait (contained_at != 0);
+      from = contained_at;
+    end
+    while (env.host.cycle < from + longint'(cycles)) @(posedge env.pipe_vif[0].clk);
+    rate = window_rate(port, from, from + longint'(cycles));
+  endtask
+
   task measure_port(int port, int unsigned cycles, output real rate);
     longint unsigned from = env.host.cycle;
     longint unsigned link_bytes = sb.tx_payload_bytes[port] + sb.rx_payload_bytes[port];
@@ -173,6 +261,19 @@ class ikr_tests_errors extends ikr_tests_traffic;
     env.wait_cycles(cycles);
     total = port_bytes(port, from, env.host.cycle) - link_bytes;
     rate  = real'(total) / real'(cycles);
+  endtask
+
+  // A posted write has its B before its MWr reaches the partner, so after the last B wait until
+  // the partner has received nothing new for a while
+  task wait_writes_delivered(int port);
+    int unsigned still;
+    int unsigned seen = env.completer[port].writes.size();
+    for (int unsigned i = 0; i < 20000 && still < 1000; i++) begin
+      @(posedge env.pipe_vif[0].clk);
+      if (env.completer[port].writes.size() == seen) still++;
+      else still = 0;
+      seen = env.completer[port].writes.size();
+    end
   endtask
 
   // Host requests of a port still open
@@ -381,6 +482,8 @@ class ikr_tests_errors extends ikr_tests_traffic;
     real rate_before;
     real after;
     longint unsigned contained;
+    longint unsigned injected;
+    longint unsigned released;
     ikr_tlp header;
     int unsigned window = long_window ? LongWindowCycles : WindowCycles;
     int unsigned traffic_weight;
@@ -399,11 +502,17 @@ class ikr_tests_errors extends ikr_tests_traffic;
     host_write_window[FaultyPort] = traffic_weight;
     dma_write_window[FaultyPort]  = traffic_weight;
 
-    // Random traffic on port 0 and the steady load on port 1, whose rate is compared
+    // Paced load on port 0 and the steady load on port 1, whose rate is compared
+    paced_write_period = long_window ? 120 : 40;
+    paced_read_period = long_window ? 120 : 80;
     steady_writes = traffic_weight;
     steady_reads = host_read_window[HealthyPort];
     steady_dma_writes = traffic_weight;
     start_steady_traffic(HealthyPort);
+    start_paced_load(FaultyPort);
+    fork
+      record_link_bytes(HealthyPort);
+    join_none
     env.wait_cycles(3000);
     measure_port(HealthyPort, WindowCycles, rate_before);
 
@@ -416,14 +525,14 @@ class ikr_tests_errors extends ikr_tests_traffic;
     end
 
     // Error, containment and the response bound. The other port's window starts at the
-    // injection, so that it covers the flush of the contained port's responses. A long window
-    // also covers an admission timeout, which costs the other port its AR channel before
-    // containment.
+    // containment and covers the flush. The long window starts at the injection, because the
+    // admission timeout costs the other port its AR channel before containment.
+    injected = env.host.cycle;
     inject(kind, header);
     measured = 0;
     fork
       begin
-        measure_port(HealthyPort, window, after);
+        measure_after(HealthyPort, injected, long_window, window, after);
         measured = 1;
       end
     join_none
@@ -445,22 +554,40 @@ class ikr_tests_errors extends ikr_tests_traffic;
             ));
     check_logged(FaultyPort, error_number, header);
 
-    // Port 0 quiet, its epoch checked with drops allowed, then released
-    port_traffic[FaultyPort] = 0;
+    // Port 0 released while its paced host requests go on, and port 1's rate over the release
+    // and the retraining. Partner requests stop first, because the partner's queues are cleared.
+    paced_dma[FaultyPort] = 0;
     if (kind == "credit_overflow") env.memory[FaultyPort].ready_rate = 750;
+    restore_partner(FaultyPort);
+    released = env.host.cycle;
+    release_port(FaultyPort, ok);
+    if (!ok) begin
+      traffic_on = 0;
+      return;
+    end
+    while (env.host.cycle < released + WindowCycles) @(posedge env.pipe_vif[0].clk);
+    after = window_rate(HealthyPort, released, released + WindowCycles);
+    $display("MEASURE %s_healthy_port_rate_release %.1f percent_of_before 95", kind,
+             rate_before > 0 ? 100.0 * after / rate_before : 0.0);
+    if (after < 0.95 * rate_before)
+      error($sformatf(
+            "port %0d moved %.1f bytes a cycle after the release, %.1f before",
+            HealthyPort,
+            after,
+            rate_before
+            ));
+
+    // Port 0 quiet and its epoch checked with drops allowed
+    history_on = 0;
+    paced_on[FaultyPort] = 0;
     for (
         int unsigned i = 0;
         i < 20000 && host_pending(FaultyPort, 1) + host_pending(FaultyPort, 0) != 0;
         i++
     )
       @(posedge env.pipe_vif[0].clk);
+    wait_writes_delivered(FaultyPort);
     sb.check_host_requests(FaultyPort, 1);
-    restore_partner(FaultyPort);
-    release_port(FaultyPort, ok);
-    if (!ok) begin
-      traffic_on = 0;
-      return;
-    end
 
     // Traffic again on the released port; port 1 was checked throughout
     sb.restart(FaultyPort);

@@ -421,6 +421,7 @@ class ikr_tests_review extends ikr_tests_replay;
     int port = FaultyPort;
     longint unsigned contained;
     longint unsigned released;
+    longint unsigned injected;
     ikr_tlp header;
     bit [31:0] status;
     int unsigned writes_done;
@@ -437,13 +438,17 @@ class ikr_tests_review extends ikr_tests_replay;
     env.memory[port].latency_min = 3000;
     env.memory[port].latency_max = 4000;
 
-    // Host requests on port 0, whose read completions then wait behind the slow writes, and the
-    // steady load on port 1 for its rate before and after
+    // Paced host requests on port 0, whose read completions then wait behind the slow writes,
+    // and the steady load on port 1 for its rate before and after
     dma_write_window[port] = 0;
     dma_read_window[port] = 0;
     host_write_window[port] = 4;
     host_read_window[port] = 4;
     start_steady_traffic(HealthyPort);
+    start_paced_load(port);
+    fork
+      record_link_bytes(HealthyPort);
+    join_none
     env.wait_cycles(3000);
     measure_port(HealthyPort, WindowCycles, rate_before);
 
@@ -473,12 +478,13 @@ class ikr_tests_review extends ikr_tests_replay;
              env.memory[port].r_queue.size(), env.memory[port].b_queue.size());
 
     // Containment, then status cleared and RELEASE written at once. The response bound and port
-    // 1's window run beside the release.
-    header = malformed_write();
+    // 1's window run beside the release, and port 0's paced requests go on through both.
+    header   = malformed_write();
+    injected = env.host.cycle;
     env.partner[port].send(header);
     fork
       begin
-        measure_port(HealthyPort, WindowCycles, rate_after);
+        measure_after(HealthyPort, injected, 1, WindowCycles, rate_after);
         measured = 1;
       end
     join_none
@@ -545,6 +551,8 @@ class ikr_tests_review extends ikr_tests_replay;
 
     // Port 1's rate, then both ports checked up to here
     wait (answered && measured);
+    paced_on[port] = 0;
+    history_on = 0;
     $display("MEASURE slow_memory_healthy_port_rate %.1f percent_of_before 95",
              rate_before > 0 ? 100.0 * rate_after / rate_before : 0.0);
     if (rate_after < 0.95 * rate_before)
