@@ -227,7 +227,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
 
   function longint unsigned link_bytes_at(longint unsigned cycle);
     longint unsigned index = cycle - history_start;
-    if (index >= link_history.size()) index = link_history.size() - 1;
+    if (index >= longint'(link_history.size())) index = longint'(link_history.size()) - 1;
     return link_history[index];
   endfunction
 
@@ -565,8 +565,8 @@ class ikr_tests_errors extends ikr_tests_traffic;
       traffic_on = 0;
       return;
     end
-    while (env.host.cycle < released + WindowCycles) @(posedge env.pipe_vif[0].clk);
-    after = window_rate(HealthyPort, released, released + WindowCycles);
+    while (env.host.cycle < released + longint'(WindowCycles)) @(posedge env.pipe_vif[0].clk);
+    after = window_rate(HealthyPort, released, released + longint'(WindowCycles));
     $display("MEASURE %s_healthy_port_rate_release %.1f percent_of_before 95", kind,
              rate_before > 0 ? 100.0 * after / rate_before : 0.0);
     if (after < 0.95 * rate_before)
