@@ -102,7 +102,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
        2,048 cycles.
      - Containment bound missed
      - 512 read beats per port, and same-ID requests held at acceptance.
-     - The ``err_*`` tests measure the last response after containment, at most 1,229 cycles (pass). Test ``review_contain_full_read_budget`` contains port 0 with 32 reads and 512 beats outstanding while port 1 reads at full rate, and the last response comes 880 to 959 cycles after the error arrives (passes)
+     - The ``err_*`` tests measure the last response after containment, at most 485 cycles (pass). Test ``review_contain_full_read_budget`` contains port 0 with 32 reads and 512 beats outstanding while port 1 reads at full rate, and the last response comes 880 to 959 cycles after the error arrives (passes)
    * - 14
      - A selective NAK during back-to-back payload flits needs more than one access to a one-port
        replay buffer in one four-cycle slot.

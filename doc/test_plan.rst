@@ -231,20 +231,37 @@ reached by the construction of its test only.
 Error tests
 -----------
 
-Every error test but ``err_wrong_length_cpl`` runs the same sequence. Port 0 carries full random
-traffic (host writes, reads and configuration requests, DMA writes, MSIs and DMA reads). Port 1
-carries the steady load of the review containment tests, 512-byte host writes, host reads and DMA
-writes with 12, 4 and 12 outstanding (4, 4 and 4 in the silent-partner test), so that its rate
-before and after the error compare. The error is
-injected on port 0, and the test polls LINK_STATUS until CONTAINED. It then checks that every host
-request open on port 0 is answered within 2,000 cycles, that port 1 moves at least 95% of the
-payload per cycle it moved in the 12,000 cycles before the error, that ERROR_STATUS and ERROR_COUNT
-hold the error, and that the header log holds the header of the first failing TLP (or stays empty
-for an error without a header). The response time is counted from the start of the last poll that
-still read CONTAINED clear, which is no later than the containment, so the poll time never shortens
-it. Port 1's window of 12,000 cycles starts at the injection, so it contains the flush of port 0's
-responses. Port 0 is then released, retrains, and carries traffic again under the full scoreboard.
-Port 1 is checked by the full scoreboard for the whole test.
+Every error test but ``err_wrong_length_cpl`` runs the same sequence. Port 0 carries a paced
+load: a 512-byte host write every 40 cycles and a 512-byte host read every 80 cycles, issued
+whatever their latency as long as fewer than 12 writes and 4 reads are open, and 512-byte partner
+writes and reads with 12 and 4 outstanding. Port 1 carries the steady load of the review
+containment tests, 512-byte host writes, host reads and partner writes with 12, 4 and 12
+outstanding. The completion timeout test allows 8 open reads on port 0. The silent-partner test
+allows 40 open reads, issues port 0's writes and reads every 120 cycles, and keeps 4 of each kind
+outstanding on port 1. The error is injected on port 0, and the test polls LINK_STATUS until
+CONTAINED. It then checks that every host request open on port 0 is answered within 2,000 cycles,
+that ERROR_STATUS and ERROR_COUNT hold the error, and that the header log holds the header of the
+first failing TLP (or stays empty for an error without a header). The response time is counted
+from the start of the last poll that still read CONTAINED clear, which is no later than the
+containment, so the poll time never shortens it. Port 0 is then released while its paced host
+requests go on, retrains, and carries random traffic again under the full scoreboard. Port 1 is
+checked by the full scoreboard for the whole test.
+
+The other port's throughput is the payload port 1 moves per cycle in both directions: host write
+bytes delivered to its partner, host read bytes returned on R and partner write bytes taken by
+its DMA master. It is measured in three windows of 12,000 cycles. The first ends just before the
+injection, the second starts at the containment (the start of the last poll that still read
+CONTAINED clear) and holds the flush of port 0's responses, and the third starts when RELEASE is
+written and holds the release and the retraining. The second and third must each reach 95% of
+the first. Port 0 is paced rather than closed-loop because both ports share the host slave's
+channels. A closed loop on port 0 would ask for more of W and R once containment answers its
+requests at once, and random request sizes change its share of W from one window to the next, so
+before this change two error-free windows of port 1 differed by up to 10.5%. The cycles between
+the injection and the containment, while the error is still undetected, lie in no window. The
+silent-partner test is the exception: its second window runs 74,000 cycles from the injection,
+because the admission timeout holds the shared AR channel for up to 3,200 cycles before
+containment. The plusarg ``+spread_window`` adds a second error-free window before the injection
+and prints how far it lies from the first.
 
 Unexpected and duplicate completions are advisory and a completion timeout is non-fatal, so these
 tests first set the error's severity to uncorrectable to reach containment. The wrong-length test
@@ -252,8 +269,6 @@ keeps the default severity and checks the quarantine instead: the read with the 
 ends with SLVERR, the port stays in service, the old request's remaining completions are dropped,
 and every other read returns its data.
 
-The silent-partner test measures port 1 over 74,000 cycles from the injection, because the
-admission timeout holds the shared AR channel for up to 3,200 cycles before containment.
 The wrong-length test contains no port, so it has no response bound or rate to check.
 
 Design review tests
@@ -284,14 +299,15 @@ port must raise no error and drop nothing. Once W resumes every write must land 
 
 ``review_contain_slow_memory`` gives port 0 a memory that answers B and R after 3,000 to 4,000
 cycles, puts 20 DMA reads and then 40 DMA writes on AXI, contains the port with a malformed TLP and
-writes RELEASE at once. Host writes and reads run on port 0 meanwhile, and their completions wait
-behind the slow writes. Port 1 carries a steady load of 512-byte host writes, host reads and DMA
-writes, 12, 4 and 12 outstanding, because with random sizes two error-free windows of port 1
-differed by up to 8%, as much as the bound the rate check allows. CONTAINED must stay set and QUIESCED clear
-while the memory owes responses, the release must act once they are all in, no AXI transaction or
-response may follow it, and the retrained port must pass the scoreboard. Every host request open
-on port 0 must be answered within 2,000 cycles of the containment, although the memory still owes
-its responses, and port 1 must keep at least 95% of its rate, measured as in the error tests.
+writes RELEASE at once. Port 0's paced host writes and reads of the error tests, at most 4 of each
+open, run meanwhile and on through the release, and their completions wait behind the slow
+writes. Port 1 carries the steady load of the error tests. CONTAINED must stay set and QUIESCED
+clear while the memory owes responses, the release must act once they are all in, no AXI
+transaction or response may follow it, and the retrained port must pass the scoreboard. Every
+host request open on port 0 must be answered within 2,000 cycles of the containment, although the
+memory still owes its responses. Port 1 must keep at least 95% of its rate, measured as in the
+error tests over 12,000 cycles from the injection. The malformed TLP contains the port at once, so
+that window holds the flush, the release and the retraining.
 
 ``review_contain_full_read_budget`` withholds the completions of 32 host reads of 1 KB on port 0
 (512 beats) while port 1 keeps 32 reads of 512 bytes outstanding, then contains port 0 with a malformed TLP. Every port
@@ -553,12 +569,13 @@ alone runs as ``make test ONLY=NAME``.
      - 14 cycles
      - 40 cycles
    * - Last host response after containment (worst over the error and review containment tests)
-     - 1,229 cycles
+     - 485 cycles
      -
      - 2,000 cycles
-   * - Healthy port rate after an error on the other port (lowest of the passing seeds)
+   * - Healthy port rate from the containment and from the release, relative to before (lowest
+       over the listed seeds and seeds 9101 to 9110)
      -
-     - 97.2%
+     - 98.6% and 99.1%
      - 95%
    * - Last host response after containment with 32 reads and 512 beats outstanding
      - 880 to 959 cycles
@@ -588,15 +605,14 @@ writes leave in 96 cycles.
 
 With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by
 up to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1
-the steady load. In ``review_contain_full_read_budget``, where port 0 carries nothing else, two
-such windows differ by at most 2.7%. In ``review_contain_slow_memory`` and in the error tests port
-0's random host requests still share the host slave with port 1. With ``+spread_window`` on the
-simulator's command line the error tests measure a second error-free window before the error and
-print its rate relative to the first. Over 20 runs (each error test on its first listed seed and on
-seed 5000 or 2003) the two windows differed by 91.6 to 109.7%, and by 130.3% in one
-``err_silent_partner`` run, whose port 0 keeps 40 host reads open. Port 1's rate rises by up to
-58.8% once port 0 is contained and leaves the host slave, so the check still catches only a large
-drop.
+the steady load. With port 0's random host requests beside it, ``+spread_window`` still found the
+two windows 95.4 to 116.6% apart (five error tests on seeds 9101 to 9103), because port 0's
+random writes took a varying share of the shared W channel. With port 0 paced, the two windows lie
+within 99.4 to 100.9% of each other over every error test with a rate check on seeds 9101 to 9110
+(100 runs, ``make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101`` with
+``+spread_window`` added to ``SIM_RUN``). In the same runs port 1 kept 98.6 to 100.8% of its rate
+from the containment and 99.1 to 100.8% from the release. In ``review_contain_full_read_budget``,
+where port 0 carries nothing but its stuck reads, two such windows differ by at most 2.7%.
 
 The four runs of ``uc1_long`` (seeds 101 and 102 in the default build, 103 and 104 in the lite
 build) passed. Each reached 100,013 to 101,792 new payload flits from the partner and 105,716 to

@@ -55,9 +55,10 @@ at once (`make test`).
 | Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 30.5 to 49.4% in its three tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
-| Last outstanding response after containment | at most 1,229 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
+| Last outstanding response after containment | at most 485 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
 | The same with 32 reads and 512 beats outstanding on the port | 763 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
-| Other port's throughput over 12,000 cycles from the error, relative to before | 104.6 to 158.8% in the error tests, at least 97.2% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'` |
+| Other port's throughput over 12,000 cycles from the containment, and from the release, relative to the 12,000 cycles before the error, contained port under a paced load | 98.8 to 100.8% and 99.1 to 100.9% in the error tests on their listed seeds, 98.6 to 100.8% and 99.1 to 100.8% on seeds 9101 to 9110 (with `+spread_window`), 99.7 to 101.7% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'`, `make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101` |
+| The same, two error-free windows of the other port before the error | 99.4 to 100.9% on seeds 9101 to 9110 (95.4 to 116.6% with random host requests on the contained port) | | the same `make regress` with `+spread_window` added to `SIM_RUN` |
 | Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
 | RTL line and branch coverage under Verilator, all passing runs of both builds | 98.7% (3,295 of 3,337) and 98.5% (1,834 of 1,861) | 90% | `make coverage` |
 | Test plan cover points | 30 hit by their bins, 8 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
@@ -139,7 +140,7 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
 | Host-to-link payload share of one port with errors misses 84% on one seed | The ordering queues now hand the next header over with the final beat of the TLP before it, so 512-byte writes leave without an idle cycle, and the share without errors rose to 87.6 to 88.3% (85.5 to 86.0% before). With errors, port 0 of seed 9100 measured 83.4%. In that window 314 of 5,000 flits carried no new payload with 66 uncorrectable, where seed 9103 lost 98 with 41, and where the extra flits go after an uncorrectable flit has not been traced. `perf_host_writes_rt8_noisy` stays listed as a known issue, with seed 9100 added. |
 | A host read split across `presetn` can wait for the completion timeout | The host bridge builds an MRd header with the requester ID of a cycle before its tag grant, while the tag tracker keeps the ID of the grant cycle, as the Completion handling chapter asks. When `presetn` returns REQUESTER_ID to zero between the two, the completion carries the old ID and is dropped as foreign. `reset_presetn` seed 3002 shows it in the simulator since the ordering queues hand headers over back to back, and showed the same missing response under Verilator before. It is listed as a known issue until the bridge takes the ID in the grant cycle. |
-| The other port's rate after containment is a coarse check | Every containment test gives port 1 a steady load of 512-byte requests, but port 0's random host requests still share the host slave with it. In the error tests two error-free windows of port 1 then differ by 91.6 to 109.7% (130.3% in one `err_silent_partner` run), while its rate rises by up to 58.8% once port 0 leaves the host slave, so only a large drop would fail. Only `review_contain_full_read_budget`, with nothing else on port 0, measures within 2.7%. The spread is measured by `make test SIM_RUN='... +spread_window' ONLY='^err_'`. |
+| The other port's rate is not measured while an error is still undetected | The containment tests compare port 1's rate before the error with its rate from the containment and from the release. The cycles between the injection and the containment, up to the completion timeout or the starvation timer, lie in no window, except in `err_silent_partner`, whose window runs 74,000 cycles from the injection and so holds the admission timeout. To keep the windows comparable, port 0 carries a paced load of 512-byte requests instead of random traffic while they run. |
 | B responses are merged over five queues, not by port | R is merged in turn by port, so a contained port's flush cannot take more than its share. B still rotates over five queues, so a contained port's SLVERR writes can take more than half of B for a while. No test has shown a rate miss from it. |
 | `make pnr` has not been run as one command | Each of the twelve units passes layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`). Ten of them were laid out on the RTL before the last containment and replay transmitter fixes, which touch the ordering queues (laid out again since), the host bridge's R merge and the replay transmitter. No routed netlist has been simulated from X. |
 | Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address has a slew of 1.7 ns. |
