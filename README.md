@@ -145,7 +145,7 @@ make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 | `make pnr` has not been run as one command | Each of the twelve units passes layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`). Ten of them were laid out on the RTL before the last containment and replay transmitter fixes, which touch the ordering queues (laid out again since), the host bridge's R merge and the replay transmitter. No routed netlist has been simulated from X. |
 | Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address has a slew of 1.7 ns. |
 | A host write accepted right after a soft reset can be answered OKAY | The bridge decides a write's target when the write reaches the head of its admission queue, not at its AW handshake. In `reset_soft` on seeds 7002, 7004 and 7008 (both builds) the write presented in the first cycle after release waits behind writes to port 1, is admitted after port 0 has trained, and is sent with an OKAY B, while the read presented with it gets SLVERR. The Host AXI4 slave chapter asks for SLVERR when the port is not available at admission, so either the admission point has to be defined at AW or the bridge has to decide there. The six runs are listed as known issues. |
-| Two runs fail only under Verilator | `make coverage` draws its own random stimulus. There `err_cpl_timeout` seed 47 measured port 1 at 91.8% of its rate after the error (the coarse check above). On the same seed two error-free windows differ by 10.5%, and the whole loss is port 1's host W beats while its R and DMA beats stay flat, so the check cannot resolve it. `reset_presetn` seed 3002 leaves a port 1 read open: its MRd was built with REQUESTER_ID 0x0011 in the cycle before presetn and granted in the cycle after, when the tag tracker took 0x0000, so the completion is dropped as unexpected and the read waits for the 50 ms completion timeout. `reset_presetn_held_grant` holds an MRd at its grant across presetn and fails the same way in the simulator. The three are listed as known issues until the bridge takes the ID in the grant cycle. |
+| A run fails only under Verilator | `make coverage` draws its own random stimulus. There `err_cpl_timeout` seed 47 once measured port 1 at 91.8% of its rate, because port 0's random writes took more of the shared W channel after the error. With port 0 paced, the same Verilator run measures 100.5% and passes (`dv/coverage/run_coverage.py`, the script of `make coverage`, on a list of this one run). `reset_presetn` seed 3002 leaves a port 1 read open: its MRd was built with REQUESTER_ID 0x0011 in the cycle before presetn and granted in the cycle after, when the tag tracker took 0x0000, so the completion is dropped as unexpected and the read waits for the 50 ms completion timeout. `reset_presetn_held_grant` holds an MRd at its grant across presetn and fails the same way in the simulator. The two are listed as known issues until the bridge takes the ID in the grant cycle. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Credit overflow is seen late while the receive queues are stalled | The check runs when a TLP reaches the receive checker, so a partner that overflows while the DMA master is held off is flagged only once AXI moves again. |
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles, and pdr did not close them. The credit proof covers header credits only; the posted queue's own assertion checks data credits in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
