@@ -172,8 +172,8 @@ class ikr_tests_errors extends ikr_tests_traffic;
 
   // Stationary load of the port that will be contained: 512-byte host writes and reads issued on
   // a fixed period whatever their latency, and 512-byte partner writes and reads. The host slave's
-  // channels are shared, so port 0 has to ask the same of them in every window; a closed loop
-  // would ask far more once containment answers its requests at once.
+  // channels are shared, so port 0 must ask the same of them in every window. A closed loop would
+  // ask far more once containment answers its requests at once.
   int unsigned paced_write_period = 40;
   int unsigned paced_read_period = 80;
   bit paced_on[PortCount];
