@@ -237,8 +237,8 @@ whatever their latency as long as fewer than 12 writes and 4 reads are open, and
 writes and reads with 12 and 4 outstanding. Port 1 carries the steady load of the review
 containment tests, 512-byte host writes, host reads and partner writes with 12, 4 and 12
 outstanding. The completion timeout test allows 8 open reads on port 0. The silent-partner test
-allows 40 open reads, issues port 0's writes and reads every 120 cycles, and keeps 4 of each kind
-outstanding on port 1. The error is injected on port 0, and the test polls LINK_STATUS until
+allows 4 open writes and 40 open reads on port 0, issues them every 120 cycles, keeps 4 partner
+writes outstanding there, and keeps 4 of each kind outstanding on port 1. The error is injected on port 0, and the test polls LINK_STATUS until
 CONTAINED. It then checks that every host request open on port 0 is answered within 2,000 cycles,
 that ERROR_STATUS and ERROR_COUNT hold the error, and that the header log holds the header of the
 first failing TLP (or stays empty for an error without a header). The response time is counted
@@ -248,20 +248,20 @@ requests go on, retrains, and carries random traffic again under the full scoreb
 checked by the full scoreboard for the whole test.
 
 The other port's throughput is the payload port 1 moves per cycle in both directions: host write
-bytes delivered to its partner, host read bytes returned on R and partner write bytes taken by
-its DMA master. It is measured in three windows of 12,000 cycles. The first ends just before the
+bytes delivered to its partner, host read bytes returned on R and partner write bytes taken by its
+DMA master. It is measured in three windows of 12,000 cycles. The first ends just before the
 injection, the second starts at the containment (the start of the last poll that still read
 CONTAINED clear) and holds the flush of port 0's responses, and the third starts when RELEASE is
-written and holds the release and the retraining. The second and third must each reach 95% of
-the first. Port 0 is paced rather than closed-loop because both ports share the host slave's
-channels. A closed loop on port 0 would ask for more of W and R once containment answers its
-requests at once, and random request sizes change its share of W from one window to the next, so
-before this change two error-free windows of port 1 differed by up to 10.5%. The cycles between
-the injection and the containment, while the error is still undetected, lie in no window. The
-silent-partner test is the exception: its second window runs 74,000 cycles from the injection,
-because the admission timeout holds the shared AR channel for up to 3,200 cycles before
-containment. The plusarg ``+spread_window`` adds a second error-free window before the injection
-and prints how far it lies from the first.
+written and holds the release and the retraining. The second and third must each reach 95% of the
+first. Port 0 is paced rather than closed-loop because both ports share the host slave's channels. A
+closed loop on port 0 would ask for more of W and R once containment answers its requests at once,
+and random request sizes change its share of W from one window to the next. With random traffic on
+port 0, two error-free windows of port 1 were up to 16.6% apart. The cycles between the injection
+and the containment, while the error is still undetected, lie in no window. The silent-partner test
+is the exception: its second window runs 74,000 cycles from the injection, because the admission
+timeout holds the shared AR channel for up to 3,200 cycles before containment. The plusarg
+``+spread_window`` adds a second error-free window before the injection and prints how far it lies
+from the first.
 
 Unexpected and duplicate completions are advisory and a completion timeout is non-fatal, so these
 tests first set the error's severity to uncorrectable to reach containment. The wrong-length test
@@ -603,16 +603,18 @@ With errors it is 83.4 to 87.6% on seeds 72 and 9100 to 9105, and port 0 of seed
 figure under 84%. The arbiter unit test's ``back_to_back`` case checks that twelve queued 512-byte
 writes leave in 96 cycles.
 
-With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by
-up to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1
-the steady load. With port 0's random host requests beside it, ``+spread_window`` still found the
-two windows 95.4 to 116.6% apart (five error tests on seeds 9101 to 9103), because port 0's
-random writes took a varying share of the shared W channel. With port 0 paced, the two windows lie
-within 99.4 to 100.9% of each other over every error test with a rate check on seeds 9101 to 9110
-(100 runs, ``make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101`` with
-``+spread_window`` added to ``SIM_RUN``). In the same runs port 1 kept 98.6 to 100.8% of its rate
-from the containment and 99.1 to 100.8% from the release. In ``review_contain_full_read_budget``,
-where port 0 carries nothing but its stuck reads, two such windows differ by at most 2.7%.
+With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by up
+to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1 the
+steady load. With port 0's random host requests beside it, ``+spread_window`` still found the two
+windows 95.4 to 116.6% apart (five error tests on seeds 9101 to 9103), because port 0's random
+writes took a varying share of the shared W channel. With port 0 paced, the two windows lie within
+99.4 to 100.9% of each other over every error test with a rate check on seeds 9101 to 9110 (100
+runs, ``make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101`` with
+``+spread_window`` added to ``SIM_RUN``), and within 99.5 to 100.8% for the three error tests of the
+lite build on the same seeds (30 runs, ``REGRESS_BUILDS='^lite$'``). In the same runs port 1 kept
+98.6 to 100.8% of its rate from the containment and 99.1 to 100.8% from the release. In
+``review_contain_full_read_budget``, where port 0 carries nothing but its stuck reads, two such
+windows differ by at most 2.7%.
 
 The four runs of ``uc1_long`` (seeds 101 and 102 in the default build, 103 and 104 in the lite
 build) passed. Each reached 100,013 to 101,792 new payload flits from the partner and 105,716 to
