@@ -605,12 +605,12 @@ writes leave in 96 cycles.
 
 With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by up
 to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1 the
-steady load. With port 0's random host requests beside it, ``+spread_window`` still found the two
-windows 95.4 to 116.6% apart (five error tests on seeds 9101 to 9103), because port 0's random
-writes took a varying share of the shared W channel. With port 0 paced, the two windows lie within
-99.4 to 100.9% of each other over every error test with a rate check on seeds 9101 to 9110 (100
-runs, ``make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101`` with
-``+spread_window`` added to ``SIM_RUN``), and within 99.5 to 100.8% for the three error tests of the
+steady load. With port 0's random host requests beside it, ``+spread_window`` still found the second
+window at 95.4 to 116.6% of the first (five error tests on seeds 9101 to 9103), because port 0's
+random writes took a varying share of the shared W channel. With port 0 paced, the second lies at
+99.4 to 100.9% of the first over every error test with a rate check on seeds 9101 to 9110 (100 runs,
+``make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101`` with
+``+spread_window`` added to ``SIM_RUN``), and at 99.5 to 100.8% for the three error tests of the
 lite build on the same seeds (30 runs, ``REGRESS_BUILDS='^lite$'``). In the same runs port 1 kept
 98.6 to 100.8% of its rate from the containment and 99.1 to 100.8% from the release. In
 ``review_contain_full_read_budget``, where port 0 carries nothing but its stuck reads, two such
