@@ -58,7 +58,7 @@ at once (`make test`).
 | Last outstanding response after containment | at most 485 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
 | The same with 32 reads and 512 beats outstanding on the port | 763 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
 | Other port's throughput over 12,000 cycles from the containment, and from the release, relative to the 12,000 cycles before the error, contained port under a paced load | 98.8 to 100.8% and 99.1 to 100.9% in the error tests on their listed seeds, 98.6 to 100.8% and 99.1 to 100.8% on seeds 9101 to 9110 (with `+spread_window`), 99.7 to 101.7% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'`, `make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101` |
-| The same, two error-free windows of the other port before the error | 99.4 to 100.9% on seeds 9101 to 9110, against 95.4 to 116.6% with random host requests on the contained port (five error tests on seeds 9101 to 9103) | | the same `make regress` with `+spread_window` added to `SIM_RUN` |
+| The same, two error-free windows of the other port before the error | 99.4 to 100.9% on seeds 9101 to 9110 (99.5 to 100.8% in the lite build), against 95.4 to 116.6% with random host requests on the contained port (five error tests on seeds 9101 to 9103) | | the same `make regress` with `+spread_window` added to `SIM_RUN` |
 | Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
 | RTL line and branch coverage under Verilator, all passing runs of both builds | 98.7% (3,295 of 3,337) and 98.5% (1,834 of 1,861) | 90% | `make coverage` |
 | Test plan cover points | 30 hit by their bins, 8 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
