@@ -152,6 +152,11 @@ class ikr_pipe_phy;
     vif.rx.valid <= '0;
     vif.rx.phy_status <= 1'b1;
     drive_idle();
+
+    // A reset derived inside the design that starts at 0 from a random start state makes no edge,
+    // so its flops hold their random values until the first clock edge. We sample the transmit
+    // pins only after that edge, as the testbench does for its assertions.
+    @(posedge vif.clk);
     forever begin
       @(posedge vif.clk);
       step();
