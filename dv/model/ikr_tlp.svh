@@ -24,7 +24,11 @@ class ikr_tlp;
 
   // Wire type byte forced by a misbehaving sender, zero when unused
   bit [7:0] raw_type;
-  int unsigned serial;
+
+  // Partner's send order. A TLP still queued in a requester sorts after every sent one, so a
+  // write made in the cycles before the partner takes it never counts as ahead of a read.
+  localparam int unsigned NotSent = 32'hFFFF_FFFF;
+  int unsigned serial = NotSent;
 
   constraint c_length {
     length inside {[1 : MaxPayloadDwords]};
