@@ -1,7 +1,8 @@
 // Link state machine of one port. It brings the PHY out of reset, trains the link with TS1 and
 // TS2 training flits, takes the partner's initial credits in config and lets the packer send
-// payload in L0. Recovery retrains without touching the replay and sequence state, so a training
-// flit from a partner that lost its own state, or a recovery that overruns, is surprise link down.
+// payload in L0. Recovery retrains without touching the replay and sequence state, so a partner
+// that restarts from detect after we have seen it in L0, or a recovery that overruns, is surprise
+// link down.
 module ikr_link_training
   import ikr_pkg::*;
 #(
@@ -111,10 +112,12 @@ module ikr_link_training
   logic rx_ts2;
   logic rx_shape_ok;
   logic rx_link_ok;
+  logic rx_restarted;
   logic rx_partner_lost;
   logic rx_partner_gone;
   logic rx_counted;
   logic run_break;
+  logic partner_up_q;
 
   assign flit_start = flit_valid && !flit_half;
   assign flit_bad = flit_start && !flit_good;
@@ -124,14 +127,25 @@ module ikr_link_training
   assign rx_ts2 = (training_set_rx.kind == TrainingTs2);
   assign rx_shape_ok = (training_set_rx.lane_count == 8'(LaneCount));
   assign rx_link_ok = (training_set_rx.link_number == control.link_number);
-  assign rx_partner_lost = training_set_rx.control.from_detect
-      || training_set_rx.control.disable_link || training_set_rx.control.hot_reset;
+  // Partner seen in L0 since detect
+  //
+  // The partner's flits arrive in the order sent, so its first payload or NOP flit follows the
+  // last training flit of its first config step. Only after that flit does from_detect mean a
+  // restart. Before it, from_detect flits are the tail of that config step (which can overlap an
+  // early recovery) and are counted like any other training flit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partner_up_q <= 1'b0;
+    end else if (state_q == StateQuiet) begin
+      partner_up_q <= 1'b0;
+    end else if (link_active && flit_other) begin
+      partner_up_q <= 1'b1;
+    end
+  end
 
-  // A TS2 with from_detect can be the tail of the partner's first config step, which arrives for
-  // a round trip after L0 entry and can overlap an early recovery. Only a TS1 with from_detect
-  // shows a partner that restarted, because it sends TS1 in polling before any TS2.
-  assign rx_partner_gone = (training_set_rx.control.from_detect && rx_ts1)
-      || training_set_rx.control.disable_link || training_set_rx.control.hot_reset;
+  assign rx_restarted = partner_up_q && training_set_rx.control.from_detect;
+  assign rx_partner_lost = rx_restarted || training_set_rx.control.disable_link
+      || training_set_rx.control.hot_reset;
 
   always_comb begin
     rx_counted = 1'b0;
@@ -272,8 +286,11 @@ module ikr_link_training
   // In L0 only a TS1 acts, because a TS2 is the tail of the partner's own config or recovery
   assign rx_acts = training_valid && (rx_ts1 || state_q != StateL0);
 
+  // A TS2 with from_detect after the partner was in L0 is a restart whose TS1 were lost
+  assign rx_partner_gone = (rx_acts && rx_partner_lost) || (training_valid && rx_restarted);
+
   assign surprise_down = !go_disable && link_active
-      && (lane_down || (rx_acts && rx_partner_gone) || recovery_overrun);
+      && (lane_down || rx_partner_gone || recovery_overrun);
   assign enter_recovery = !go_disable && !surprise_down && (state_q == StateL0)
       && (rx_acts || bad_run_reached || tail_exceeded);
 
@@ -518,6 +535,20 @@ module ikr_link_training
   a_l0_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StateRecoveryConfig && state_next == StateL0 |-> run_done_q && sent_done);
+  // from_detect is a restart only once the partner has been seen in L0
+  a_partner_up_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == StateQuiet |=> !partner_up_q);
+  a_partner_up_from_link :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      partner_up_q
+  ) |-> $past(
+      link_active && flit_other
+  ));
+  a_early_from_detect_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !partner_up_q && training_valid && link_active && training_set_rx.control.from_detect
+      && !training_set_rx.control.disable_link && !training_set_rx.control.hot_reset
+      |-> !surprise_down || lane_down || recovery_overrun);
   a_idle_when_silent :
   assert property (@(posedge clk) disable iff (!rst_n) !transmit_enable |-> pipe_elec_idle);
 `endif

@@ -93,6 +93,8 @@ module ikr_link_tb;
   bit partner_send_from_detect;
   int partner_stale_ts2;
   int partner_wrong_link;
+  bit partner_lose_ts2;
+  int p_config_ts2;
   int corrupt_count;
   int p_sent_target = 16;
   bit lane_loss;
@@ -144,6 +146,11 @@ module ikr_link_tb;
       end
       PConfig, PRecConfig: begin
         counted = tx_capture.kind == TrainingTs2;
+        // every fifth TS2 lost keeps the partner short of its run of 8
+        if (counted && pstate == PConfig && partner_lose_ts2) begin
+          p_config_ts2++;
+          if (p_config_ts2 % 5 == 0) counted = 0;
+        end
         if (counted) begin
           p_ts2_seen = 1;
           p_run++;
@@ -307,10 +314,29 @@ module ikr_link_tb;
     end
   end
 
+  // partner back from detect, in polling or (its TS1 lost) already in config
+  task automatic partner_restart(partner_e step);
+    pstate = step;
+    p_run = 0;
+    p_ts2_seen = 0;
+    p_sent_ts2 = 0;
+    p_run_done = 0;
+  endtask
+
+  task automatic wait_surprise(int limit);
+    int n = 0;
+    while (surprise_events == 0 && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+  endtask
+
   task automatic restart();
     rst_n = 0;
     pstate = PDetect;
     partner_silent = 0;
+    partner_lose_ts2 = 0;
+    p_config_ts2 = 0;
     partner_send_from_detect = 0;
     partner_stale_ts2 = 0;
     partner_force_recovery = 0;
@@ -455,17 +481,84 @@ module ikr_link_tb;
           "contained from detect goes straight to disabled");
     check(dut_disable_flits == 0, "no disable flits from detect");
 
-    // the tail of the partner's config TS2 during an early recovery is no surprise link down
+    // the tail of the partner's first config step during an early recovery is counted as usual
     restart();
-    train("training 2b");
+    cycles = 0;
+    while (pstate != PL0 && cycles < 4000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    partner_stale_ts2 = 40;
+    wait_state(LinkL0, 400, "L0 with the partner's TS2 still arriving");
+    check(partner_stale_ts2 > 4, "early recovery within the TS2 tail");
     corrupt_count = 4;
     wait_state(LinkRecovery, 100, "early recovery");
-    partner_stale_ts2 = 30;
     wait_state(LinkL0, 3000, "L0 after early recovery");
     repeat (200) @(negedge clk);
     check(partner_stale_ts2 == 0, "stale TS2 all sent");
     check(link_up && pstate == PL0 && surprise_events == 0 && recovery_events == 1,
-          "late config TS2 in recovery ignored");
+          "late config TS2 in recovery");
+
+    // partner stuck in its first config step: rule 1 recovery, then the handshake completes
+    restart();
+    partner_lose_ts2 = 1;
+    wait_state(LinkL0, 4000, "L0 with the partner short of its run");
+    check(pstate == PConfig, "partner stuck in config");
+    wait_state(LinkRecovery, 1000, "recovery after the TS2 tail limit");
+    repeat (2) @(negedge clk);
+    check(recovery_events == 1 && surprise_events == 0 && pstate == PConfig,
+          "tail limit recovery");
+    partner_lose_ts2 = 0;
+    wait_state(LinkL0, 3000, "L0 after the tail limit recovery");
+    cycles = 0;
+    while (pstate != PL0 && cycles < 3000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    repeat (200) @(negedge clk);
+    check(link_up && pstate == PL0 && surprise_events == 0 && recovery_exits >= 1,
+          "first config from_detect TS2 counted in recovery");
+    check(credit_valid_pulses == 1, "one credit pulse through the tail limit recovery");
+
+    // partner restart before its first NOP reached us: a recovery, no surprise link down
+    restart();
+    p_sent_target = 40;
+    wait_state(LinkL0, 4000, "L0 ahead of the partner");
+    check(pstate == PConfig, "partner still in config");
+    partner_restart(PPolling);
+    wait_state(LinkRecovery, 200, "recovery from the restarted partner's TS1");
+    wait_state(LinkL0, 3000, "L0 after the early restart");
+    cycles = 0;
+    while (pstate != PL0 && cycles < 3000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    repeat (200) @(negedge clk);
+    check(link_up && pstate == PL0 && surprise_events == 0 && recovery_events == 1,
+          "restart before the partner was seen in L0");
+    p_sent_target = 16;
+
+    // partner restart after L0: its polling TS1
+    restart();
+    train("training before restart TS1");
+    partner_restart(PPolling);
+    wait_surprise(200);
+    check(surprise_events == 1 && recovery_events == 0, "restart TS1 in L0");
+
+    // partner restart after L0 whose TS1 were lost: its config TS2, in L0 and in recovery
+    restart();
+    train("training before restart TS2");
+    partner_restart(PConfig);
+    wait_surprise(200);
+    check(surprise_events == 1 && recovery_events == 0, "restart TS2 in L0");
+
+    restart();
+    train("training before restart TS2 in recovery");
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "recovery before restart TS2");
+    partner_restart(PConfig);
+    wait_surprise(200);
+    check(surprise_events == 1, "restart TS2 in recovery");
 
     // recovery timeout
     restart();
