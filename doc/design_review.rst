@@ -134,7 +134,8 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - The partner resets during recovery and retrains from detect with sequence 0 while our port
        keeps E. Its first flits are dropped as duplicates and nothing reports an error.
      - Silent data loss
-     - Training flits carry a from-detect bit. In recovery a TS1 with that bit, or a recovery
+     - Training flits carry a from-detect bit. Once a payload or NOP flit of the partner has
+       arrived since detect, a training flit with that bit in L0 or recovery, or a recovery
        timeout, is surprise link down and contains the port.
      - Test ``recovery_partner_reset`` (passes)
    * - R5

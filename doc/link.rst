@@ -161,8 +161,9 @@ reported once per entry.
 
 * RECOVERY_RUN consecutive flits fail CRC. A good flit of any type ends the run. RECOVERY_RUN of 0
   turns this trigger off.
-* A good TS1 arrives with from_detect, disable and hot reset all clear, which means the partner has
-  entered recovery.
+* A good TS1 arrives with disable and hot reset clear, which means the partner has entered
+  recovery. Its from_detect bit must be clear too once the partner has been seen in L0 (see
+  Surprise link down).
 
 Recovery has two steps. In the lock step the port sends TS1 and waits for 8 consecutive counted
 TS1 or TS2. In the config step it sends TS2 and waits for 8 consecutive counted TS2 and 16 TS2
@@ -186,21 +187,25 @@ where a fresh run of training flits is exchanged.
   round trip (100 flits in the round-trip budget) of TS2 after the port's L0 entry. When the
   count reaches 128 the partner is taken to be stuck in its config step, and the port enters
   recovery as if a TS1 had arrived. Its TS1 then break the partner's run, and the partner's TS2
-  complete the port's lock step.
+  complete the port's lock step. After a training from detect these TS2 still carry
+  from_detect. They count as usual, because the port has not yet seen the partner in L0.
 * In the config step of recovery, a good payload or NOP flit that arrives before the run of 8 TS2
   has been reached means that the partner has returned to L0 without the port. The port goes back
   to the lock step and sends TS1, which take the partner into recovery again.
 
+The payload or NOP flit of the second rule also marks the partner as seen in L0, and every
+training flit of the partner that follows it belongs to the new recovery, with from_detect clear.
 The recovery timer is not restarted by a return from the config step to the lock step, so a
 partner that never completes still ends in surprise link down. A return from L0 through the first
 rule is a new recovery and is reported as one.
 
-Example: the port receives its 8 TS2 and sends its 16, so it returns to L0. Two of its TS2 were
-lost on the way, so the partner never saw 8 in a row and keeps sending TS2. After 128 of them
-the port enters recovery, the partner's TS2 complete the port's lock step, and the port's new
-TS2 give the partner its run. If the partner now returns to L0 before the port has seen 8 TS2
-in a row, its first NOP takes the port back to the lock step, and the next TS1 takes the partner
-into a full recovery.
+Example: the port trains from detect, receives its 8 TS2 and sends its 16, so it enters L0. Two of
+its TS2 were lost on the way, so the partner never saw 8 in a row and stays in its config step,
+sending TS2 with from_detect. No payload or NOP flit has come from the partner, so after 128 of
+these TS2 the port enters recovery, and the same TS2 complete its lock step and then its config
+step. Meanwhile the port's recovery TS2 give the partner its run, and it enters L0 for the first
+time. If the partner gets there before the port has seen 8 TS2 in a row, its first NOP takes the
+port back to the lock step, and the next TS1 takes the partner into a full recovery.
 
 Surprise link down
 ------------------
@@ -209,17 +214,31 @@ Surprise link down (ERROR_STATUS bit 10) is reported, and the link goes to detec
 these in L0 or recovery:
 
 * a received lane shows electrical idle, or loses lock (``valid`` low), for 4 consecutive cycles,
-* a good TS1 arrives with from_detect set, which means the partner has restarted from detect and
-  lost its sequence state,
+* a good training flit arrives with from_detect set after the partner has been seen in L0, which
+  means the partner has restarted from detect and lost its sequence state,
 * a good training flit (in L0 a TS1) arrives with disable or hot reset set, which means the
   partner is taking the link down,
 * recovery has not returned to L0 within RECOVERY_TIMEOUT cycles of entering it.
 
-A TS2 with from_detect is not a link down, because the partner's first config step sends them
-for up to a round trip after the port has entered L0, and a recovery can start in that time (for
-example after a burst of failing flits). A partner that restarts sends TS1 in polling before any
-TS2, so it is still seen. Recovery does not count TS2 with from_detect. If every TS1 of a
-restarted partner is lost, recovery runs into RECOVERY_TIMEOUT instead.
+The partner is seen in L0 from the first good payload or NOP flit that the port receives in L0
+or recovery, until the link goes back to detect. A register holds this. The partner's flits
+arrive in the order they were sent, so its first payload or NOP flit follows the last training
+flit of its first config step. Before that flit, from_detect carries no news, because the
+training flit can be the tail of the partner's first config step. That tail arrives for up to a
+round trip after the port has entered L0 and can overlap an early recovery (after a burst of
+failing flits, say) or the first rule of Ending the handshake. Training flits therefore count as
+usual until then: a TS1 starts recovery and TS2 count toward the runs. Afterwards a restarted
+partner is seen by its polling TS1, or by its config TS2 if all of those TS1 were lost.
+
+A partner that restarts before the port has received any payload or NOP flit from it is not a
+link down. Its TS1 start a recovery (or, in L0, its TS2 reach the first rule of Ending the
+handshake), and the link returns to L0. This loses nothing on the port's side. The port has
+taken no ack and accepted no flit from the partner, so its A and E still have their starting
+values, which is where the restarted partner's are too. After the recovery the port resends
+everything from A, and the partner takes these flits as new ones. A partner stuck in its first
+config step had received none of them, because flits are only taken in L0. Only a partner that
+reached L0 and then lost every flit it sent there can receive a request a second time, once
+before and once after its own reset.
 
 Surprise link down is uncorrectable by default, so the port is contained and the link goes on to
 disabled. With the error masked or made non-fatal the link retrains from detect and keeps its
@@ -235,9 +254,9 @@ powers the PHY off. From detect it goes straight to this last step. The link lea
 detect quiet when both ``contained`` and DISABLE_LINK are low. Containment ends with a port reset,
 which restarts the state machine in detect anyway.
 
-Leaving disabled by clearing DISABLE_LINK retrains from detect, and the partner's training flits
-carry from_detect, so the port must be reset (SOFT_RESET) while disabled before DISABLE_LINK is
-cleared.
+Leaving disabled by clearing DISABLE_LINK retrains from detect but keeps the replay and sequence
+state, which the partner will not match, so the port must be reset (SOFT_RESET) while disabled
+before DISABLE_LINK is cleared.
 
 Timeouts
 --------
