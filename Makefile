@@ -1,10 +1,12 @@
 # Ikaite-RC build and test targets
+# Set before the includes, whose rule targets expand it as they are read
+BUILD    ?= build
+
 include tools/flow.mk
 include tools/synth.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
-BUILD    ?= build
 JOBS     ?= $(shell nproc)
 ONLY     ?= .
 SEEDS    ?= 10
