@@ -50,16 +50,16 @@ at once (`make test`).
 | Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 87.6 to 88.3% on seeds 70, 71 and 9100 to 9105 | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'`, `make regress ONLY='^perf_host_writes_rt(8\|100)$' SEEDS=6 SEED_BASE=9100` |
 | Posted write payload share, host to link, both ports and directions busy | 49.5 to 49.7% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
 | Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host, both ports | 84.9 to 88.0% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
-| The same, host to link, one port at a time | 83.4 to 87.6% on seeds 72 and 9100 to 9105, 13 of 14 figures at 84% or more (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'`, `make regress ONLY='^perf_host_writes_rt8_noisy$' SEEDS=6 SEED_BASE=9100` |
+| The same, host to link, one port at a time | 84.3 to 87.8% on seeds 72 and 8000 to 8019, 83.4 and 83.9% on port 0 of seeds 9100 and 9310 (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'`, `make regress ONLY='^perf_host_writes_rt8_noisy$' SEEDS=20 SEED_BASE=8000` |
 | The same, host to link, both ports | 49.5 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
 | Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 30.5 to 49.4% in its three tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
 | Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'` |
 | Last outstanding response after containment | at most 485 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
-| The same with 32 reads and 512 beats outstanding on the port | 763 to 959 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
+| The same with 32 reads and 512 beats outstanding on the port | 763 to 1,020 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
 | Other port's throughput over 12,000 cycles from the containment, and from the release, relative to the 12,000 cycles before the error, contained port under a paced load | 98.8 to 100.8% and 99.1 to 100.9% in the error tests on their listed seeds, 98.6 to 100.8% and 99.1 to 100.8% on seeds 9101 to 9110 (with `+spread_window`), 99.7 to 101.7% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'`, `make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101` |
 | The same, two error-free windows of the other port before the error | 99.4 to 100.9% on seeds 9101 to 9110 (99.5 to 100.8% in the lite build), against 95.4 to 116.6% with random host requests on the contained port (five error tests on seeds 9101 to 9103) | | the same `make regress` with `+spread_window` added to `SIM_RUN` |
-| Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | passes, 100,013 to 101,792 payload flits per port and direction, 3.5 to 4 minutes a run | 100,000 flits | `make regress` (`uc1_long`, two seeds per build) |
+| Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | passes on 25 seeds per build, 100,067 to 120,949 payload flits per port and direction, 37 to 93 s a run | 100,000 flits | `make regress ONLY='^uc1_long$'` |
 | RTL line and branch coverage under Verilator, all passing runs of both builds | 98.7% (3,295 of 3,337) and 98.5% (1,834 of 1,861) | 90% | `make coverage` |
 | Test plan cover points | 30 hit by their bins, 8 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
 | `make ci` wall clock on a clean clone, 8 cores shared with a synthesis and a layout run | 27.5 minutes, of which coverage 7.5 | 30 minutes | `bash .ci/run` |
@@ -69,12 +69,12 @@ at once (`make test`).
 | Receive credit place invariant (posted and non-posted headers), TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
 | Tag ownership at 8 tags, transmit ordering table | no counterexample in 22 and 11 cycles | | `make formal` |
 | Replay protocol models, message, receive pipeline and transmit pipeline | no error, 833,445, 2,171 and 162,987 states, each in about a minute or less | under 5 minutes each | `make model` |
-| Full design, slow corner, worst setup slack after fan-out buffering | -122.7 ps (known issue), 160 failing endpoints of 225,260, all in the replay engines' hold buffer write address | no negative slack | `make synth` |
-| The same by the synthesis estimate with wires and clock tree | +13.9 ps, from the host slave's read decode to its response port | no negative slack | `make synth` |
-| Full design size | 846,680 cells, 256,857 um², 680 macros | | `make synth` |
+| Full design, slow corner, worst setup slack after fan-out buffering | +210.7 ps, no failing endpoint of 225,272 | no negative slack | `make synth` |
+| The same by the synthesis estimate with wires and clock tree | +8.3 ps, from the flit packer's region builder to the credit manager's transmit credit room | no negative slack | `make synth` |
+| Full design size | 844,183 cells, 256,742 um², 680 macros | | `make synth` |
 | Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, with 825 data output bits still unknown | every one known | `make gate-reset` |
-| Synthesized netlist, top-level test `traffic_host`, seed 21 | passes, 3.4 minutes and 3.3 GB | passes | `make gate-traffic` |
-| Layout sign-off of each of the twelve units at full size, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equivalent to its RTL; worst setup +203.9 ps and hold +5.0 ps (replay engine) | all pass | `make pnr-NAME` per unit |
+| Synthesized netlist, top-level test `traffic_host`, seed 21 | passes | passes | `make gate-traffic` |
+| Layout sign-off of each of the twelve units at full size, WC and BC corners, on earlier RTL (see known issues) | every net routed, no router violation, no negative setup or hold slack, routed netlist equivalent to its RTL; worst setup +203.9 ps and hold +5.0 ps (replay engine) | all pass | `make pnr-NAME` per unit |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
 misses its target fails the test. The synthesis and gate-level figures are for the RTL of this
@@ -132,22 +132,65 @@ until its fix lands.
 make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 ```
 
+### Results
+
+The full sweep ran every random test of both builds on seeds 8000 to 8019, 20 seeds per test and
+build (2,462 runs, `make regress SEEDS=20 SEED_BASE=8000`, uc1_long on its own). It ran on the
+revision before the host bridge, ordering queue, receive credit, replay receiver and link training
+changes of the table below, on a shared machine.
+
+| Family | Runs | Passed | Failed |
+| --- | --- | --- | --- |
+| Unit testbenches | 160 | 160 | 0 |
+| Basic traffic, plain, noisy and far | 420 | 414 | 6 |
+| Random start state | 60 | 57 | 3 |
+| Traffic, error, knob, replay, FEC, recovery, reset, review and coverage tests | 1,520 | 1,520 | 0 |
+| Use case 1, with `uc1_long` on seed 8000 | 42 | 42 | 0 |
+| Performance | 260 | 126 | 134, each only a listed figure miss |
+
+| Failure | Cause | Now |
+| --- | --- | --- |
+| Four `_far` tests, seed 8001 | A burst started recovery while the partner's first-config TS2, which carry from_detect, still arrived, and the chapter made that a surprise link down | Link training takes from_detect as a restart only after the partner was seen in L0; passes, and on seeds 8201 to 8210 in both builds |
+| `host_read_noisy` lite, seed 8011 | The partner stayed in its first config step; the recovery of the TS2 tail rule ended in surprise link down | Same fix; passes |
+| `link_up`, `host_read`, `dma_write` from a random start, seed 8013 | The PHY model sampled the transmit pins at the first clock edge, before the design's own reset had taken effect | Testbench fixed; passes |
+| `model_loopback` lite, seed 8017 | The link partner model lacked both rules of "Ending the handshake" | See known issues |
+| `uc1_long` default, seed 8110 | The scoreboard counted a write still queued in the requester as ahead of an IDO read | Testbench fixed; passes |
+| `perf_host_writes_rt8_noisy`, 14 of 20 seeds | One idle cycle per TLP in the ordering queues (79.0 to 85.3%) | Headers now go with the final beat; 84.3 to 87.8% on the same 20 seeds |
+
+`uc1_long` passed on 25 seeds per build (8000 and 8101 to 8124, one run fixed as above), with
+100,461 to 103,019 flits a run from the partner to the port and 115,321 to 120,949 from the port
+in the default build, and 100,067 to 104,778 and 103,080 to 111,263 in the lite build, 37 to 93 s a
+run (`make regress ONLY='^uc1_long$'`).
+
+Each change made after the sweep was run on new seeds of the tests it touches before it was
+merged, and the merged revision ran every random test of both builds on seeds 8500 and 8501 (300
+runs, `make regress SEEDS=2 SEED_BASE=8500`, uc1_long left out): 288 passed, and the 12 failures
+are the six listed performance tests at their known figures.
+
+| Change | New seeds run | Result |
+| --- | --- | --- |
+| Host bridge: availability sampled at the handshake, B in turn by port, requester ID taken in the grant cycle | `reset_soft` 7100 to 7109, both builds; host, traffic, containment, reset and recovery tests on 7200 to 7202 and 7300 and 7301 | 215 of 215 passed |
+| Ordering queues: next header with the final beat | host-to-link performance tests on 9100 to 9105; containment, traffic, recovery and `uc1_noisy_traffic` on 9101 to 9103; `reset_presetn` 9100 to 9109 | all passed but `perf_host_writes_rt8_noisy` 9100 (known issue) |
+| Receive credits counted at the checker's input, tag flush of any length | receive path and tag tracker units, error, review, traffic and DMA tests on 7100 to 7102 | 121 of 123 passed, the two failures being the old rate check, since replaced |
+| Replay receiver write address | replay, FEC, recovery, `uc1_noisy_traffic` and performance tests on 9310 and 9311 | all passed but listed performance figures and `perf_host_writes_rt8_noisy` 9310 (known issue) |
+| Link training from_detect rule | the four `_far` tests on 8201 to 8210 in both builds; recovery, link, `uc1_noisy_traffic` and replay tests on 8301 to 8303 | 173 of 173 passed |
+| Containment rate windows and paced load (testbench) | every error test on 9101 to 9113, the review containment tests on 9101 to 9110 | all passed |
+| Replay transmit directed tests T1 and T2 (testbench) | replay unit tests on 8100 to 8109 in both builds; replay, FEC, recovery and `uc1_noisy_traffic` on 8100 to 8102 | all passed |
+
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
-| Host-to-link payload share of one port with errors misses 84% on one seed | The ordering queues now hand the next header over with the final beat of the TLP before it, so 512-byte writes leave without an idle cycle, and the share without errors rose to 87.6 to 88.3% (85.5 to 86.0% before). With errors, port 0 of seed 9100 measured 83.4%. In that window 314 of 5,000 flits carried no new payload with 66 uncorrectable, where seed 9103 lost 98 with 41, and where the extra flits go after an uncorrectable flit has not been traced. `perf_host_writes_rt8_noisy` stays listed as a known issue, with seed 9100 added. |
-| A host read split across `presetn` can wait for the completion timeout | The host bridge builds an MRd header with the requester ID of a cycle before its tag grant, while the tag tracker keeps the ID of the grant cycle, as the Completion handling chapter asks. When `presetn` returns REQUESTER_ID to zero between the two, the completion carries the old ID and is dropped as foreign. `reset_presetn` seed 3002 shows it in the simulator since the ordering queues hand headers over back to back, and showed the same missing response under Verilator before. It is listed as a known issue until the bridge takes the ID in the grant cycle. |
+| Host-to-link payload share of one port with errors misses 84% on some channel draws | Port 0 of seeds 9100 and 9310 measures 83.4 and 83.9%. On seed 9100 its 314 slots without new payload over 5,000 flits are 62 selective resends, 138 go-back resends after three lost resends, 77 slots in two recoveries started by bursts, and 37 NOPs. A lost resend means a flit NAKed twice, which the requirements answer with go-back-N, and each such go-back costs about 46 slots at the 32-flit hold buffer. The replay engine spends no slot the Replay chapter lets it save. Both seeds are listed as known issues. |
 | The other port's rate is not measured while an error is still undetected | The containment tests compare port 1's rate before the error with its rate from the containment and from the release. The cycles between the injection and the containment, up to the completion timeout or the starvation timer, lie in no window, except in `err_silent_partner`, whose window runs 74,000 cycles from the injection and so holds the admission timeout. To keep the windows comparable, port 0 carries a paced load of 512-byte requests instead of random traffic while they run. |
-| B responses are merged over five queues, not by port | R is merged in turn by port, so a contained port's flush cannot take more than its share. B still rotates over five queues, so a contained port's SLVERR writes can take more than half of B for a while. No test has shown a rate miss from it. |
-| `make pnr` has not been run as one command | Each of the twelve units passes layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`). Ten of them were laid out on the RTL before the last containment and replay transmitter fixes, which touch the ordering queues (laid out again since), the host bridge's R merge and the replay transmitter. No routed netlist has been simulated from X. |
-| The hold buffer write address misses the clock after fan-out buffering | In `make synth` on this revision the path from the replay receiver's expected sequence through its window compare to the write address pins of the hold buffer's 16 tiles has -122.7 ps on port 0 and -79.2 ps on port 1, 80 failing endpoints each. Two gates of the path drive the tiles' address pins with 573 and 439 ps. The replay engine's RTL is the same as in the run that gave +160.5 ps, which had no failing endpoint, and the cause of the difference has not been found. The receive checker, credit manager and tag tracker have at least +437.4 ps in the same run. |
-| Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.5 ns in `make synth` (2,987 pins over the 250 ps limit, 678 of them macro pins). The tag tracker's state table address has a slew of 1.7 ns. |
-| A host write accepted right after a soft reset can be answered OKAY | The bridge decides a write's target when the write reaches the head of its admission queue, not at its AW handshake. In `reset_soft` on seeds 7002, 7004 and 7008 (both builds) the write presented in the first cycle after release waits behind writes to port 1, is admitted after port 0 has trained, and is sent with an OKAY B, while the read presented with it gets SLVERR. The Host AXI4 slave chapter asks for SLVERR when the port is not available at admission, so either the admission point has to be defined at AW or the bridge has to decide there. The six runs are listed as known issues. |
-| A run fails only under Verilator | `make coverage` draws its own random stimulus. There `err_cpl_timeout` seed 47 once measured port 1 at 91.8% of its rate, because port 0's random writes took more of the shared W channel after the error. With port 0 paced, the same Verilator run measures 100.5% and passes (`dv/coverage/run_coverage.py`, the script of `make coverage`, on a list of this one run). `reset_presetn` seed 3002 leaves a port 1 read open: its MRd was built with REQUESTER_ID 0x0011 in the cycle before presetn and granted in the cycle after, when the tag tracker took 0x0000, so the completion is dropped as unexpected and the read waits for the 50 ms completion timeout. `reset_presetn_held_grant` holds an MRd at its grant across presetn and fails the same way in the simulator. The two are listed as known issues until the bridge takes the ID in the grant cycle. |
+| Unit layouts predate this revision | Each of the twelve units passed layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`), but on earlier RTL. This revision changes the host bridge, the transmit streamer and arbiter, the receive checker, credit manager and tag state pipeline, the replay receiver and link training, and none of these was laid out again. `make pnr` has not been run as one command, and no routed netlist has been simulated from X. |
+| Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.48 ns in `make synth` (2,883 pins over the 250 ps limit, 292 of them macro pins). |
+| The timing of the hold buffer's write enable rests on buffering | The write address now comes from a register, but the write enable still passes through the replay receiver's window compare to 16 tile pins (+1,141 ps in the run that measured it). An earlier state of this revision showed that a change elsewhere can move such a path by hundreds of picoseconds in `make synth`. |
+| A partner that restarts before the port has seen it in L0 gets a recovery, not a link down | The port takes from_detect as a restart only after the first good payload or NOP flit from the partner (Link training and recovery, section Surprise link down). Before that, its replay state is still at its starting values and matches the restarted partner, so nothing is lost, but a partner that lost every flit it sent in L0 can receive a request twice. |
 | One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles, and pdr did not close them. The credit proof covers header credits only; the posted queue's own assertion checks data credits in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
 | The transmit pipeline model keeps no flit in flight | It hands each flit and each control flit to the other side in the cycle it is made, and leaves out recovery and the ack timer's count (Replay chapter, section Model checking). A variant with late acks and NAKs passed in 689 s, over the five-minute limit, so it is not in `make model`. Its two counterexamples (T1, T2) are directed tests of the replay unit testbench (Replay chapter, section Directed tests). |
-| Few seeds per test | CI runs most tests on one or two fixed seeds. `make regress` has run the containment, recovery, use case 1 and traffic tests (34 tests and builds) on 6 or 7 new seeds each (5000 to 5006), the containment, reset, recovery, traffic and review tests (41 tests and builds) on 10 more (7000 to 7009, 404 of 410 runs passed, the six failures being the soft reset case above), the replay, FEC, recovery, use case 1 and link tests on 10 new seeds each, the replay, FEC, recovery and `uc1_noisy_traffic` tests (28 tests and builds) on 3 more (8100 to 8102, all 84 runs passed), and every other random test on one new seed, on a shared machine. The 20 seeds per test that the seed regression aims at were not reached. |
+| The full seed sweep predates this revision's fixes | The 20-seed sweep below ran on the revision before them. Each fix was then run on new seeds of the tests it touches (table below), and the merged revision ran every random test on two more seeds (8500 and 8501), but not again on 20. |
+| The test plan has no row for the B turn rule | B is now merged in turn by port, like R. An assertion in the host bridge bounds each owner's wait, and no test measures the B share. |
