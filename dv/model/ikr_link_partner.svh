@@ -40,6 +40,7 @@ class ikr_link_partner;
   ikr_partner_state_e state = PartnerDetect;
   localparam int unsigned TsRun = 8;
   localparam int unsigned Ts2Sent = 16;
+  localparam int unsigned L0Ts2Limit = 128;
   int unsigned ts_run;  // consecutive counted TS1 or TS2
   int unsigned ts2_run;  // consecutive counted TS2
   bit ts2_reached;
@@ -51,6 +52,9 @@ class ikr_link_partner;
   ikr_credit_t expected_credit[ClassCount];
   bit design_transmitting;
   bit trained_once;
+  bit partner_seen_in_l0;  // good payload or NOP flit since the first L0 entry from detect
+  int unsigned l0_ts2_count;  // good TS2 in L0 before the partner's first payload or NOP flit
+  bit l0_flit_seen;
   ikr_training_set_t design_training;
   int unsigned l0_entries;
   int unsigned recovery_entries;
@@ -387,6 +391,7 @@ class ikr_link_partner;
       return;
     end
     break_runs();
+    if (control.flit_type inside {FlitPayload, FlitNop}) partner_in_l0();
     if (state != PartnerL0) return;
     if (control.flit_type == FlitReserved) begin
       error("reserved flit type");
@@ -444,14 +449,25 @@ class ikr_link_partner;
     ikr_training_set_t set;
     bit [8*TrainingBytes-1:0] value;
     bit counted;
+    bit restarted;
     for (int i = 0; i < TrainingBytes; i++) value = {value[8*TrainingBytes-9:0], flit[i]};
     set = ikr_training_set_t'(value[8*TrainingBytes-1:4]);
     check_training(flit, set);
 
-    // A TS2 in L0 is the tail of the other side's own training
-    if (state == PartnerL0 && set.kind == TrainingTs2) return;
+    // From detect means nothing until the partner has been seen in L0, and a restart after that
+    restarted = partner_seen_in_l0 && set.control.from_detect &&
+        state inside {PartnerL0, PartnerRecoveryLock, PartnerRecoveryConfig};
 
-    // Disable takes the link down; from detect in L0 means the design lost its sequence state
+    // A TS2 in L0 is normally the tail of the other side's training. After 128 of them before its
+    // first payload or NOP flit the other side is taken to be stuck in its config step, and the
+    // TS2 acts as a TS1.
+    if (state == PartnerL0 && set.kind == TrainingTs2 && !restarted) begin
+      if (l0_flit_seen) return;
+      l0_ts2_count++;
+      if (l0_ts2_count < L0Ts2Limit) return;
+    end
+
+    // Disable or a restart from detect takes the link down
     if (set.control.disable_link) begin
       disabled_seen++;
       if (state != PartnerPolling) begin
@@ -460,7 +476,7 @@ class ikr_link_partner;
       end
       return;
     end
-    if (state inside {PartnerL0, PartnerRecoveryLock, PartnerRecoveryConfig} && set.control.from_detect) begin
+    if (restarted) begin
       link_lost();
       state = PartnerPolling;
     end
@@ -535,6 +551,18 @@ class ikr_link_partner;
       error($sformatf("training flit link control %012h", control));
   endfunction
 
+  // A good payload or NOP flit: the other side is in L0
+  function void partner_in_l0();
+    if (trained_once) partner_seen_in_l0 = 1;
+    if (state == PartnerL0) l0_flit_seen = 1;
+
+    // Back to the lock step without a new recovery, so the TS1 take the other side into recovery
+    if (state == PartnerRecoveryConfig && !ts2_reached) begin
+      state = PartnerRecoveryLock;
+      reset_training();
+    end
+  endfunction
+
   function void start_recovery();
     recovery_entries++;
     state = PartnerRecoveryLock;
@@ -547,6 +575,8 @@ class ikr_link_partner;
     state = PartnerL0;
     l0_entries++;
     trained_once = 1;
+    l0_ts2_count = 0;
+    l0_flit_seen = 0;
     replay_tx.ack_progress = now;
     if (from_detect) begin
       design_initial[ClassPosted] = design_training.posted;
@@ -648,6 +678,7 @@ class ikr_link_partner;
   // Back to detect: sequence, replay and stream state start again
   function void link_lost();
     trained_once = 0;
+    partner_seen_in_l0 = 0;
     reset_link();
     if (design_transmitting) state = PartnerPolling;
   endfunction
