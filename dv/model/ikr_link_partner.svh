@@ -52,7 +52,7 @@ class ikr_link_partner;
   ikr_credit_t expected_credit[ClassCount];
   bit design_transmitting;
   bit trained_once;
-  bit partner_seen_in_l0;  // good payload or NOP flit since the first L0 entry from detect
+  bit partner_seen_in_l0;  // good payload or NOP flit in L0 or recovery since detect
   int unsigned l0_ts2_count;  // good TS2 in L0 before the partner's first payload or NOP flit
   bit l0_flit_seen;
   ikr_training_set_t design_training;
@@ -553,7 +553,8 @@ class ikr_link_partner;
 
   // A good payload or NOP flit: the other side is in L0
   function void partner_in_l0();
-    if (trained_once) partner_seen_in_l0 = 1;
+    if (state inside {PartnerL0, PartnerRecoveryLock, PartnerRecoveryConfig})
+      partner_seen_in_l0 = 1;
     if (state == PartnerL0) l0_flit_seen = 1;
 
     // Back to the lock step without a new recovery, so the TS1 take the other side into recovery
