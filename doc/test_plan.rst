@@ -609,8 +609,8 @@ alone runs as ``make test ONLY=NAME``.
      - 49.5 to 49.7%
      - 85%
    * - Transmit payload share, 8 and 100 flits, one port at a time
-     - 85.5 to 86.0%
-     - 85.6 to 85.9%
+     - 88.2 to 88.3%
+     - 87.8 to 88.2%
      - 85%
    * - Receive payload share, 8 flits, one flit in 100 uncorrectable
      - 84.9 to 87.3%
@@ -622,9 +622,9 @@ alone runs as ``make test ONLY=NAME``.
      - 49.7%
      - 84%
    * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, one port at a time (known
-       issue)
-     - 82.0 to 85.5%
-     - 82.8 to 84.4%
+       issue on seeds 9100 and 9310)
+     - 83.4 to 87.8%
+     - 84.3 to 87.6%
      - 84%
    * - Receive payload share, 100 flits, one flit in 100 uncorrectable (known issue)
      - 39.7%

@@ -153,7 +153,7 @@ changes of the table below, on a shared machine.
 | Four `_far` tests, seed 8001 | A burst started recovery while the partner's first-config TS2, which carry from_detect, still arrived, and the chapter made that a surprise link down | Link training takes from_detect as a restart only after the partner was seen in L0; passes, and on seeds 8201 to 8210 in both builds |
 | `host_read_noisy` lite, seed 8011 | The partner stayed in its first config step; the recovery of the TS2 tail rule ended in surprise link down | Same fix; passes |
 | `link_up`, `host_read`, `dma_write` from a random start, seed 8013 | The PHY model sampled the transmit pins at the first clock edge, before the design's own reset had taken effect | Testbench fixed; passes |
-| `model_loopback` lite, seed 8017 | The link partner model lacked both rules of "Ending the handshake" | See known issues |
+| `model_loopback` lite, seed 8017 | The link partner model lacked both rules of "Ending the handshake" | Model fixed, with the from_detect rule of the link chapter; passes, and on seeds 9400 to 9419 in both builds |
 | `uc1_long` default, seed 8110 | The scoreboard counted a write still queued in the requester as ahead of an IDO read | Testbench fixed; passes |
 | `perf_host_writes_rt8_noisy`, 14 of 20 seeds | One idle cycle per TLP in the ordering queues (79.0 to 85.3%) | Headers now go with the final beat; 84.3 to 87.8% on the same 20 seeds |
 
@@ -175,6 +175,7 @@ are the six listed performance tests at their known figures.
 | Replay receiver write address | replay, FEC, recovery, `uc1_noisy_traffic` and performance tests on 9310 and 9311 | all passed but listed performance figures and `perf_host_writes_rt8_noisy` 9310 (known issue) |
 | Link training from_detect rule | the four `_far` tests on 8201 to 8210 in both builds; recovery, link, `uc1_noisy_traffic` and replay tests on 8301 to 8303 | 173 of 173 passed |
 | Containment rate windows and paced load (testbench) | every error test on 9101 to 9113, the review containment tests on 9101 to 9110 | all passed |
+| Link partner model: both rules of ending the handshake and the from_detect rule (testbench) | `model_loopback` on 9400 to 9419 in both builds; link, noisy, `_far`, recovery and `uc1_noisy_traffic` tests on 9400 to 9403 in both builds | 120 of 120 passed |
 | Replay transmit directed tests T1 and T2 (testbench) | replay unit tests on 8100 to 8109 in both builds; replay, FEC, recovery and `uc1_noisy_traffic` on 8100 to 8102 | all passed |
 
 ## Known issues
