@@ -25,7 +25,7 @@ at once (`make test`).
 
 - Host MMIO writes split at the maximum payload size, at 4 KB and wherever the write strobes leave a
   gap, configuration reads and writes, host reads split at the maximum read request size with up to
-  64 outstanding and 256 tags per port, R in issue order per port and B in per-ID order.
+  64 outstanding and 256 tags per port, R in issue order per port and B in per-ID order, both merged in turn by port.
 - Partner DMA writes, reads with completion assembly, and MSIs that wait for earlier writes, with a
   write-fence mode for fabrics that do not order same-ID writes.
 - The ordering table with relaxed and ID-based ordering, in both directions.
@@ -34,7 +34,7 @@ at once (`make test`).
 - Selective replay with the 32-flit hold buffer, falling back to go-back-N, and the ack and NAK
   timers. The replay protocol is model-checked (`make model`) and its sequence and ack logic and
   resend bounds are proved at 3-bit sequence numbers (`make formal`).
-- Credits per class with overflow detection and a starvation timer that also covers a full replay
+- Credits per class with overflow detection as TLPs arrive and a starvation timer that also covers a full replay
   window.
 - Link training, recovery after a programmable run of uncorrectable flits, disable and surprise link
   down, including a partner that retrains from detect during recovery.
@@ -50,7 +50,7 @@ at once (`make test`).
 | Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 87.6 to 88.3% on seeds 70, 71 and 9100 to 9105 | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'`, `make regress ONLY='^perf_host_writes_rt(8\|100)$' SEEDS=6 SEED_BASE=9100` |
 | Posted write payload share, host to link, both ports and directions busy | 49.5 to 49.7% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
 | Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host, both ports | 84.9 to 88.0% | 84% | `make test ONLY='^perf_writes_rt8_noisy$'` |
-| The same, host to link, one port at a time | 84.3 to 87.8% on seeds 72 and 8000 to 8019, 83.4 and 83.9% on port 0 of seeds 9100 and 9310 (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'`, `make regress ONLY='^perf_host_writes_rt8_noisy$' SEEDS=20 SEED_BASE=8000` |
+| The same, host to link, one port at a time | 84.3 to 87.8% on seeds 72 and 8000 to 8019, 83.4 and 83.9% on port 0 of seeds 9100 and 9310, and 81.9% on port 0 of seed 72 under Verilator's own stimulus in `make coverage` (known issue) | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'`, `make regress ONLY='^perf_host_writes_rt8_noisy$' SEEDS=20 SEED_BASE=8000` |
 | The same, host to link, both ports | 49.5 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
 | Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 30.5 to 49.4% in its three tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
@@ -184,7 +184,7 @@ are the six listed performance tests at their known figures.
 | --- | --- |
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12). The tests that measure it are listed as known issues. |
-| Host-to-link payload share of one port with errors misses 84% on some channel draws | Port 0 of seeds 9100 and 9310 measures 83.4 and 83.9%. On seed 9100 its 314 slots without new payload over 5,000 flits are 62 selective resends, 138 go-back resends after three lost resends, 77 slots in two recoveries started by bursts, and 37 NOPs. A lost resend means a flit NAKed twice, which the requirements answer with go-back-N, and each such go-back costs about 46 slots at the 32-flit hold buffer. The replay engine spends no slot the Replay chapter lets it save. Both seeds are listed as known issues. |
+| Host-to-link payload share of one port with errors misses 84% on some channel draws | Port 0 of seeds 9100 and 9310 measures 83.4 and 83.9%. On seed 9100 its 314 slots without new payload over 5,000 flits are 62 selective resends, 138 go-back resends after three lost resends, 77 slots in two recoveries started by bursts, and 37 NOPs. A lost resend means a flit NAKed twice, which the requirements answer with go-back-N, and each such go-back costs about 46 slots at the 32-flit hold buffer. The replay engine spends no slot the Replay chapter lets it save. Both seeds are listed as known issues, and so is seed 72 under Verilator, whose own stimulus gives port 0 81.9% there. |
 | The other port's rate is not measured while an error is still undetected | The containment tests compare port 1's rate before the error with its rate from the containment and from the release. The cycles between the injection and the containment, up to the completion timeout or the starvation timer, lie in no window, except in `err_silent_partner`, whose window runs 74,000 cycles from the injection and so holds the admission timeout. To keep the windows comparable, port 0 carries a paced load of 512-byte requests instead of random traffic while they run. |
 | Unit layouts predate this revision | Each of the twelve units passed layout sign-off at full size by its own `make pnr-NAME` target (see `syn/README.rst`), but on earlier RTL. This revision changes the host bridge, the transmit streamer and arbiter, the receive checker, credit manager and tag state pipeline, the replay receiver and link training, and none of these was laid out again. `make pnr` has not been run as one command, and no routed netlist has been simulated from X. |
 | Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew of up to 2.48 ns in `make synth` (2,883 pins over the 250 ps limit, 292 of them macro pins). |
