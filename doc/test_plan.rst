@@ -487,13 +487,13 @@ that file takes the copy committed in ``dv/coverage/run_times.txt``, which was w
 reach, and ``dv/coverage/run_coverage.py --report-only`` reports the last run again.
 
 The last full run of ``make coverage`` was the coverage step of ``make ci`` on a clean clone, with
-eight jobs on a machine that also ran a synthesis and a layout. It built both top levels and the
-ten unit testbenches, ran the 161 listed runs that were not known issues, and took 446 s of wall
-clock. Two runs failed under Verilator's own stimulus and are now listed as known issues
-(``err_cpl_timeout`` seed 47, whose port 1 rate came to 91.8% after the error, and
-``reset_presetn`` seed 3002, which left one host response missing), and the use case 1 cover
-point missed its two MSI bins with RO and IDO, which no CI test sends and which are now waived in
-``dv/coverage/exclusions.txt``. Its figures over the 159 passing runs:
+eight jobs on an otherwise idle machine. It built both top levels and the ten unit testbenches,
+ran the 205 listed runs that were not known issues, and took 422 s of wall clock. The run before
+it failed on one run, ``perf_host_writes_rt8_noisy`` seed 72, whose port 0 share came to 81.9%
+under Verilator's own stimulus (87.2% in the simulator), and which is now listed as a known issue.
+``err_cpl_timeout`` seed 47 and ``reset_presetn`` seed 3002, which failed there before, now pass.
+The use case 1 cover point misses its two MSI bins with RO and IDO, which no CI test sends and
+which are waived in ``dv/coverage/exclusions.txt``. Its figures over the 205 passing runs:
 
 .. list-table:: Coverage, ``make coverage``
    :header-rows: 1
@@ -503,16 +503,16 @@ point missed its two MSI bins with RO and IDO, which no CI test sends and which 
      - Result
      - Target
    * - RTL lines
-     - 3,295 of 3,337 (98.7%)
+     - 3,356 of 3,397 (98.8%)
      - 90%
    * - RTL branches
-     - 1,834 of 1,861 (98.5%)
+     - 1,870 of 1,894 (98.7%)
      - 90%
    * - Test plan cover points
-     - 30 hit by their bins, 8 without a bin whose tests passed, 1 with two bins waived
+     - 31 hit by their bins, 8 without a bin whose tests passed, 1 with two bins waived
      - all
    * - Covergroup bins
-     - 160 of 177 hit
+     - 168 of 177 hit
      - reported only
    * - Wall clock, eight jobs
      - 446 s
@@ -587,7 +587,7 @@ Results
 -------
 
 The last run of ``make ci`` on a clean clone, as CI runs it, passed every listed test, unit and
-top level, in both builds and from a random start state (161 passed, the seven listed performance
+top level, in both builds and from a random start state (206 passed, the eight listed performance
 misses failing as listed). The figures below come from the performance, error and review
 containment tests on their listed seeds and, for the tests that pass, two to four more. Each test
 alone runs as ``make test ONLY=NAME``.

@@ -60,9 +60,9 @@ at once (`make test`).
 | Other port's throughput over 12,000 cycles from the containment, and from the release, relative to the 12,000 cycles before the error, contained port under a paced load | 98.8 to 100.8% and 99.1 to 100.9% in the error tests on their listed seeds, 98.6 to 100.8% and 99.1 to 100.8% on seeds 9101 to 9110 (with `+spread_window`), 99.7 to 101.7% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'`, `make regress ONLY='^err_' REGRESS_BUILDS='^default$' SEEDS=10 SEED_BASE=9101` |
 | The same, two error-free windows of the other port before the error | 99.4 to 100.9% on seeds 9101 to 9110 (99.5 to 100.8% in the lite build), against 95.4 to 116.6% with random host requests on the contained port (five error tests on seeds 9101 to 9103) | | the same `make regress` with `+spread_window` added to `SIM_RUN` |
 | Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | passes on 25 seeds per build, 100,067 to 120,949 payload flits per port and direction, 37 to 93 s a run | 100,000 flits | `make regress ONLY='^uc1_long$'` |
-| RTL line and branch coverage under Verilator, all passing runs of both builds | 98.7% (3,295 of 3,337) and 98.5% (1,834 of 1,861) | 90% | `make coverage` |
-| Test plan cover points | 30 hit by their bins, 8 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
-| `make ci` wall clock on a clean clone, 8 cores shared with a synthesis and a layout run | 27.5 minutes, of which coverage 7.5 | 30 minutes | `bash .ci/run` |
+| RTL line and branch coverage under Verilator, all passing runs of both builds | 98.8% (3,356 of 3,397) and 98.7% (1,870 of 1,894) over 205 runs | 90% | `make coverage` |
+| Test plan cover points | 31 hit by their bins, 8 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
+| `make ci` wall clock on a clean clone, 8 cores, nothing else running | 24.1 minutes, of which coverage 7.0 | 30 minutes | `bash .ci/run` |
 | Mutants killed, of 32 | 30, one proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
 | Ack timer resend bound | no counterexample in 36 cycles | | `make formal` |
