@@ -47,10 +47,12 @@ synth: tools-check-synth synth-files
 	@cat $(BUILD)/synth/ikr_top/watched.rpt $(BUILD)/synth/ikr_top/units.rpt $(BUILD)/synth/ikr_top/size.rpt
 
 # Place and route of each unit under the stock flow, then equivalence of the routed netlist
-# make pnr runs every unit of syn/units.mk in turn and fails if any misses; make pnr-NAME runs
-# one unit (NAME without the ikr_ prefix). The port clocks of the constraints follow the clock
+# make pnr runs every unit of syn/units.mk, PNR_JOBS at a time, and fails if any misses; make
+# pnr-NAME runs one unit (NAME without the ikr_ prefix). The port clocks of the constraints follow the clock
 # tree from the floorplan hook on, in the mode of each corner that syn/ikr_scenes.tcl makes.
 include syn/units.mk
+
+PNR_JOBS ?= 3
 
 PNR_FLOW = POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(1)/orfs OPENROAD_EXE=$$(command -v $(ROUTER)) \
@@ -60,10 +62,9 @@ pnr_params = $(if $(filter $(1),$(IKR_REDUCED_UNITS)),Cfg=$(IKR_REDUCED_CFG))
 .PHONY: pnr
 
 pnr: tools-check-pnr synth-files
-	@failed=; for unit in $(IKR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$${unit#ikr_} || failed="$$failed $$unit"; done; \
-	python3 syn/ikr_pnr_check.py $(IKR_UNITS:%=$(abspath $(BUILD))/pnr/%/signoff.rpt); \
-	test -z "$$failed" || { echo "layout failed:$$failed"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(IKR_UNITS:ikr_%=pnr-%); \
+	status=$$?; python3 syn/ikr_pnr_check.py $(IKR_UNITS:%=$(abspath $(BUILD))/pnr/%/signoff.rpt) \
+	  && test $$status -eq 0
 
 pnr-%: UNIT = ikr_$*
 pnr-%: DIR = $(abspath $(BUILD))/pnr/ikr_$*
