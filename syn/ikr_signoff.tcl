@@ -19,6 +19,13 @@ foreach corner {WC BC} {
   }
   report_checks -scenes $corner -path_delay min_max -group_path_count 5 \
     > $::env(REPORTS_DIR)/ikr_paths_$corner.rpt
+
+  # Design rule violations after layout repair
+  puts $report "slew_violations $corner [sta::max_slew_violation_count]"
+  puts $report "capacitance_violations $corner [sta::max_capacitance_violation_count]"
+  puts $report "fanout_violations $corner [sta::max_fanout_violation_count]"
+  report_check_types -scenes $corner -max_slew -max_capacitance -max_fanout -violators \
+    > $::env(REPORTS_DIR)/ikr_rules_$corner.rpt
 }
 
 # Unrouted nets
