@@ -54,7 +54,8 @@ include syn/units.mk
 
 PNR_JOBS ?= 3
 
-PNR_FLOW = POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl $(MAKE) -f $(FLOW_HOME)/Makefile \
+# The flow's own make runs without our flags, because its rules are not safe under -j or -k
+PNR_FLOW = MAKEFLAGS= POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(1)/orfs OPENROAD_EXE=$$(command -v $(ROUTER)) \
   NUM_CORES=$(JOBS) IKR_BLOCK=$(2) IKR_NETLIST=$(1)/synth/$(2).v IKR_SYN_DIR=$(CURDIR)/syn
 pnr_params = $(if $(filter $(1),$(IKR_REDUCED_UNITS)),Cfg=$(IKR_REDUCED_CFG))
