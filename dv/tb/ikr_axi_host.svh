@@ -30,6 +30,8 @@ class ikr_axi_host;
   int unsigned r_beat[int];
   int unsigned outstanding;
   int unsigned ready_rate = 1000;  // B and R ready, per 1,000 cycles
+  bit b_hold;  // B ready low while set
+  bit r_hold;
   int unsigned protocol_errors;
   longint unsigned cycle;
 
@@ -105,6 +107,8 @@ class ikr_axi_host;
     ikr_axi_resp_t resp;
     ikr_axi_transfer transfer;
     int id;
+    bit b_open;
+    bit r_open;
     cycle++;
     req  = vif.req;
     resp = vif.resp;
@@ -172,8 +176,11 @@ class ikr_axi_host;
     if (w_queue.size() != 0) vif.req.w <= data_beat(w_queue[0], w_beat);
     vif.req.ar_valid <= ar_queue.size() != 0;
     if (ar_queue.size() != 0) vif.req.ar <= address_beat(ar_queue[0]);
-    vif.req.b_ready <= $urandom_range(999) < ready_rate;
-    vif.req.r_ready <= $urandom_range(999) < ready_rate;
+    // Draw both every cycle, so that a hold leaves the host's random stream as it was
+    b_open = $urandom_range(999) < ready_rate;
+    r_open = $urandom_range(999) < ready_rate;
+    vif.req.b_ready <= b_open && !b_hold;
+    vif.req.r_ready <= r_open && !r_hold;
   endfunction
 
   task run();

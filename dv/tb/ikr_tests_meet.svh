@@ -2009,6 +2009,248 @@ class ikr_tests_meet extends ikr_tests_long;
   endtask
 
   // ---------------------------------------------------------------------------
+  // B turns between ports
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TurnBursts = 60;
+  localparam int unsigned TurnBurstMax = 32;  // writes per port and burst
+  localparam int unsigned TurnPauseMax = 500;
+  localparam int unsigned TurnWindow = 100;  // host requests outstanding
+  localparam int unsigned TurnWriteBytes = 192;
+  localparam int unsigned TurnBound = 1;  // B of the other port while one waits
+  localparam int unsigned HoldMin = 20;
+  localparam int unsigned HoldMax = 400;
+  localparam int unsigned OpenMax = 200;
+  localparam int unsigned ContendedMinimum = 200;
+
+  bit ready_holds_on;
+  bit turns_running;
+  bit turns_on;
+  longint unsigned turn_cycle;
+  ikr_host_request turn_queue[PortCount][$];  // posted writes without B, in AW order
+  int unsigned turn_mwr_base[PortCount];
+  int unsigned turn_received_from[PortCount];
+  int unsigned turn_mwr_seen[PortCount];
+  longint unsigned turn_ready_since[PortCount];
+  int unsigned turn_passed[PortCount];
+  int unsigned turn_passed_most[PortCount];
+  int unsigned turn_given[PortCount];
+  int unsigned turn_contended[PortCount];
+  int unsigned turn_stretch[PortCount];
+  int unsigned turn_stretches;
+  longint unsigned turn_waited[PortCount];
+  bit [2:0] turn_state;
+  longint unsigned turn_state_since;
+  int unsigned turn_errors;
+
+  // B or R ready held low for random stretches, open at the host's rate between them
+  task hold_ready(bit b_channel);
+    while (ready_holds_on) begin
+      if (b_channel) env.host.b_hold = 1;
+      else env.host.r_hold = 1;
+      env.wait_cycles($urandom_range(HoldMax, HoldMin));
+      if (b_channel) env.host.b_hold = 0;
+      else env.host.r_hold = 0;
+      env.wait_cycles($urandom_range(OpenMax, 1));
+    end
+  endtask
+
+  function void turn_error(string what);
+    turn_errors++;
+    error(what);
+  endfunction
+
+  function string ports_named(bit [1:0] ports);
+    if (ports == 2'b11) return "ports 0 and 1";
+    return ports[0] ? "port 0" : "port 1";
+  endfunction
+
+  // One line per run of cycles in which a B was free to leave and not given
+  function void log_turn_state(bit [2:0] state);
+    if (state == turn_state) return;
+    if (turn_state[1:0] != 0)
+      $display("B wait: cycles %0d to %0d, %s waiting%s", turn_state_since, turn_cycle - 1,
+               ports_named(turn_state[1:0]), turn_state[2] ? ", B valid and not ready" : "");
+    turn_state = state;
+    turn_state_since = turn_cycle;
+  endfunction
+
+  // Share of the B given while both ports waited, at least half of each stretch rounded down
+  function void close_stretch();
+    int unsigned given = turn_stretch[0] + turn_stretch[1];
+    if (given == 0) return;
+    turn_stretches++;
+    for (int p = 0; p < PortCount; p++) begin
+      if (turn_stretch[p] < given / 2)
+        turn_error($sformatf(
+                   "port %0d got %0d of %0d B in a stretch ending at cycle %0d with both ports waiting",
+                   p,
+                   turn_stretch[p],
+                   given,
+                   turn_cycle
+                   ));
+      turn_contended[p] += turn_stretch[p];
+      turn_stretch[p] = 0;
+    end
+  endfunction
+
+  // A port's oldest posted write has its B free to leave once the port has taken the payload of
+  // its last MWr. The testbench sees that only when the MWr reaches the partner, which is later,
+  // so the waits and turns counted here are never more than the design's own.
+  task watch_b_turns();
+    turns_running = 1;
+    forever begin
+      ikr_axi_req_t req;
+      ikr_axi_resp_t resp;
+      bit [1:0] waiting;
+      bit [1:0] not_given;
+      bit contended;
+      int given;
+      @(posedge env.pipe_vif[0].clk);
+      req  = env.host.vif.req;
+      resp = env.host.vif.resp;
+      if (!turns_on) continue;
+      turn_cycle++;
+
+      // Free to leave as far as the partner shows
+      for (int p = 0; p < PortCount; p++) begin
+        for (int i = turn_received_from[p]; i < env.partner[p].received.size(); i++)
+        if (env.partner[p].received[i].kind == KindMemWrite) turn_mwr_seen[p]++;
+        turn_received_from[p] = env.partner[p].received.size();
+        waiting[p] = turn_queue[p].size() != 0 &&
+            turn_mwr_seen[p] >= turn_queue[p][0].tlp_end - turn_mwr_base[p];
+        if (waiting[p] && turn_ready_since[p] == 0) turn_ready_since[p] = turn_cycle;
+      end
+      given = -1;
+      if (resp.b_valid && req.b_ready) given = int'(resp.b.id[AxiIdWidth-1]);
+
+      // Turns of the other port while one waits
+      for (int p = 0; p < PortCount; p++) begin
+        not_given[p] = waiting[p] && given != p;
+        if (not_given[p]) turn_waited[p]++;
+        if (waiting[p] && given == 1 - p) begin
+          turn_passed[p]++;
+          if (turn_passed[p] > turn_passed_most[p]) turn_passed_most[p] = turn_passed[p];
+          if (turn_passed[p] > TurnBound)
+            turn_error($sformatf(
+                       "port %0d has had a B free to leave since cycle %0d and waited through %0d B of port %0d",
+                       p,
+                       turn_ready_since[p],
+                       turn_passed[p],
+                       1 - p
+                       ));
+        end
+      end
+      log_turn_state({resp.b_valid && !req.b_ready, not_given});
+
+      // Stretches with both ports waiting
+      contended = waiting == 2'b11;
+      if (contended && given >= 0) turn_stretch[given]++;
+      if (!contended) close_stretch();
+
+      if (given >= 0) begin
+        string since = "before its last MWr reached the partner";
+        if (turn_ready_since[given] != 0)
+          since = $sformatf("free since cycle %0d", turn_ready_since[given]);
+        if (turn_queue[given].size() == 0)
+          turn_error($sformatf("B of ID %02h for port %0d, which has no posted write waiting",
+                               resp.b.id, given));
+        else begin
+          ikr_host_request head = turn_queue[given].pop_front();
+          if (head.transfer.id != resp.b.id)
+            turn_error($sformatf(
+                       "B of ID %02h for port %0d, whose oldest posted write without B has ID %02h",
+                       resp.b.id,
+                       given,
+                       head.transfer.id
+                       ));
+        end
+        $display("B given: cycle %0d, port %0d, ID %02h, %s, %s, after %0d B of port %0d",
+                 turn_cycle, given, resp.b.id, resp_name(resp.b.resp), since, turn_passed[given],
+                 1 - given);
+        turn_given[given]++;
+        turn_passed[given] = 0;
+        turn_ready_since[given] = 0;
+      end
+    end
+  endtask
+
+  function void start_b_turns();
+    for (int p = 0; p < PortCount; p++) begin
+      turn_mwr_base[p] = sb.mwr_total[p];
+      turn_received_from[p] = env.partner[p].received.size();
+      turn_mwr_seen[p] = 0;
+    end
+    turns_on = 1;
+    if (!turns_running)
+      fork
+        watch_b_turns();
+      join_none
+  endfunction
+
+  function void report_b_turns();
+    int unsigned contended;
+    turns_on = 0;
+    log_turn_state(3'b000);
+    close_stretch();
+    contended = turn_contended[0] + turn_contended[1];
+    for (int p = 0; p < PortCount; p++) begin
+      $display(
+          "port %0d: %0d B, %0d while both ports waited, %0d cycles waited, at most %0d B of port %0d in one wait",
+          p, turn_given[p], turn_contended[p], turn_waited[p], turn_passed_most[p], 1 - p);
+      if (turn_queue[p].size() != 0)
+        turn_error($sformatf("port %0d has %0d posted writes without B", p, turn_queue[p].size()));
+    end
+    if (contended != 0)
+      $display("B share with both ports waiting: port 0 %.1f%%, port 1 %.1f%% of %0d B in %0d stretches",
+               100.0 * real'(turn_contended[0]) / real'(contended),
+               100.0 * real'(turn_contended[1]) / real'(contended), contended, turn_stretches);
+    if (contended < ContendedMinimum)
+      turn_error($sformatf(
+                 "only %0d B were given while both ports waited, under the %0d the share needs",
+                 contended,
+                 ContendedMinimum
+                 ));
+    $display("B turn checks: %0d errors", turn_errors);
+  endfunction
+
+  function void turn_write(int port);
+    int unsigned bytes = $urandom_range(TurnWriteBytes, 1);
+    bit [AddrWidth-1:0] address = random_address(ikr_env::MmioBase[port] + WriteRegion, bytes);
+    turn_queue[port].push_back(sb.host_write(port, address, random_bytes(bytes), port_id(port)));
+  endfunction
+
+  // Posted writes of both ports completing together while the host holds B ready low for random
+  // stretches, so that both ports have a B free to leave when it opens
+  task meet_b_turns();
+    bit ok;
+    bring_up(ok);
+    if (!ok) return;
+    if (!order_running)
+      fork
+        watch_order();
+      join_none
+    start_b_turns();
+    ready_holds_on = 1;
+    fork
+      hold_ready(1);
+    join_none
+    // Bursts of random length per port, so that one port at times runs out of B first
+    for (int unsigned burst = 0; burst < TurnBursts; burst++) begin
+      int unsigned count[PortCount];
+      for (int p = 0; p < PortCount; p++) count[p] = $urandom_range(TurnBurstMax, 1);
+      for (int unsigned i = 0; i < TurnBurstMax; i++) begin
+        for (int p = 0; p < PortCount; p++) if (i < count[p]) turn_write(p);
+        while (env.host.outstanding > TurnWindow) @(posedge env.pipe_vif[0].clk);
+      end
+      env.wait_cycles($urandom_range(TurnPauseMax));
+    end
+    ready_holds_on = 0;
+    stop_traffic(ok);
+    report_b_turns();
+    check_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual task dispatch(string name, output bit found);
@@ -2026,6 +2268,7 @@ class ikr_tests_meet extends ikr_tests_long;
       "meet_disabled_and_contained_posted": meet_disabled_and_contained_posted();
       "meet_error_responder_id": meet_error_responder_id();
       "meet_release_held_twice": meet_release_held_twice();
+      "meet_b_turns": meet_b_turns();
       default: super.dispatch(name, found);
     endcase
   endtask
