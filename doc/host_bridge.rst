@@ -305,8 +305,10 @@ Response order
        and the bridge's unowned answers (DECERR and unsupported forms), as on R. Within a port's
        turn its posted writes, its CfgWr and the SLVERR answers the bridge gives for writes to that
        port (not available, contained, in reset) take turns. A contained port's SLVERR writes
-       therefore never take more than that port's share. When both ports have a B free to leave,
-       the other port gets at least half of B, or a third while unowned answers are waiting too.
+       therefore never take more than that port's share. A source with a B free to leave waits
+       for at most one turn of each other source, and a B already on the channel while BREADY is
+       low counts as its source's turn. When both ports have a B free to leave, the other port
+       therefore gets at least half of B, or a third while unowned answers are waiting too.
    * - Same ID at another target
      - An AW or AR whose ID has writes (or reads) outstanding at another target (port 0, port 1 or
        the bridge's error responder) waits at the head of its channel until those have all been

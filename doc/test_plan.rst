@@ -375,6 +375,14 @@ edge, while the transfer concerned is at the head of its queue.
      - Host reads and writes on many IDs with completions returning out of order. R of a port
        follows AR order one burst at a time, and B of a port's posted writes and of its CfgWr
        follow AW order.
+   * - ``meet_b_turns``
+     - Bursts of one to 32 posted writes of up to 192 bytes to each port at once, while the host
+       holds BREADY low for 20 to 400 cycles at a time. A port's oldest B counts as free to leave
+       from the cycle its last MWr reaches the partner, which is never before the port took the
+       payload. While a port waits, the other port gets at most one B, and in every stretch with
+       both ports waiting each port gets at least half of the B given, rounded down. B of each
+       port follow AW order, and at least 200 B must be given with both ports waiting. Every B
+       handshake and every run of cycles in which a B waited is logged.
    * - ``meet_dma_error_responses``
      - SLVERR and DECERR read beats give one completer abort each, an SLVERR write response
        counts like OKAY for an MSI and a read behind it, and a read above the DMA window gets UR
@@ -578,7 +586,9 @@ What is not covered
 
 The top-level tests do not yet cover narrow multi-beat host bursts, the admission timeout racing
 a freed slot, containment in the cycle a tag would be granted, an error during the release reset,
-the share of R between the ports and the bridge's own answers beat by beat, or posted writes
+the share of R between the ports and the bridge's own answers beat by beat, the turns of B between
+a port and the bridge's own answers (the testbench cannot see when such a B becomes free to
+leave), or posted writes
 passing non-posted requests that wait for credit. A completion in the cycle after
 its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
 multi-completion read by ``replay_link_down_multi_cpl``.
