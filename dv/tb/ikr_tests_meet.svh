@@ -2,6 +2,149 @@
 
 // Port numbers are ints used as indices, so their upper bits go unread.
 // verilator lint_off UNUSEDSIGNAL
+// Turns of one response channel between the two ports, from what the testbench sees each cycle
+class ikr_turn_watch;
+  string channel;
+  ikr_env env;
+  int unsigned bound = 1;  // responses of the other port while one waits
+  longint unsigned cycle;
+  longint unsigned ready_since[PortCount];
+  int unsigned passed[PortCount];
+  int unsigned passed_most[PortCount];
+  int unsigned given_count[PortCount];
+  int unsigned contended[PortCount];
+  int unsigned stretch[PortCount];
+  int unsigned stretches;
+  longint unsigned waited[PortCount];
+  bit [2:0] state;
+  longint unsigned state_since;
+  int unsigned errors;
+
+  function new(string channel, ikr_env env);
+    this.channel = channel;
+    this.env = env;
+  endfunction
+
+  function void error(string what);
+    errors++;
+    env.error($sformatf("%s turns: %s", channel, what));
+  endfunction
+
+  static function string ports_named(bit [1:0] ports);
+    if (ports == 2'b11) return "ports 0 and 1";
+    return ports[0] ? "port 0" : "port 1";
+  endfunction
+
+  // One line per run of cycles in which a response was free to leave and not given
+  function void log_state(bit [2:0] next);
+    if (next == state) return;
+    if (state[1:0] != 0)
+      $display("%s wait: cycles %0d to %0d, %s waiting%s", channel, state_since, cycle - 1,
+               ports_named(state[1:0]), state[2] ? ", valid and not ready" : "");
+    state = next;
+    state_since = cycle;
+  endfunction
+
+  // Each port gets at least half of a stretch with both ports waiting, rounded down
+  function void close_stretch();
+    int unsigned given = stretch[0] + stretch[1];
+    if (given == 0) return;
+    stretches++;
+    for (int p = 0; p < PortCount; p++) begin
+      if (stretch[p] < given / 2)
+        error($sformatf("port %0d got %0d of %0d in a stretch ending at cycle %0d with both ports waiting",
+                        p, stretch[p], given, cycle));
+      contended[p] += stretch[p];
+      stretch[p] = 0;
+    end
+  endfunction
+
+  // One cycle: the ports with a response free to leave, the port whose response was taken (or
+  // -1), and whether a response sat on the channel unaccepted. Returns the since-text for the log.
+  function string step(bit [1:0] waiting, int given, bit held);
+    bit [1:0] not_given;
+    bit contended_now;
+    string since = "";
+    cycle++;
+    for (int p = 0; p < PortCount; p++)
+    if (waiting[p] && ready_since[p] == 0) ready_since[p] = cycle;
+
+    // Turns of the other port while one waits
+    for (int p = 0; p < PortCount; p++) begin
+      not_given[p] = waiting[p] && given != p;
+      if (not_given[p]) waited[p]++;
+      if (waiting[p] && given == 1 - p) begin
+        passed[p]++;
+        if (passed[p] > passed_most[p]) passed_most[p] = passed[p];
+        if (passed[p] > bound)
+          error($sformatf("port %0d has waited since cycle %0d through %0d of port %0d",
+                          p, ready_since[p], passed[p], 1 - p));
+      end
+    end
+    log_state({held, not_given});
+
+    contended_now = waiting == 2'b11;
+    if (contended_now && given >= 0) stretch[given]++;
+    if (!contended_now) close_stretch();
+
+    if (given >= 0) begin
+      since = ready_since[given] != 0 ? $sformatf("free since cycle %0d", ready_since[given]) :
+          "not yet seen free";
+      since = $sformatf("%s, after %0d of port %0d", since, passed[given], 1 - given);
+      given_count[given]++;
+      passed[given] = 0;
+      ready_since[given] = 0;
+    end
+    return since;
+  endfunction
+
+  function void finish(int unsigned minimum);
+    int unsigned both;
+    log_state(3'b000);
+    close_stretch();
+    both = contended[0] + contended[1];
+    for (int p = 0; p < PortCount; p++)
+    $display("%s port %0d: %0d given, %0d while both ports waited, %0d cycles waited, at most %0d of port %0d in one wait",
+             channel, p, given_count[p], contended[p], waited[p], passed_most[p], 1 - p);
+    if (both != 0)
+      $display("%s share with both ports waiting: port 0 %.1f%%, port 1 %.1f%% of %0d in %0d stretches",
+               channel, 100.0 * real'(contended[0]) / real'(both),
+               100.0 * real'(contended[1]) / real'(both), both, stretches);
+    if (both < minimum)
+      error($sformatf("only %0d given while both ports waited, under the %0d the share needs", both,
+                      minimum));
+    $display("%s turn checks: %0d errors", channel, errors);
+  endfunction
+endclass
+
+// Passes the partners' TLPs on to coverage, and keeps each completion with its time of sending
+class ikr_sent_log extends ikr_partner_observer;
+  ikr_partner_observer next;
+  ikr_tlp completions[PortCount][$];
+
+  function new(ikr_partner_observer next);
+    this.next = next;
+  endfunction
+
+  virtual function void flit_seen(int unsigned port, ikr_flit_t flit,
+                                  ikr_codeword_status_e status[FecCodewords]);
+    if (next != null) next.flit_seen(port, flit, status);
+  endfunction
+
+  virtual function void flit_lost(int unsigned port);
+    if (next != null) next.flit_lost(port);
+  endfunction
+
+  virtual function void tlp_sent(int unsigned port, ikr_tlp tlp);
+    if (tlp.kind == KindCplData) completions[port].push_back(tlp);
+    if (next != null) next.tlp_sent(port, tlp);
+  endfunction
+
+  virtual function void tlp_received(int unsigned port, ikr_tlp tlp);
+    if (next != null) next.tlp_received(port, tlp);
+  endfunction
+endclass
+
 class ikr_tests_meet extends ikr_tests_long;
   localparam bit [15:0] StarvationMax = 16'hFFFF;
   localparam int unsigned BacklogBytes = 2048;
@@ -2009,38 +2152,36 @@ class ikr_tests_meet extends ikr_tests_long;
   endtask
 
   // ---------------------------------------------------------------------------
-  // B turns between ports
+  // Turns of B and R between ports
   // ---------------------------------------------------------------------------
   localparam int unsigned TurnBursts = 60;
-  localparam int unsigned TurnBurstMax = 32;  // writes per port and burst
+  localparam int unsigned TurnBurstMax = 32;  // requests per port and burst
   localparam int unsigned TurnPauseMax = 500;
   localparam int unsigned TurnWindow = 100;  // host requests outstanding
   localparam int unsigned TurnWriteBytes = 192;
-  localparam int unsigned TurnBound = 1;  // B of the other port while one waits
+  localparam int unsigned TurnReadChunks = 8;  // 64-byte beats, inside one 512-byte block
   localparam int unsigned HoldMin = 20;
   localparam int unsigned HoldMax = 400;
   localparam int unsigned OpenMax = 200;
   localparam int unsigned ContendedMinimum = 200;
+  // Cycles from the partner sending a read's last completion until its beats count as free to
+  // leave. The port takes completions whatever R does, since it advertises unlimited completion
+  // credit, and a clean 8-flit link delivers them in well under 100 cycles.
+  localparam int unsigned ArrivalMargin = 400;
 
   bit ready_holds_on;
   bit turns_running;
   bit turns_on;
-  longint unsigned turn_cycle;
-  ikr_host_request turn_queue[PortCount][$];  // posted writes without B, in AW order
-  int unsigned turn_mwr_base[PortCount];
-  int unsigned turn_received_from[PortCount];
-  int unsigned turn_mwr_seen[PortCount];
-  longint unsigned turn_ready_since[PortCount];
-  int unsigned turn_passed[PortCount];
-  int unsigned turn_passed_most[PortCount];
-  int unsigned turn_given[PortCount];
-  int unsigned turn_contended[PortCount];
-  int unsigned turn_stretch[PortCount];
-  int unsigned turn_stretches;
-  longint unsigned turn_waited[PortCount];
-  bit [2:0] turn_state;
-  longint unsigned turn_state_since;
-  int unsigned turn_errors;
+  ikr_turn_watch b_watch;
+  ikr_turn_watch r_watch;
+  ikr_sent_log sent_log;
+  ikr_host_request b_queue[PortCount][$];  // posted writes without B, in AW order
+  ikr_host_request r_queue[PortCount][$];  // reads without their last beat, in AR order
+  int unsigned mwr_base[PortCount];
+  int unsigned received_from[PortCount];
+  int unsigned mwr_seen[PortCount];
+  ikr_host_request tag_read[PortCount][int];  // read of each MRd tag the partner holds
+  longint unsigned read_sent[ikr_host_request];  // cycle its last completion was sent
 
   // B or R ready held low for random stretches, open at the host's rate between them
   task hold_ready(bit b_channel);
@@ -2054,170 +2195,173 @@ class ikr_tests_meet extends ikr_tests_long;
     end
   endtask
 
-  function void turn_error(string what);
-    turn_errors++;
-    error(what);
-  endfunction
-
-  function string ports_named(bit [1:0] ports);
-    if (ports == 2'b11) return "ports 0 and 1";
-    return ports[0] ? "port 0" : "port 1";
-  endfunction
-
-  // One line per run of cycles in which a B was free to leave and not given
-  function void log_turn_state(bit [2:0] state);
-    if (state == turn_state) return;
-    if (turn_state[1:0] != 0)
-      $display("B wait: cycles %0d to %0d, %s waiting%s", turn_state_since, turn_cycle - 1,
-               ports_named(turn_state[1:0]), turn_state[2] ? ", B valid and not ready" : "");
-    turn_state = state;
-    turn_state_since = turn_cycle;
-  endfunction
-
-  // Share of the B given while both ports waited, at least half of each stretch rounded down
-  function void close_stretch();
-    int unsigned given = turn_stretch[0] + turn_stretch[1];
-    if (given == 0) return;
-    turn_stretches++;
-    for (int p = 0; p < PortCount; p++) begin
-      if (turn_stretch[p] < given / 2)
-        turn_error($sformatf(
-                   "port %0d got %0d of %0d B in a stretch ending at cycle %0d with both ports waiting",
-                   p,
-                   turn_stretch[p],
-                   given,
-                   turn_cycle
-                   ));
-      turn_contended[p] += turn_stretch[p];
-      turn_stretch[p] = 0;
+  // Partner side of the last cycle: MWr that arrived, and the read behind each MRd and completion
+  function void follow_partner(int port, longint unsigned cycle);
+    for (int i = received_from[port]; i < env.partner[port].received.size(); i++) begin
+      ikr_tlp tlp = env.partner[port].received[i];
+      if (tlp.kind == KindMemWrite) mwr_seen[port]++;
+      if (tlp.kind == KindMemRead)
+        foreach (r_queue[port][k])
+        if (r_queue[port][k].transfer.address == tlp.address) tag_read[port][int'(tlp.tag)] = r_queue[port][k];
+    end
+    received_from[port] = env.partner[port].received.size();
+    if (sent_log == null) return;
+    while (sent_log.completions[port].size() != 0) begin
+      ikr_tlp tlp = sent_log.completions[port].pop_front();
+      int tag = int'(tlp.tag);
+      // Every byte of these reads is enabled, so the last completion carries the whole byte count
+      if (tag_read[port].exists(tag) && int'(tlp.byte_count) == 4 * int'(tlp.length)) begin
+        read_sent[tag_read[port][tag]] = cycle;
+        tag_read[port].delete(tag);
+      end
     end
   endfunction
 
-  // A port's oldest posted write has its B free to leave once the port has taken the payload of
-  // its last MWr. The testbench sees that only when the MWr reaches the partner, which is later,
-  // so the waits and turns counted here are never more than the design's own.
-  task watch_b_turns();
+  // B of a port's oldest posted write is free to leave once the port has taken the payload of its
+  // last MWr, and R of its oldest read once the port holds the read's data. The testbench sees
+  // the first only when the MWr reaches the partner and the second only a margin after the
+  // partner sent the data, both later than the design, so the waits and turns counted here are
+  // never more than the design's own.
+  task watch_turns();
+    longint unsigned cycle;
     turns_running = 1;
     forever begin
       ikr_axi_req_t req;
       ikr_axi_resp_t resp;
-      bit [1:0] waiting;
-      bit [1:0] not_given;
-      bit contended;
+      bit [1:0] b_waiting;
+      bit [1:0] r_waiting;
       int given;
+      string since;
       @(posedge env.pipe_vif[0].clk);
       req  = env.host.vif.req;
       resp = env.host.vif.resp;
       if (!turns_on) continue;
-      turn_cycle++;
-
-      // Free to leave as far as the partner shows
+      cycle++;
       for (int p = 0; p < PortCount; p++) begin
-        for (int i = turn_received_from[p]; i < env.partner[p].received.size(); i++)
-        if (env.partner[p].received[i].kind == KindMemWrite) turn_mwr_seen[p]++;
-        turn_received_from[p] = env.partner[p].received.size();
-        waiting[p] = turn_queue[p].size() != 0 &&
-            turn_mwr_seen[p] >= turn_queue[p][0].tlp_end - turn_mwr_base[p];
-        if (waiting[p] && turn_ready_since[p] == 0) turn_ready_since[p] = turn_cycle;
+        follow_partner(p, cycle);
+        b_waiting[p] = b_queue[p].size() != 0 && mwr_seen[p] >= b_queue[p][0].tlp_end - mwr_base[p];
+        r_waiting[p] = r_queue[p].size() != 0 && read_sent.exists(r_queue[p][0]) &&
+            cycle >= read_sent[r_queue[p][0]] + ArrivalMargin;
       end
+
+      // B
       given = -1;
       if (resp.b_valid && req.b_ready) given = int'(resp.b.id[AxiIdWidth-1]);
-
-      // Turns of the other port while one waits
-      for (int p = 0; p < PortCount; p++) begin
-        not_given[p] = waiting[p] && given != p;
-        if (not_given[p]) turn_waited[p]++;
-        if (waiting[p] && given == 1 - p) begin
-          turn_passed[p]++;
-          if (turn_passed[p] > turn_passed_most[p]) turn_passed_most[p] = turn_passed[p];
-          if (turn_passed[p] > TurnBound)
-            turn_error($sformatf(
-                       "port %0d has had a B free to leave since cycle %0d and waited through %0d B of port %0d",
-                       p,
-                       turn_ready_since[p],
-                       turn_passed[p],
-                       1 - p
-                       ));
-        end
-      end
-      log_turn_state({resp.b_valid && !req.b_ready, not_given});
-
-      // Stretches with both ports waiting
-      contended = waiting == 2'b11;
-      if (contended && given >= 0) turn_stretch[given]++;
-      if (!contended) close_stretch();
-
+      since = b_watch.step(b_waiting, given, resp.b_valid && !req.b_ready);
       if (given >= 0) begin
-        string since = "before its last MWr reached the partner";
-        if (turn_ready_since[given] != 0)
-          since = $sformatf("free since cycle %0d", turn_ready_since[given]);
-        if (turn_queue[given].size() == 0)
-          turn_error($sformatf("B of ID %02h for port %0d, which has no posted write waiting",
-                               resp.b.id, given));
+        if (b_queue[given].size() == 0)
+          b_watch.error($sformatf("B of ID %02h for port %0d, which has no posted write waiting",
+                                  resp.b.id, given));
         else begin
-          ikr_host_request head = turn_queue[given].pop_front();
+          ikr_host_request head = b_queue[given].pop_front();
           if (head.transfer.id != resp.b.id)
-            turn_error($sformatf(
-                       "B of ID %02h for port %0d, whose oldest posted write without B has ID %02h",
-                       resp.b.id,
-                       given,
-                       head.transfer.id
-                       ));
+            b_watch.error($sformatf(
+                          "B of ID %02h for port %0d, whose oldest posted write without B has ID %02h",
+                          resp.b.id,
+                          given,
+                          head.transfer.id
+                          ));
         end
-        $display("B given: cycle %0d, port %0d, ID %02h, %s, %s, after %0d B of port %0d",
-                 turn_cycle, given, resp.b.id, resp_name(resp.b.resp), since, turn_passed[given],
-                 1 - given);
-        turn_given[given]++;
-        turn_passed[given] = 0;
-        turn_ready_since[given] = 0;
+        $display("B given: cycle %0d, port %0d, ID %02h, %s, %s", b_watch.cycle, given,
+                 resp.b.id, resp_name(resp.b.resp), since);
+      end
+
+      // R
+      given = -1;
+      if (resp.r_valid && req.r_ready) given = int'(resp.r.id[AxiIdWidth-1]);
+      since = r_watch.step(r_waiting, given, resp.r_valid && !req.r_ready);
+      if (given >= 0) begin
+        if (r_queue[given].size() == 0)
+          r_watch.error($sformatf("R beat of ID %02h for port %0d, which has no read waiting",
+                                  resp.r.id, given));
+        else begin
+          if (r_queue[given][0].transfer.id != resp.r.id)
+            r_watch.error($sformatf(
+                          "R beat of ID %02h for port %0d, whose oldest open read has ID %02h",
+                          resp.r.id,
+                          given,
+                          r_queue[given][0].transfer.id
+                          ));
+          if (resp.r.last) begin
+            read_sent.delete(r_queue[given][0]);
+            void'(r_queue[given].pop_front());
+          end
+        end
+        $display("R given: cycle %0d, port %0d, ID %02h, %s%s, %s", r_watch.cycle, given,
+                 resp.r.id, resp_name(resp.r.resp), resp.r.last ? ", last" : "", since);
       end
     end
   endtask
 
-  function void start_b_turns();
+  function void start_turns(bit reads);
+    b_watch = new("B", env);
+    r_watch = new("R", env);
     for (int p = 0; p < PortCount; p++) begin
-      turn_mwr_base[p] = sb.mwr_total[p];
-      turn_received_from[p] = env.partner[p].received.size();
-      turn_mwr_seen[p] = 0;
+      mwr_base[p] = sb.mwr_total[p];
+      received_from[p] = env.partner[p].received.size();
+      mwr_seen[p] = 0;
+    end
+    if (reads && sent_log == null) begin
+      sent_log = new(env.partner[0].observer);
+      for (int p = 0; p < PortCount; p++) env.partner[p].observer = sent_log;
     end
     turns_on = 1;
     if (!turns_running)
       fork
-        watch_b_turns();
+        watch_turns();
       join_none
   endfunction
 
-  function void report_b_turns();
-    int unsigned contended;
+  function void finish_turns(bit reads);
     turns_on = 0;
-    log_turn_state(3'b000);
-    close_stretch();
-    contended = turn_contended[0] + turn_contended[1];
+    b_watch.finish(ContendedMinimum);
+    if (reads) r_watch.finish(ContendedMinimum);
     for (int p = 0; p < PortCount; p++) begin
-      $display(
-          "port %0d: %0d B, %0d while both ports waited, %0d cycles waited, at most %0d B of port %0d in one wait",
-          p, turn_given[p], turn_contended[p], turn_waited[p], turn_passed_most[p], 1 - p);
-      if (turn_queue[p].size() != 0)
-        turn_error($sformatf("port %0d has %0d posted writes without B", p, turn_queue[p].size()));
+      if (b_queue[p].size() != 0)
+        error($sformatf("port %0d has %0d posted writes without B", p, b_queue[p].size()));
+      if (r_queue[p].size() != 0)
+        error($sformatf("port %0d has %0d reads without their last beat", p, r_queue[p].size()));
     end
-    if (contended != 0)
-      $display("B share with both ports waiting: port 0 %.1f%%, port 1 %.1f%% of %0d B in %0d stretches",
-               100.0 * real'(turn_contended[0]) / real'(contended),
-               100.0 * real'(turn_contended[1]) / real'(contended), contended, turn_stretches);
-    if (contended < ContendedMinimum)
-      turn_error($sformatf(
-                 "only %0d B were given while both ports waited, under the %0d the share needs",
-                 contended,
-                 ContendedMinimum
-                 ));
-    $display("B turn checks: %0d errors", turn_errors);
   endfunction
 
   function void turn_write(int port);
     int unsigned bytes = $urandom_range(TurnWriteBytes, 1);
     bit [AddrWidth-1:0] address = random_address(ikr_env::MmioBase[port] + WriteRegion, bytes);
-    turn_queue[port].push_back(sb.host_write(port, address, random_bytes(bytes), port_id(port)));
+    b_queue[port].push_back(sb.host_write(port, address, random_bytes(bytes), port_id(port)));
   endfunction
+
+  // Whole 64-byte chunks in one 512-byte block, so one MRd, and an address no open read of the
+  // port shares, so that the MRd names its read
+  function void turn_read(int port);
+    int unsigned chunks = $urandom_range(TurnReadChunks, 1);
+    bit [AddrWidth-1:0] address;
+    bit fresh;
+    do begin
+      address = ikr_env::MmioBase[port] + ReadRegion +
+          AddrWidth'(PageBytes * $urandom_range(RegionPages - 1)) +
+          AddrWidth'(64 * $urandom_range(TurnReadChunks - chunks));
+      fresh = 1;
+      foreach (r_queue[port][k]) if (r_queue[port][k].transfer.address == address) fresh = 0;
+    end while (!fresh);
+    r_queue[port].push_back(sb.host_read(port, address, 64 * chunks, port_id(port)));
+  endfunction
+
+  // Bursts of random length per port, so that one port at times runs out of responses first
+  task turn_traffic(bit reads);
+    for (int unsigned burst = 0; burst < TurnBursts; burst++) begin
+      int unsigned count[PortCount];
+      for (int p = 0; p < PortCount; p++) count[p] = $urandom_range(TurnBurstMax, 1);
+      for (int unsigned i = 0; i < TurnBurstMax; i++) begin
+        for (int p = 0; p < PortCount; p++)
+        if (i < count[p]) begin
+          if (reads && $urandom_range(1) != 0) turn_read(p);
+          else turn_write(p);
+        end
+        while (env.host.outstanding > TurnWindow) @(posedge env.pipe_vif[0].clk);
+      end
+      env.wait_cycles($urandom_range(TurnPauseMax));
+    end
+  endtask
 
   // Posted writes of both ports completing together while the host holds B ready low for random
   // stretches, so that both ports have a B free to leave when it opens
@@ -2229,24 +2373,38 @@ class ikr_tests_meet extends ikr_tests_long;
       fork
         watch_order();
       join_none
-    start_b_turns();
+    start_turns(0);
     ready_holds_on = 1;
     fork
       hold_ready(1);
     join_none
-    // Bursts of random length per port, so that one port at times runs out of B first
-    for (int unsigned burst = 0; burst < TurnBursts; burst++) begin
-      int unsigned count[PortCount];
-      for (int p = 0; p < PortCount; p++) count[p] = $urandom_range(TurnBurstMax, 1);
-      for (int unsigned i = 0; i < TurnBurstMax; i++) begin
-        for (int p = 0; p < PortCount; p++) if (i < count[p]) turn_write(p);
-        while (env.host.outstanding > TurnWindow) @(posedge env.pipe_vif[0].clk);
-      end
-      env.wait_cycles($urandom_range(TurnPauseMax));
-    end
+    turn_traffic(0);
     ready_holds_on = 0;
     stop_traffic(ok);
-    report_b_turns();
+    finish_turns(0);
+    check_all();
+  endtask
+
+  // Reads and posted writes of both ports completing together, with R and B ready each held low
+  // for stretches of their own
+  task meet_rb_turns();
+    bit ok;
+    bring_up(ok);
+    if (!ok) return;
+    if (!order_running)
+      fork
+        watch_order();
+      join_none
+    start_turns(1);
+    ready_holds_on = 1;
+    fork
+      hold_ready(1);
+      hold_ready(0);
+    join_none
+    turn_traffic(1);
+    ready_holds_on = 0;
+    stop_traffic(ok);
+    finish_turns(1);
     check_all();
   endtask
 
@@ -2269,6 +2427,7 @@ class ikr_tests_meet extends ikr_tests_long;
       "meet_error_responder_id": meet_error_responder_id();
       "meet_release_held_twice": meet_release_held_twice();
       "meet_b_turns": meet_b_turns();
+      "meet_rb_turns": meet_rb_turns();
       default: super.dispatch(name, found);
     endcase
   endtask
