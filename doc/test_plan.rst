@@ -383,6 +383,15 @@ edge, while the transfer concerned is at the head of its queue.
        both ports waiting each port gets at least half of the B given, rounded down. B of each
        port follow AW order, and at least 200 B must be given with both ports waiting. Every B
        handshake and every run of cycles in which a B waited is logged.
+   * - ``meet_rb_turns``
+     - The bursts of ``meet_b_turns`` with half of the requests reads of one to eight whole
+       64-byte chunks in one 512-byte block, and RREADY and BREADY each held low in stretches of
+       their own. B is checked as there. The beats of a port's oldest read count as free to leave
+       400 cycles after the partner sent the read's last completion. The port takes completions
+       whatever R does, because it advertises unlimited completion credit, and the margin is
+       several times the clean link's 32 cycles plus the receive latencies of "Flit format and
+       link layer encoding". R is held to the same turns and share as B, beat by beat, and R of
+       each port follows AR order. The scoreboard checks the data.
    * - ``meet_dma_error_responses``
      - SLVERR and DECERR read beats give one completer abort each, an SLVERR write response
        counts like OKAY for an MSI and a read behind it, and a read above the DMA window gets UR
@@ -586,9 +595,8 @@ What is not covered
 
 The top-level tests do not yet cover narrow multi-beat host bursts, the admission timeout racing
 a freed slot, containment in the cycle a tag would be granted, an error during the release reset,
-the share of R between the ports and the bridge's own answers beat by beat, the turns of B between
-a port and the bridge's own answers (the testbench cannot see when such a B becomes free to
-leave), or posted writes
+the turns of R and B between a port and the bridge's own answers (the testbench cannot see when
+such an answer becomes free to leave), or posted writes
 passing non-posted requests that wait for credit. A completion in the cycle after
 its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
 multi-completion read by ``replay_link_down_multi_cpl``.
