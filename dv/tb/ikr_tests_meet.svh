@@ -39,8 +39,16 @@ class ikr_turn_watch;
   function void log_state(bit [2:0] next);
     if (next == state) return;
     if (state[1:0] != 0)
-      $display("%s wait: cycles %0d to %0d, %s waiting%s", channel, state_since, cycle - 1,
-               ports_named(state[1:0]), state[2] ? ", valid and not ready" : "");
+      $display(
+          "%s wait: cycles %0d to %0d, %s waiting%s",
+          channel,
+          state_since,
+          cycle - 1,
+          ports_named(
+              state[1:0]
+          ),
+          state[2] ? ", valid and not ready" : ""
+      );
     state = next;
     state_since = cycle;
   endfunction
@@ -52,8 +60,13 @@ class ikr_turn_watch;
     stretches++;
     for (int p = 0; p < PortCount; p++) begin
       if (stretch[p] < given / 2)
-        error($sformatf("port %0d got %0d of %0d in a stretch ending at cycle %0d with both ports waiting",
-                        p, stretch[p], given, cycle));
+        error($sformatf(
+              "port %0d got %0d of %0d in a stretch ending at cycle %0d with both ports waiting",
+              p,
+              stretch[p],
+              given,
+              cycle
+              ));
       contended[p] += stretch[p];
       stretch[p] = 0;
     end
@@ -77,8 +90,13 @@ class ikr_turn_watch;
         passed[p]++;
         if (passed[p] > passed_most[p]) passed_most[p] = passed[p];
         if (passed[p] > bound)
-          error($sformatf("port %0d has waited since cycle %0d through %0d of port %0d",
-                          p, ready_since[p], passed[p], 1 - p));
+          error($sformatf(
+                "port %0d has waited since cycle %0d through %0d of port %0d",
+                p,
+                ready_since[p],
+                passed[p],
+                1 - p
+                ));
       end
     end
     log_state({held, not_given});
@@ -104,15 +122,29 @@ class ikr_turn_watch;
     close_stretch();
     both = contended[0] + contended[1];
     for (int p = 0; p < PortCount; p++)
-    $display("%s port %0d: %0d given, %0d while both ports waited, %0d cycles waited, at most %0d of port %0d in one wait",
-             channel, p, given_count[p], contended[p], waited[p], passed_most[p], 1 - p);
+    $display(
+        "%s port %0d: %0d given, %0d while both ports waited, %0d cycles waited, at most %0d of port %0d in one wait",
+        channel,
+        p,
+        given_count[p],
+        contended[p],
+        waited[p],
+        passed_most[p],
+        1 - p
+    );
     if (both != 0)
-      $display("%s share with both ports waiting: port 0 %.1f%%, port 1 %.1f%% of %0d in %0d stretches",
-               channel, 100.0 * real'(contended[0]) / real'(both),
-               100.0 * real'(contended[1]) / real'(both), both, stretches);
+      $display(
+          "%s share with both ports waiting: port 0 %.1f%%, port 1 %.1f%% of %0d in %0d stretches",
+          channel,
+          100.0 * real'(contended[0]) / real'(both),
+          100.0 * real'(contended[1]) / real'(both),
+          both,
+          stretches
+      );
     if (both < minimum)
-      error($sformatf("only %0d given while both ports waited, under the %0d the share needs", both,
-                      minimum));
+      error($sformatf(
+            "only %0d given while both ports waited, under the %0d the share needs", both, minimum
+            ));
     $display("%s turn checks: %0d errors", channel, errors);
   endfunction
 endclass
@@ -2202,7 +2234,8 @@ class ikr_tests_meet extends ikr_tests_long;
       if (tlp.kind == KindMemWrite) mwr_seen[port]++;
       if (tlp.kind == KindMemRead)
         foreach (r_queue[port][k])
-        if (r_queue[port][k].transfer.address == tlp.address) tag_read[port][int'(tlp.tag)] = r_queue[port][k];
+        if (r_queue[port][k].transfer.address == tlp.address)
+          tag_read[port][int'(tlp.tag)] = r_queue[port][k];
     end
     received_from[port] = env.partner[port].received.size();
     if (sent_log == null) return;
@@ -2241,7 +2274,7 @@ class ikr_tests_meet extends ikr_tests_long;
         follow_partner(p, cycle);
         b_waiting[p] = b_queue[p].size() != 0 && mwr_seen[p] >= b_queue[p][0].tlp_end - mwr_base[p];
         r_waiting[p] = r_queue[p].size() != 0 && read_sent.exists(r_queue[p][0]) &&
-            cycle >= read_sent[r_queue[p][0]] + ArrivalMargin;
+            cycle >= read_sent[r_queue[p][0]] + longint'(ArrivalMargin);
       end
 
       // B
@@ -2250,8 +2283,9 @@ class ikr_tests_meet extends ikr_tests_long;
       since = b_watch.step(b_waiting, given, resp.b_valid && !req.b_ready);
       if (given >= 0) begin
         if (b_queue[given].size() == 0)
-          b_watch.error($sformatf("B of ID %02h for port %0d, which has no posted write waiting",
-                                  resp.b.id, given));
+          b_watch.error(
+              $sformatf(
+              "B of ID %02h for port %0d, which has no posted write waiting", resp.b.id, given));
         else begin
           ikr_host_request head = b_queue[given].pop_front();
           if (head.transfer.id != resp.b.id)
@@ -2262,8 +2296,8 @@ class ikr_tests_meet extends ikr_tests_long;
                           head.transfer.id
                           ));
         end
-        $display("B given: cycle %0d, port %0d, ID %02h, %s, %s", b_watch.cycle, given,
-                 resp.b.id, resp_name(resp.b.resp), since);
+        $display("B given: cycle %0d, port %0d, ID %02h, %s, %s", b_watch.cycle, given, resp.b.id,
+                 resp_name(resp.b.resp), since);
       end
 
       // R
@@ -2272,8 +2306,9 @@ class ikr_tests_meet extends ikr_tests_long;
       since = r_watch.step(r_waiting, given, resp.r_valid && !req.r_ready);
       if (given >= 0) begin
         if (r_queue[given].size() == 0)
-          r_watch.error($sformatf("R beat of ID %02h for port %0d, which has no read waiting",
-                                  resp.r.id, given));
+          r_watch.error(
+              $sformatf(
+              "R beat of ID %02h for port %0d, which has no read waiting", resp.r.id, given));
         else begin
           if (r_queue[given][0].transfer.id != resp.r.id)
             r_watch.error($sformatf(
