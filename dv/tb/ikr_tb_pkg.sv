@@ -19,5 +19,6 @@ package ikr_tb_pkg;
   `include "ikr_tests_coverage.svh"
   `include "ikr_tests_long.svh"
   `include "ikr_tests_meet.svh"
+  `include "ikr_tests_uc3.svh"
   `include "ikr_coverage.svh"
 endpackage
