@@ -211,6 +211,17 @@ reached by the construction of its test only.
      - Requirements, targets
      - ``perf_latency``
      - none
+   * - Use case 3: payload share of 512-byte posted writes while a burst of reads per port takes
+       all 256 tags and leaves MRds waiting, partner latency uniform up to 4 us, at 8 and 100 flits
+       of round trip and at 8 flits with one flit in 100 uncorrectable
+     - Requirements, use case 3 and targets
+     - ``perf_stalled_reads_rt8``, ``perf_stalled_reads_rt100``, ``perf_stalled_reads_rt8_noisy``
+     - none
+   * - Use case 3: write latency in both directions with all 256 tags in use and MRds waiting, and
+       with the partner's non-posted credit used up as well
+     - Requirements, use case 3 and targets; Ordering
+     - ``perf_stalled_reads_latency``, ``perf_stalled_reads_latency_np_blocked``
+     - none
    * - Flood of header-only completions with one flit lost in the middle
      - Replay, tags and completions
      - ``review_cpl_flood_lost_flit``
@@ -421,6 +432,32 @@ time, port 0 and then port 1, with the other port idle.
 
 The error tests print the response time after containment and port 1's rate relative to before
 the error in the same form, and a miss fails those tests too.
+
+The ``perf_stalled_reads`` tests add use case 3's reads to the writes of the ``perf_writes`` and
+``perf_host_writes`` tests. Partner writes run on both ports and host writes on one port at a time,
+and each window of 26,000 cycles holds one burst of 32 reads per port. Each read is 964 bytes
+starting 4 bytes below a 128-byte boundary, with MAX_READ_REQUEST at 128 bytes, so the burst uses
+the port's 32 read slots and 512 R beats and splits into 288 MRds for 256 tags. The partner answers
+each MRd after a latency drawn uniformly from 0 to 1,600 cycles. Tags in use are counted from the
+partner's side. Because requests return to the host bridge in grant order, a request holds its tag
+at least from its arrival at the partner until its own final completion and every older one have
+been sent and have crossed the channel. Each window must reach 256 on both ports and have cycles
+in which all 256 are in use while an accepted read still has an MRd that has not reached the
+partner. The tests print that share of the window and the read load, which is about 0.5 reads per
+microsecond, with MRd headers under 0.3% of the host-to-link rate and completions about 2% of the
+link-to-host rate. While its host writes run, a port sends one MRd per MWr as the arbiter rotates
+between classes, which is too slow to fill the tags within the partner's latency. The writing
+port's host writes therefore pause until both ports hold every tag and resume as the window opens.
+At the 100-flit round trip the partner advertises 255 non-posted headers, because 32 a round trip
+cannot keep up with the tags coming back.
+
+The two ``perf_stalled_reads_latency`` tests take host and partner write samples on both ports
+only while all 256 tags are in use and MRds wait, with partner latency from 1,000 to 1,600 cycles
+so that this state lasts long enough. In the ``_np_blocked`` test the partner also returns no
+non-posted credit after its 256th MRd of the burst, so the port has none left, while posted
+credit keeps coming back. A sample counts only when the state held on its port throughout, and
+eight must count on each port. These tests find the flit that carries each write by delineating
+the TLPs on both PIPE directions.
 
 Long use case 1 run
 -------------------

@@ -445,6 +445,8 @@ class ikr_tests_uc3 extends ikr_tests_meet;
     longint unsigned rx_start[PortCount];
     longint unsigned mrd_start[PortCount];
     longint unsigned cpl_start[PortCount];
+    // Keep the writing port's host writes running through the fill, reads alternating on AR
+    bit fill_under_writes = $test$plusargs("fill_under_writes");
     set_round_trip(round_trip);
 
     // 32 NP headers a round trip of 100 flits let MRd leave at one per 13 cycles, slower than
@@ -481,8 +483,8 @@ class ikr_tests_uc3 extends ikr_tests_meet;
       wait_bursts_done(20000);
 
       // Fill the tags of both ports
-      host_write_window[p] = 0;
-      while (host_pending(p, 1) != 0 && waited < FillCycles) begin
+      if (!fill_under_writes) host_write_window[p] = 0;
+      while (!fill_under_writes && host_pending(p, 1) != 0 && waited < FillCycles) begin
         @(posedge env.pipe_vif[0].clk);
         waited++;
       end
@@ -491,7 +493,7 @@ class ikr_tests_uc3 extends ikr_tests_meet;
         mrd_start[q] = tags.mrd_bytes[q];
         cpl_start[q] = tags.cpl_bytes[q];
       end
-      issue_read_bursts(p);
+      issue_read_bursts(fill_under_writes ? -1 : p);
       waited = 0;
       while (!(stalled[0] && stalled[1]) && waited < FillCycles) begin
         @(posedge env.pipe_vif[0].clk);
