@@ -416,6 +416,26 @@ class ikr_tests_uc3 extends ikr_tests_meet;
     return 100.0 * real'(bytes) / real'(RawBytesPerCycle * StallMeasureCycles);
   endfunction
 
+  // Where the link-to-host flits of a window went
+  function void link_counts(int port, output int unsigned counts[7]);
+    counts[0] = env.upstream[port].flits;
+    counts[1] = env.upstream[port].uncorrectable_flits;
+    counts[2] = env.partner[port].payload_flits_sent;
+    counts[3] = env.partner[port].resent_flits;
+    counts[4] = env.partner[port].recovery_entries;
+    counts[5] = env.partner[port].replay_tx.selective_resends;
+    counts[6] = env.partner[port].replay_tx.go_backs;
+  endfunction
+
+  function void report_link(int port, int unsigned start[7]);
+    int unsigned counts[7];
+    link_counts(port, counts);
+    $display("port %0d link to host: %0d flits, %0d uncorrectable, %0d new payload, %0d resent (%0d selective, %0d go-back-N requests), %0d recoveries",
+             port, counts[0] - start[0], counts[1] - start[1], counts[2] - start[2],
+             counts[3] - start[3], counts[5] - start[5], counts[6] - start[6],
+             counts[4] - start[4]);
+  endfunction
+
   // Tags and waiting reads of one window
   function void check_stall(string label, int port, longint unsigned reads);
     real waiting = 100.0 * real'(waiting_cycles[port]) / real'(window_cycles);
@@ -439,14 +459,16 @@ class ikr_tests_uc3 extends ikr_tests_meet;
   // latency, so its host writes pause until both ports are stalled and resume as the window opens.
   task perf_stalled_reads(int unsigned round_trip, bit noisy);
     bit ok;
-    string name = $sformatf("stalled_reads_rt%0d%s", round_trip, noisy ? "_noisy" : "");
+    string name = $sformatf("stalled_reads_rt%0d", round_trip);
     int unsigned target = noisy ? 84 : 85;
     longint unsigned tx_start;
     longint unsigned rx_start[PortCount];
     longint unsigned mrd_start[PortCount];
     longint unsigned cpl_start[PortCount];
+    int unsigned link_start[PortCount][7];
     // Keep the writing port's host writes running through the fill, reads alternating on AR
     bit fill_under_writes = $test$plusargs("fill_under_writes");
+    if (noisy) name = {name, "_noisy"};
     set_round_trip(round_trip);
 
     // 32 NP headers a round trip of 100 flits let MRd leave at one per 13 cycles, slower than
@@ -505,6 +527,7 @@ class ikr_tests_uc3 extends ikr_tests_meet;
       for (int q = 0; q < PortCount; q++) begin
         rx_start[q] = sb.rx_payload_bytes[q];
         waiting_cycles[q] = 0;
+        link_counts(q, link_start[q]);
       end
       window_cycles = 0;
       measuring = 1;
@@ -521,6 +544,7 @@ class ikr_tests_uc3 extends ikr_tests_meet;
                  q, window_share(tags.mrd_bytes[q] - mrd_start[q]),
                  window_share(tags.cpl_bytes[q] - cpl_start[q]));
         if (!burst_done(q)) error($sformatf("port %0d read burst not answered in the window", q));
+        report_link(q, link_start[q]);
       end
       host_write_window[p] = 0;
     end
@@ -537,11 +561,16 @@ class ikr_tests_uc3 extends ikr_tests_meet;
   // held on its port for the whole sample.
   task perf_stalled_latency(bit np_blocked);
     bit ok;
-    string name = np_blocked ? "stalled_reads_np_blocked" : "stalled_reads";
+    string name = "stalled_reads";
+    string state = "every tag in use and reads waiting";
     int unsigned samples[PortCount];
     int unsigned worst_tx;
     int unsigned worst_rx;
     int unsigned sample_index;
+    if (np_blocked) begin
+      name  = {name, "_np_blocked"};
+      state = {state, ", NP credit used up"};
+    end
     bring_up(ok, ControlSmallReads);
     if (!ok) return;
     backpressure(1000, 1000, 2);
@@ -570,8 +599,7 @@ class ikr_tests_uc3 extends ikr_tests_meet;
         waited++;
       end
       if (!(stalled[0] && stalled[1])) begin
-        error($sformatf("burst %0d: ports never had every tag in use with reads waiting%s", burst,
-                        np_blocked ? " and NP credit used up" : ""));
+        error($sformatf("burst %0d: ports never had %s", burst, state));
         break;
       end
 
@@ -618,8 +646,7 @@ class ikr_tests_uc3 extends ikr_tests_meet;
 
     for (int p = 0; p < PortCount; p++) begin
       $display("MEASURE tags_in_use_%s_port%0d %0d tags %0d", name, p, peak_in_use[p], TagCount);
-      $display("port %0d: %0d samples with every tag in use and reads waiting%s", p, samples[p],
-               np_blocked ? ", NP credit used up" : "");
+      $display("port %0d: %0d samples with %s", p, samples[p], state);
       if (samples[p] < StallSamples)
         error($sformatf("port %0d took %0d samples in the stalled state, expected %0d", p,
                         samples[p], StallSamples));
