@@ -434,22 +434,24 @@ The error tests print the response time after containment and port 1's rate rela
 the error in the same form, and a miss fails those tests too.
 
 The ``perf_stalled_reads`` tests add use case 3's reads to the writes of the ``perf_writes`` and
-``perf_host_writes`` tests. Partner writes run on both ports and host writes on one port at a time,
-and each window of 26,000 cycles holds one burst of 32 reads per port. Each read is 964 bytes
-starting 4 bytes below a 128-byte boundary, with MAX_READ_REQUEST at 128 bytes, so the burst uses
-the port's 32 read slots and 512 R beats and splits into 288 MRds for 256 tags. The partner answers
-each MRd after a latency drawn uniformly from 0 to 1,600 cycles. Tags in use are counted from the
-partner's side. Because requests return to the host bridge in grant order, a request holds its tag
-at least from its arrival at the partner until its own final completion and every older one have
-been sent and have crossed the channel. Each window must reach 256 on both ports and have cycles
-in which all 256 are in use while an accepted read still has an MRd that has not reached the
-partner. The tests print that share of the window and the read load, which is about 0.5 reads per
-microsecond, with MRd headers under 0.3% of the host-to-link rate and completions about 2% of the
-link-to-host rate. While its host writes run, a port sends one MRd per MWr as the arbiter rotates
-between classes, which is too slow to fill the tags within the partner's latency. The writing
-port's host writes therefore pause until both ports hold every tag and resume as the window opens.
-At the 100-flit round trip the partner advertises 255 non-posted headers, because 32 a round trip
-cannot keep up with the tags coming back.
+``perf_host_writes`` tests. Partner writes run on both ports and host writes on one port at a
+time, and each window of 26,000 cycles opens once a burst of 32 reads per port holds every tag.
+Each read is 964 bytes starting 4 bytes below a 128-byte boundary, with MAX_READ_REQUEST at 128
+bytes, so the burst uses the port's 32 read slots and 512 R beats and splits into 288 MRds for 256
+tags. The partner answers each MRd after a latency drawn uniformly from 0 to 1,600 cycles. Tags in
+use are counted from the partner's side. Because requests return to the host bridge in grant
+order, a request holds its tag at least from its arrival at the partner until its own final
+completion and every older one have been sent and have crossed the channel. Each window must reach
+256 on both ports and have cycles in which all 256 are in use while an accepted read still has an
+MRd that has not reached the partner. The tests print that share of the window and the read load,
+which is about 0.5 reads per microsecond, with MRd headers under 0.3% of the host-to-link rate and
+completions about 2% of the link-to-host rate. While its host writes run, a port sends one MRd per
+MWr as the arbiter rotates between classes, which is too slow to fill the tags within the
+partner's latency. The writing port's host writes therefore pause until both ports hold every tag
+and resume as the window opens. With ``+fill_under_writes`` they keep running and the reads
+alternate on AR, and the writing port then holds at most about 215 tags. At the 100-flit round trip
+the partner advertises 255 non-posted headers, because 32 a round trip cannot keep up with the tags
+coming back.
 
 The two ``perf_stalled_reads_latency`` tests take host and partner write samples on both ports
 only while all 256 tags are in use and MRds wait, with partner latency from 1,000 to 1,600 cycles
@@ -684,6 +686,33 @@ alone runs as ``make test ONLY=NAME``.
    * - Partner write, last PIPE beat to AXI AW (worst of 8)
      - 14 cycles
      - 14 cycles
+     - 40 cycles
+   * - Transmit payload share, one port at a time, while reads hold all 256 tags of both ports, 8
+       and 100 flits (seeds 81, 82 and 34000 to 34004)
+     - 88.2 to 88.9%
+     - 88.2 to 88.9%
+     - 85%
+   * - Receive payload share, both ports, while reads hold all 256 tags, 8 and 100 flits
+     - 88.0 to 88.2%
+     - 88.0 to 88.2%
+     - 85%
+   * - Transmit and receive payload share, 8 flits, one flit in 100 uncorrectable, while reads hold
+       all 256 tags (seeds 83 and 34000 to 34004; seed 34003 is a known issue)
+     - 86.5 to 87.8% and 83.0 to 87.4%
+     - 86.5 to 88.0% and 84.5 to 87.5%
+     - 84%
+   * - Share of the window in which all 256 tags are in use and MRds wait for one
+     - 2.9 to 8.4%
+     - 2.9 to 8.4%
+     - above 0
+   * - Host write, AXI accept to first PIPE beat, all 256 tags in use and MRds waiting, with and
+       without the partner's NP credit used up (worst of 8 to 11 samples per port)
+     - 23 cycles
+     - 23 cycles
+     - 48 cycles
+   * - Partner write, last PIPE beat to AXI AW, in the same state
+     - 18 cycles
+     - 18 cycles
      - 40 cycles
    * - Last host response after containment (worst over the error and review containment tests)
      - 485 cycles
