@@ -7,6 +7,7 @@ delivery_cover delivery
 [options]
 timeout 900
 prove: mode prove
+prove: depth 3
 delivery_prove: mode prove
 cover: mode cover
 cover: depth 24
@@ -14,7 +15,7 @@ delivery_cover: mode cover
 delivery_cover: depth 16
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 delivery_prove: abc pdr
 cover: smtbmc yices
 delivery_cover: smtbmc yices

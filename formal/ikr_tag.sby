@@ -1,13 +1,17 @@
 [tasks]
 bmc
+induction
 
 [options]
 timeout 900
-mode bmc
-depth 22
+bmc: mode bmc
+induction: mode prove
+bmc: depth 22
+induction: depth 12
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+induction: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top ikr_tag_formal ikr_pkg.sv ikr_tag_pkg.sv ikr_fifo.sv ikr_ram_1r1w.sv ikr_tag_state_pipeline.sv ikr_cpl_writer.sv ikr_cpl_return.sv ikr_tag_tracker.sv ikr_tag_ownership_checker.sv ikr_tag_formal.sv ikr_tag_ownership_bind.sv

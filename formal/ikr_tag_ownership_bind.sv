@@ -17,5 +17,13 @@ bind ikr_tag_tracker ikr_tag_ownership_checker #(
     .free_count        (free_count),
     .quarantine_count  (quarantine_count),
     .outstanding       (outstanding),
-    .waiting           (u_state.waiting)
+    .waiting           (u_state.waiting),
+    .free_head_valid   (u_free_list.head_valid),
+    .free_storage      (u_free_list.storage),
+    .free_read_pointer (u_free_list.read_pointer),
+    .free_write_pointer(u_free_list.write_pointer),
+    .quarantine_head_valid(u_quarantine.head_valid),
+    .quarantine_storage(u_quarantine.storage),
+    .quarantine_read_pointer(u_quarantine.read_pointer),
+    .quarantine_write_pointer(u_quarantine.write_pointer)
 );

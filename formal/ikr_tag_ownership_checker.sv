@@ -2,7 +2,10 @@
 module ikr_tag_ownership_checker
   import ikr_pkg::*;
 #(
-    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg,
+    // storage behind the head register of the free list and quarantine FIFOs
+    parameter int unsigned StoredTags = (Cfg.tag_count > 1) ? Cfg.tag_count - 1 : 1,
+    parameter int unsigned StoredPointerWidth = (StoredTags > 1) ? $clog2(StoredTags) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +24,17 @@ module ikr_tag_ownership_checker
     input logic [$clog2(Cfg.tag_count+1)-1:0] free_count,
     input logic [$clog2(Cfg.tag_count+1)-1:0] quarantine_count,
     input logic [$clog2(Cfg.tag_count+1)-1:0] outstanding,
-    input logic [Cfg.tag_count-1:0] waiting
+    input logic [Cfg.tag_count-1:0] waiting,
+
+    // free list and quarantine FIFO registers, for the induction helpers
+    input logic free_head_valid,
+    input logic [StoredTags-1:0][TagWidth-1:0] free_storage,
+    input logic [StoredPointerWidth-1:0] free_read_pointer,
+    input logic [StoredPointerWidth-1:0] free_write_pointer,
+    input logic quarantine_head_valid,
+    input logic [StoredTags-1:0][TagWidth-1:0] quarantine_storage,
+    input logic [StoredPointerWidth-1:0] quarantine_read_pointer,
+    input logic [StoredPointerWidth-1:0] quarantine_write_pointer
 );
 
   localparam int unsigned TagCount = Cfg.tag_count;
@@ -41,6 +54,29 @@ module ikr_tag_ownership_checker
 
   function automatic tag_set_t single(logic [TagWidth-1:0] tag);
     return tag_set_t'(1) << tag;
+  endfunction
+
+  // Tags held by a flop FIFO: its head, then one fewer stored items than its count from the read
+  // pointer on
+  function automatic tag_set_t fifo_tags(
+      logic [TagWidth-1:0] head, logic [StoredTags-1:0][TagWidth-1:0] storage,
+      logic [StoredPointerWidth-1:0] read_pointer, logic [$clog2(TagCount+1)-1:0] count);
+    tag_set_t tags;
+    int unsigned position;
+    tags = '0;
+    if (count != '0) begin
+      tags = single(head);
+    end
+    for (int unsigned offset = 0; offset < StoredTags; offset++) begin
+      position = 32'(read_pointer) + offset;
+      if (position >= StoredTags) begin
+        position -= StoredTags;
+      end
+      if (offset + 1 < 32'(count)) begin
+        tags = tags | single(storage[position]);
+      end
+    end
+    return tags;
   endfunction
 
   // Shadow places, taken out before they are put in
@@ -97,6 +133,24 @@ module ikr_tag_ownership_checker
   assign release_push = free_push && filled && release_valid && !release_quarantine;
   assign exit_push = free_push && filled && !(release_valid && !release_quarantine);
 
+  // A flop FIFO's head is valid exactly when it holds an item, and its stored items run from the
+  // read pointer to the write pointer
+  function automatic logic fifo_consistent(logic head_valid,
+                                           logic [StoredPointerWidth-1:0] read_pointer,
+                                           logic [StoredPointerWidth-1:0] write_pointer,
+                                           logic [$clog2(TagCount+1)-1:0] count);
+    int unsigned stored;
+    int unsigned expected_write;
+    stored = (count == '0) ? 0 : 32'(count) - 1;
+    expected_write = 32'(read_pointer) + stored;
+    if (expected_write >= StoredTags) begin
+      expected_write -= StoredTags;
+    end
+    return (head_valid == (count != '0)) && (32'(count) <= StoredTags + 1)
+        && (32'(read_pointer) < StoredTags)
+        && (32'(write_pointer) == expected_write);
+  endfunction
+
   // Properties
   grant_of_free_tag :
   assert property (@(posedge clk) !rst_n || !grant
@@ -131,6 +185,21 @@ module ikr_tag_ownership_checker
       + count_t'(outstanding) + count_t'(quarantine_count) == count_t'(TagCount)));
   waiting_tags_outstanding :
   assert property (@(posedge clk) !rst_n || ((waiting & ~in_outstanding) == '0));
+
+  // Induction helpers: each FIFO holds exactly the tags of its place, each once, because its
+  // count equals the size of the place
+  fifos_consistent :
+  assert property (@(posedge clk) !rst_n
+      || (fifo_consistent(free_head_valid, free_read_pointer, free_write_pointer, free_count)
+      && fifo_consistent(quarantine_head_valid, quarantine_read_pointer, quarantine_write_pointer,
+      quarantine_count)));
+  free_list_holds_free_tags :
+  assert property (@(posedge clk) !rst_n
+      || (fifo_tags(free_head, free_storage, free_read_pointer, free_count) == in_free));
+  quarantine_holds_quarantined_tags :
+  assert property (@(posedge clk) !rst_n
+      || (fifo_tags(quarantine_head, quarantine_storage, quarantine_read_pointer, quarantine_count)
+      == in_quarantine));
 
   all_tags_out :
   cover property (@(posedge clk) rst_n && filled && (in_outstanding == '1));

@@ -1,13 +1,17 @@
 [tasks]
 bmc
+induction
 
 [options]
 timeout 900
-mode bmc
-depth 11
+bmc: mode bmc
+induction: mode prove
+bmc: depth 11
+induction: depth 8
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+induction: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top ikr_tx_order_formal ikr_pkg.sv ikr_order_pkg.sv ikr_fifo.sv ikr_ram_1r1w.sv ikr_order_ram_fifo.sv ikr_tx_arbiter.sv ikr_tx_streamer.sv ikr_tx_queues.sv ikr_tx_order_checker.sv ikr_tx_order_formal.sv ikr_tx_order_bind.sv

@@ -14,5 +14,8 @@ bind ikr_tx_queues ikr_tx_order_checker #(
     .posted_pop         (p_pop),
     .non_posted_pop     (np_pop),
     .completion_pop     (cpl_pop),
-    .eligible           (u_arbiter.eligible)
+    .eligible           (u_arbiter.eligible),
+    .posted_count       (p_header_count),
+    .non_posted_count   (np_header_count),
+    .completion_count   (cpl_header_count)
 );

@@ -20,7 +20,12 @@ module ikr_tx_order_checker
     input logic posted_pop,
     input logic non_posted_pop,
     input logic completion_pop,
-    input logic [2:0] eligible
+    input logic [2:0] eligible,
+
+    // queue lengths, for the induction helpers
+    input logic [$clog2(Cfg.tx_p_headers+1)-1:0] posted_count,
+    input logic [$clog2(Cfg.tx_np_headers+1)-1:0] non_posted_count,
+    input logic [$clog2(Cfg.tx_cpl_headers+1)-1:0] completion_count
 );
 
   localparam int unsigned RingWidth = $clog2(Cfg.tx_p_headers) + 1;
@@ -126,6 +131,22 @@ module ikr_tx_order_checker
     end
   end
 
+  // Requests and completions waiting
+  count_t non_posted_waiting;
+  count_t completion_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      non_posted_waiting <= '0;
+      completion_waiting <= '0;
+    end else begin
+      non_posted_waiting <= non_posted_waiting + count_t'(non_posted_push)
+          - count_t'(non_posted_pop);
+      completion_waiting <= completion_waiting + count_t'(completion_push)
+          - count_t'(completion_pop);
+    end
+  end
+
   // Picks of other classes while the posted head could go
   logic [1:0] non_posted_bypasses;
   logic [1:0] completion_bypasses;
@@ -165,6 +186,17 @@ module ikr_tx_order_checker
   stalled_class_not_picked :
   assert property (@(posedge clk) !rst_n || contained
       || ((!non_posted_pop || eligible[NonPosted]) && (!completion_pop || eligible[Completion])));
+
+  // Induction helpers: our records cover exactly the queued entries
+  posted_count_matches :
+  assert property (@(posedge clk) !rst_n
+      || (count_t'(posted_in - posted_out) == count_t'(posted_count)));
+  waiting_counts_match :
+  assert property (@(posedge clk) !rst_n || ((non_posted_waiting == count_t'(non_posted_count))
+      && (completion_waiting == count_t'(completion_count))
+      && (NonPostedWidth'(non_posted_write - non_posted_read) == NonPostedWidth'(non_posted_count))
+      && (CompletionWidth'(completion_write - completion_read)
+      == CompletionWidth'(completion_count))));
 
   non_posted_passes_posted :
   cover property (@(posedge clk) rst_n && non_posted_pop && !contained
