@@ -548,9 +548,9 @@ full size, in the simulator. The sizes, contracts and rules of each proof are in
      - replay transmitter, both builds
      - 36 cycles
      - no counterexample
-   * - Header credits of the posted and non-posted class in exactly one place: advertised and unused, freed and unadvertised, or held in the receive checker and queues
+   * - Header and data credits of the posted and non-posted class in exactly one place: advertised and unused, freed and unadvertised, or held in the receive checker and queues, with the initial data credit of the Flow control chapter (the posted buffer less 48 bytes a header)
      - receive checker, ordering queues, credit manager
-     - unbounded
+     - unbounded (k-induction, depth 3)
      - proved
    * - TLP starts and ends conserved through the receive checker, every payload end on its header's route, given a well-formed unpacker stream
      - receive checker, ordering queues

@@ -112,7 +112,8 @@ module ikr_credit_place_checker
 
   // Bit 6 of the wire type marks a payload, and the length field is DW 0 bits 9:0
   function automatic data_units_t units_of_wire(logic [HeaderWidth-1:0] raw_header);
-    return raw_header[HeaderWidth-2] ? units_of_length(raw_header[HeaderWidth-32+:LengthWidth]) : '0;
+    return raw_header[HeaderWidth-2]
+        ? units_of_length(raw_header[HeaderWidth-32+:LengthWidth]) : '0;
   endfunction
 
   function automatic ikr_class_e class_of_wire(logic [HeaderWidth-1:0] raw_header);
