@@ -13,3 +13,12 @@ coverage:
 	@command -v verilator_coverage > /dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
 	python3 dv/coverage/run_coverage.py --list dv/tests/list.txt --build $(COVERAGE_BUILD) \
 	  --jobs $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) --only '$(or $(ONLY),.)'
+
+# Chosen top-level tests on new seeds under Verilator, outside CI. The default top level is built
+# once as for coverage, and the seeds are those make regress would pick.
+.PHONY: verilator-seeds
+
+verilator-seeds:
+	@command -v verilator > /dev/null || { echo "missing tool: verilator"; exit 1; }
+	python3 dv/coverage/run_seeds.py --build $(or $(BUILD),build)/verilator --only '$(ONLY)' \
+	  --seeds $(SEEDS) --seed-base $(SEED_BASE) --jobs $(COVERAGE_JOBS)

@@ -6,6 +6,13 @@ class ikr_channel;
     longint unsigned due;
   } entry_t;
 
+  // What the sender put on the wire, for the slot monitor
+  typedef struct {
+    ikr_link_control_t control;
+    bit uncorrectable;
+    int cause;
+  } record_t;
+
   string name;
   bit fec_enable = 1'b1;
 
@@ -25,6 +32,10 @@ class ikr_channel;
 
   entry_t pipeline[$];
   int unsigned burst_left;
+
+  // Kept only while a monitor drains them
+  bit keep_records = 1'b0;
+  record_t records[$];
 
   function new(string name);
     this.name = name;
@@ -71,15 +82,24 @@ class ikr_channel;
     end
   endfunction
 
-  function void push(ikr_flit_t flit, longint unsigned now);
+  // The cause is the sender's own reason for the flit, kept with its record
+  function void push(ikr_flit_t flit, longint unsigned now, int cause = 0);
     entry_t entry;
+    int unsigned lost_before;
     flits++;
     if (stuck_off) begin
       dropped_flits++;
       return;
     end
     entry.flit = flit;
+    lost_before = uncorrectable_flits;
     inject(entry.flit);
+    if (keep_records)
+      records.push_back('{
+          control: ikr_flit_codec::get_control(flit),
+          uncorrectable: uncorrectable_flits != lost_before,
+          cause: cause
+      });
     entry.due = now + FlitBeats * latency_flits;
     pipeline.push_back(entry);
   endfunction

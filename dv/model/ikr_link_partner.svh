@@ -9,6 +9,19 @@ typedef enum int {
   PartnerRecoveryConfig
 } ikr_partner_state_e;
 
+// What a flit slot carried and why, as its sender knows it
+typedef enum int {
+  CauseNew,
+  CauseSelective,
+  CauseGoBack,
+  CauseUnowed,
+  CauseNopWindowFull,
+  CauseNopBlocked,
+  CauseNopFilling,
+  CauseNopIdle,
+  CauseNoFlit
+} ikr_slot_cause_e;
+
 // Flits and TLPs as the partner sees them, for functional coverage
 // verilator lint_off DECLFILENAME
 // verilator lint_off UNUSEDSIGNAL
@@ -98,6 +111,7 @@ class ikr_link_partner;
   int unsigned naks_received;
   int unsigned credit_violations;
   int unsigned protocol_errors;
+  ikr_slot_cause_e built_cause;  // of the last flit build_flit made
 
   function new(string name, int unsigned port, ikr_partner_knobs knobs, ikr_channel rx_channel,
                ikr_completer completer, ikr_requester requester);
@@ -325,6 +339,7 @@ class ikr_link_partner;
         if (ts2_reached && ts2_sent >= Ts2Sent) enter_l0(now);
       end else training_flit(flit, TrainingTs1);
       ikr_flit_codec::encode(flit, fec_enable);
+      built_cause = CauseNoFlit;
       return flit;
     end
 
@@ -335,11 +350,15 @@ class ikr_link_partner;
       sequence_number = int'(resend_sequence);
       payload = 1;
       resent_flits++;
+      built_cause = replay_tx.last_selective ? CauseSelective : CauseGoBack;
     end else if (!window_full() && pack_region(flit)) begin
       sequence_number = int'(replay_tx.store(flit, now));
       payload = 1;
       payload_flits_sent++;
-    end
+      built_cause = CauseNew;
+    end else if (window_full()) built_cause = CauseNopWindowFull;
+    else if (queued() != 0) built_cause = CauseNopBlocked;
+    else built_cause = CauseNopIdle;
 
     control = control_fields(now);
     control.flit_type = payload ? FlitPayload : FlitNop;

@@ -105,6 +105,7 @@ class ikr_pipe_phy;
   function void step();
     bit active;
     bit gap;
+    ikr_flit_t built;
     cycle++;
     partner.design_activity(vif.tx.phy_reset_n === 1'b1 && vif.tx.elec_idle === 1'b0 && !link_down);
     sample_tx();
@@ -130,7 +131,10 @@ class ikr_pipe_phy;
       drive_idle();
       return;
     end
-    if (slot_beats == 0) from_partner.push(partner.build_flit(cycle), cycle);
+    if (slot_beats == 0) begin
+      built = partner.build_flit(cycle);
+      from_partner.push(built, cycle, int'(partner.built_cause));
+    end
     slot_beats = (slot_beats + 1) % FlitBeats;
 
     if (drive_beat < 0 && from_partner.pop(cycle, driving)) drive_beat = 0;

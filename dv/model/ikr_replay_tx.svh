@@ -10,6 +10,7 @@ class ikr_replay_tx;
   bit requested[SeqSpace];
   bit going_back;
   bit [SeqWidth-1:0] pointer;
+  bit last_selective;  // the last resend came from a request, not the pointer
   longint unsigned ack_progress;
 
   int unsigned resent_flits;
@@ -95,11 +96,13 @@ class ikr_replay_tx;
     if (requested[s]) begin
       requested[s] = 0;
       sequence_number = s;
+      last_selective = 1;
       selective_resends++;
       resent_flits++;
       return 1;
     end
     if (going_back) begin
+      last_selective = 0;
       sequence_number = pointer;
       pointer++;
       going_back = pointer != next;

@@ -9,6 +9,7 @@ package ikr_tb_pkg;
   `include "ikr_axi_host.svh"
   `include "ikr_axi_memory.svh"
   `include "ikr_env.svh"
+  `include "ikr_slot_monitor.svh"
   `include "ikr_tests.svh"
   `include "ikr_scoreboard.svh"
   `include "ikr_tests_traffic.svh"

@@ -17,9 +17,25 @@ class ikr_tests_perf extends ikr_tests_errors;
   longint unsigned rx_payload_last[PortCount][$];
   longint unsigned dma_aw_valid[PortCount][$];
 
+  // Flit slots by cause over each measurement window
+  ikr_slot_monitor slot_monitor;
+
   function new(ikr_env environment);
     super.new(environment);
   endfunction
+
+  // Before bring-up, while the channels are empty. A new object and a new thread draw from the
+  // test's random stream, so the stream is put back and the stimulus stays as the seed gives it.
+  task start_slot_monitor();
+    string random_state;
+    if (slot_monitor != null) return;
+    random_state = process::self().get_randstate();
+    slot_monitor = new(env);
+    fork
+      slot_monitor.run();
+    join_none
+    process::self().set_randstate(random_state);
+  endtask
 
   // Payload flits on both PIPE directions, host AW accepts and DMA AW offers
   task latency_monitor();
@@ -218,6 +234,7 @@ class ikr_tests_perf extends ikr_tests_errors;
     longint unsigned start[PortCount];
     string name = $sformatf("rt%0d%s", round_trip, noisy ? "_noisy" : "");
     int unsigned target = noisy ? 84 : 85;
+    start_slot_monitor();
     set_round_trip(round_trip);
     bring_up(ok);
     if (!ok) return;
@@ -234,8 +251,12 @@ class ikr_tests_perf extends ikr_tests_errors;
     end
     start_traffic();
     env.wait_cycles(WarmupCycles);
-    for (int p = 0; p < PortCount; p++)
+    for (int p = 0; p < PortCount; p++) begin
       start[p] = transmit ? sb.tx_payload_bytes[p] : sb.rx_payload_bytes[p];
+      slot_monitor.open_window(
+          p, MeasureCycles,
+          $sformatf("%s_payload_share_%s_port%0d", transmit ? "tx" : "rx", name, p));
+    end
     env.wait_cycles(MeasureCycles);
     for (int p = 0; p < PortCount; p++)
       if (transmit)
@@ -246,6 +267,7 @@ class ikr_tests_perf extends ikr_tests_errors;
                     sb.rx_payload_bytes[p] - start[p], target);
     stop_traffic(ok, 400000);
     wait_posted_delivered();
+    slot_monitor.wait_reports();
     check_all();
   endtask
 
@@ -260,6 +282,7 @@ class ikr_tests_perf extends ikr_tests_errors;
     int unsigned w_refused;
     string name = $sformatf("rt%0d%s", round_trip, noisy ? "_noisy" : "");
     int unsigned target = noisy ? 84 : 85;
+    start_slot_monitor();
     set_round_trip(round_trip);
     bring_up(ok);
     if (!ok) return;
@@ -279,6 +302,8 @@ class ikr_tests_perf extends ikr_tests_errors;
       flits = env.downstream[p].flits;
       lost_flits = env.downstream[p].uncorrectable_flits;
       payload_flits = env.partner[p].payload_flits_received;
+      slot_monitor.open_window(p, MeasureCycles,
+                               $sformatf("tx_payload_share_one_port_%s_port%0d", name, p));
       count_w_beats(MeasureCycles, w_taken, w_refused);
       check_share($sformatf("tx_payload_share_one_port_%s_port%0d", name, p),
                   sb.tx_payload_bytes[p] - start, target);
@@ -297,6 +322,7 @@ class ikr_tests_perf extends ikr_tests_errors;
     end
     stop_traffic(ok, 400000);
     wait_posted_delivered();
+    slot_monitor.wait_reports();
     check_all();
   endtask
 

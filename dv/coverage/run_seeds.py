@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Chosen top-level tests on new seeds under Verilator, on one build of the default top level."""
+import argparse
+import concurrent.futures
+import importlib.util
+import os
+import re
+import sys
+
+
+def load(name, path):
+    spec = importlib.util.spec_from_file_location(name, path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def main():
+    coverage = load("ikr_run_coverage", os.path.join("dv", "coverage", "run_coverage.py"))
+    tests_module = load("ikr_run_tests", os.path.join("dv", "scripts", "run_tests.py"))
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--lists", nargs="+", default=["dv/tests/list.txt", "dv/tests/regress.txt"])
+    parser.add_argument("--build", default="build/verilator")
+    parser.add_argument("--only", required=True, help="regular expression on test names")
+    parser.add_argument("--seeds", type=int, default=10)
+    parser.add_argument("--seed-base", type=int, default=5000)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    # The same seeds as the simulator's regression: every listed seed is skipped
+    listed = []
+    for path in args.lists:
+        listed += tests_module.parse_list(path)
+    used = {t["seed"] for t in listed}
+    seeds = []
+    seed = args.seed_base
+    while len(seeds) < args.seeds:
+        if seed not in used:
+            seeds.append(seed)
+        seed += 1
+    names = sorted({t["name"] for t in listed if t["build"] == "default" and
+                    re.search(args.only, t["name"])})
+    if not names:
+        sys.exit("no tests selected")
+
+    for folder in ("obj", "logs", "data"):
+        os.makedirs(os.path.join(args.build, folder), exist_ok=True)
+    runs = [{"name": name, "build": "default", "seed": seed, "known": None}
+            for seed in seeds for name in names]
+    print(f"verilator seeds: {', '.join(names)} on seeds {', '.join(map(str, seeds))}",
+          flush=True)
+
+    # One build of the default top level, on the jobs given
+    key, ok, warnings, errors, seconds, log_path = coverage.build("default", runs[0], args)
+    if not ok:
+        print(f"BUILD FAILED {seconds:.0f} s ({log_path})")
+        for error in errors:
+            print(f"  {error}")
+        return 1
+    print(f"BUILT default {seconds:.0f} s, {warnings} warnings ({log_path})", flush=True)
+
+    failed = 0
+    with open(os.path.join(args.build, "results.txt"), "w") as results, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for result in pool.map(lambda test: coverage.run(test, args), runs):
+            test, label, passed, _, seconds, log_path, _ = result
+            failed += not passed
+            line = f"{'PASS' if passed else 'FAIL'} {test['name']} default {test['seed']} " \
+                   f"{seconds:.0f} {log_path}"
+            results.write(line + "\n")
+            print(line, flush=True)
+    print(f"verilator seeds: {len(runs)} runs, {len(runs) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
