@@ -422,6 +422,77 @@ time, port 0 and then port 1, with the other port idle.
 The error tests print the response time after containment and port 1's rate relative to before
 the error in the same form, and a miss fails those tests too.
 
+Every payload share test also prints where the flit slots of its window went, for each port and
+each direction (``tx`` from the design to the partner, ``rx`` from the partner to the design):
+
+.. code-block:: text
+
+   SLOTS figure direction window N new N selective N go_back N unowed N nop_window_full N
+         nop_blocked N nop_filling N nop_idle N no_flit N
+   EVENTS figure direction uncorrectable N lost_naks N lost_resends N go_backs N go_back_naks N
+          recoveries N
+
+A monitor reads both PIPE directions of the port, decodes the link control of every flit with the
+reference codec and takes from the channel model which flits it made uncorrectable. Each
+direction's window opens at the first flit boundary after the share window opens and lasts as many
+cycles. Every cycle of it is counted once, as a beat of a flit of one cause or as a cycle without
+a flit, and the test fails unless the causes add up to the window. A slot is four cycles, so a
+count can end in .25, .50 or .75 only where the wire has gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Cause
+     - ``tx``
+     - ``rx``
+   * - ``new``
+     - payload flit with the next new sequence
+     - the partner's new payload flit
+   * - ``selective``
+     - resend owed by a first selective NAK
+     - the partner's resend of a requested slot
+   * - ``go_back``
+     - resend owed by a go-back
+     - the partner's resend from its resend pointer
+   * - ``unowed``
+     - resend that no NAK, go-back, recovery or ack timer owes, which is a fault
+     - never
+   * - ``nop_window_full``
+     - NOP with 128 flits unacked
+     - NOP with the partner's window full
+   * - ``nop_blocked``
+     - NOP with a host W beat offered and not taken in one of the four cycles before it
+     - NOP with a TLP queued at the partner that the design's credits do not admit
+   * - ``nop_filling``
+     - NOP with host W beats taken and none refused in those four cycles
+     - never
+   * - ``nop_idle``
+     - NOP with no host W beat offered in those four cycles
+     - NOP with nothing queued at the partner
+   * - ``no_flit``
+     - training flits (training and recovery) and cycles without a flit
+     - the same
+
+The host W channel is shared, so in the tests with both ports busy a W beat may be meant for
+the other port. In the ``tx`` direction the causes come from the wires alone. The monitor keeps
+A, S and the NAKed flags of the design's transmitter by the rules of "Replay", section
+Transmitter, from the acks and NAKs of the partner flits that reached the design intact, and
+counts the resends each flit is owed: one for a first selective NAK, one for every go-back from a
+NAK, from the end of a recovery, or from the ack timer (a resend of A after 1,000 cycles without
+ack progress). Because the transmitter acts on a NAK some cycles after its last beat, new flits
+that leave up to 16 cycles after a go-back NAK are owed to it, a request resend up to 12 cycles
+after the go-back that clears its request still counts as selective, and what a flit is owed is
+dropped only 32 cycles after its ack. In the ``rx`` direction the partner model records why it
+sent each flit.
+
+The events count over the same window, each against the direction of the flits it concerns:
+``uncorrectable`` flits of that direction, ``lost_resends`` among them, ``lost_naks`` (flits of
+the other direction made uncorrectable while they carried a NAK for this one), ``go_backs`` of
+its transmitter (in ``rx`` the partner's own count), the go-back-N NAKs its receiver put on the
+wire intact (``go_back_naks``), and ``recoveries`` (runs of training flits after payload or NOP
+flits on this wire). The plusarg ``+slot_trace`` prints every flit and go-back of the windows.
+
 Long use case 1 run
 -------------------
 

@@ -17,6 +17,8 @@ class ikr_slot_monitor;
   localparam int unsigned RequestGrace = 12;
   localparam int unsigned GoBackLag = 16;
   localparam int unsigned DetailLimit = 8;
+  localparam int unsigned RecoveryRun = 4;  // RECOVERY_RUN reset value
+  localparam int unsigned RecoveryReach = 64;  // cycles from the run's last flit to the first TS1
   localparam int unsigned ResolveLimit = 2000;
 
   typedef struct {
@@ -72,6 +74,11 @@ class ikr_slot_monitor;
   // Link state per wire
   bit seen_l0[PortCount][2];
   bit in_training[PortCount][2];
+
+  // Runs of uncorrectable partner flits, which start the design's recovery
+  int unsigned bad_run[PortCount];
+  int unsigned last_bad_run[PortCount];
+  longint unsigned last_bad_run_end[PortCount];
 
   // The design's transmitter as the wires show it
   bit [SeqWidth-1:0] acked[PortCount];
@@ -344,16 +351,31 @@ class ikr_slot_monitor;
       if (!record.uncorrectable && !training) design_takes(p, control, flit.first_beat);
     end
 
-    // Recovery: training after payload or NOP flits on this wire
-    if (training && !in_training[p][d] && seen_l0[p][d] && !from_detect && flit.in_window)
-      recoveries[p][d]++;
+    if (d == Rx) begin
+      if (record.uncorrectable) bad_run[p]++;
+      else if (bad_run[p] != 0) begin
+        last_bad_run[p] = bad_run[p];
+        last_bad_run_end[p] = cycle;
+        bad_run[p] = 0;
+      end
+    end
+
+    // Recovery: training after payload or NOP flits on this wire. The design's own must follow a
+    // run of RECOVERY_RUN uncorrectable flits or the partner's TS1.
+    if (training && !in_training[p][d] && seen_l0[p][d] && !from_detect) begin
+      if (flit.in_window) recoveries[p][d]++;
+      if (d == Tx && bad_run[p] < RecoveryRun && !(in_training[p][Rx] && seen_l0[p][Rx]) &&
+          !(last_bad_run[p] >= RecoveryRun && cycle - last_bad_run_end[p] <= RecoveryReach))
+        $display("port %0d tx: recovery at %0t without %0d uncorrectable flits in a row before it",
+                 p, $time, RecoveryRun);
+    end
     if (from_detect) seen_l0[p][d] = 0;
     if (!training) seen_l0[p][d] = 1;
     in_training[p][d] = training;
 
     if (trace && (open[p][d] || ending[p][d]))
-      $display("slot_trace %0d port %0d %s first beat %0d %s seq %0d ack %0d nak %s+%0d%s: %s",
-               cycle, p, direction_name(d), flit.first_beat, control.flit_type.name(),
+      $display("slot_trace %0t cycle %0d port %0d %s first beat %0d %s seq %0d ack %0d nak %s+%0d%s: %s",
+               $time, cycle, p, direction_name(d), flit.first_beat, control.flit_type.name(),
                control.sequence_number, control.ack, control.nak_kind.name(), control.nak_offset,
                record.uncorrectable ? " uncorrectable" : "", cause.name());
     cause_cycles[p][d][cause] += flit.window_beats;
@@ -385,8 +407,8 @@ class ikr_slot_monitor;
 
   function void go_back(int p, bit [SeqWidth-1:0] first);
     if (trace && open[p][Tx])
-      $display("slot_trace %0d port %0d tx go back from %0d, A %0d S %0d", cycle, p, first,
-               acked[p], next[p]);
+      $display("slot_trace %0t cycle %0d port %0d tx go back from %0d, A %0d S %0d", $time, cycle,
+               p, first, acked[p], next[p]);
     for (bit [SeqWidth-1:0] s = first; s != next[p]; s++) begin
       naked[p][s] = 0;
       go_back_owed[p][s]++;
@@ -470,8 +492,8 @@ class ikr_slot_monitor;
     if (open[p][Tx] && details[p] < DetailLimit) begin
       details[p]++;
       $display(
-          "port %0d tx: resend of %0d at cycle %0d owed by no NAK, timer or recovery (A %0d, S %0d, %0d cycles since A moved)",
-          p, sequence_number, flit.first_beat, acked[p], next[p], cycle - ack_progress[p]);
+          "port %0d tx: resend of %0d at %0t owed by no NAK, timer or recovery (A %0d, S %0d, %0d cycles since A moved)",
+          p, sequence_number, $time, acked[p], next[p], cycle - ack_progress[p]);
     end
     return CauseUnowed;
   endfunction
