@@ -491,7 +491,11 @@ The events count over the same window, each against the direction of the flits i
 the other direction made uncorrectable while they carried a NAK for this one), ``go_backs`` of
 its transmitter (in ``rx`` the partner's own count), the go-back-N NAKs its receiver put on the
 wire intact (``go_back_naks``), and ``recoveries`` (runs of training flits after payload or NOP
-flits on this wire). The plusarg ``+slot_trace`` prints every flit and go-back of the windows.
+flits on this wire). The monitor also prints a line for every ``unowed`` resend and for a
+recovery of the design that neither a run of RECOVERY_RUN (4) uncorrectable partner flits nor a
+TS1 of the partner comes before. The plusarg ``+slot_trace`` prints every flit and go-back of the
+windows, and ``dv/scripts/slot_table.py`` collects the share, slot and event figures of a set of
+logs into one table.
 
 Long use case 1 run
 -------------------
@@ -556,6 +560,8 @@ build with its run. Each run's time goes to ``build/coverage/run_times.txt``, an
 that file takes the copy committed in ``dv/coverage/run_times.txt``, which was written the same way.
 ``make coverage ONLY=REGEX`` runs a subset, which then fails on whatever the subset does not
 reach, and ``dv/coverage/run_coverage.py --report-only`` reports the last run again.
+``make verilator-seeds ONLY=REGEX SEEDS=N SEED_BASE=B`` builds the default top level the same
+way and runs the chosen tests on the seeds that ``make regress`` would pick, outside CI.
 
 The last full run of ``make coverage`` was the coverage step of ``make ci`` on a clean clone, with
 eight jobs on an otherwise idle machine. It built both top levels and the ten unit testbenches,
