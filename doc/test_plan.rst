@@ -689,9 +689,9 @@ alone runs as ``make test ONLY=NAME``.
      - 88.2 to 88.3%
      - 87.8 to 88.2%
      - 85%
-   * - Receive payload share, 8 flits, one flit in 100 uncorrectable
-     - 84.9 to 87.3%
-     - 85.8 to 88.0%
+   * - Receive payload share, 8 flits, one flit in 100 uncorrectable (known issue on seed 32003)
+     - 84.9 to 88.3%
+     - 83.7 to 88.0%
      - 84%
    * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, both ports busy (known
        issue)
@@ -699,8 +699,8 @@ alone runs as ``make test ONLY=NAME``.
      - 49.7%
      - 84%
    * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, one port at a time (known
-       issue on seeds 9100 and 9310)
-     - 83.4 to 87.8%
+       issue on seeds 9100, 9310, 32002 and 32006)
+     - 83.2 to 87.8%
      - 84.3 to 87.6%
      - 84%
    * - Receive payload share, 100 flits, one flit in 100 uncorrectable (known issue)
@@ -759,6 +759,48 @@ without errors (seeds 9100 to 9105 of ``perf_host_writes_rt8`` and ``perf_host_w
 With errors it is 83.4 to 87.6% on seeds 72 and 9100 to 9105, and port 0 of seed 9100 is the one
 figure under 84%. The arbiter unit test's ``back_to_back`` case checks that twelve queued 512-byte
 writes leave in 96 cycles.
+
+The slot breakdown of the two noisy 8-flit tests on seeds 35000 to 35019 shows where the share
+goes (``make regress ONLY='^(perf_host_writes_rt8_noisy|perf_writes_rt8_noisy)$' SEEDS=20
+SEED_BASE=35000`` and ``make verilator-seeds`` with the same arguments, each port's window in
+``dv/tests/cases/noisy_share_seeds.txt``). Per window of 5,000 slots, averaged over the 40
+windows of each test in the simulator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Slots
+     - Host to link, one port
+     - Link to host, both ports
+   * - Selective resends
+     - 44.1
+     - 44.5
+   * - Go-back resends
+     - 29.0
+     - 55.4
+   * - NOPs
+     - 41.6
+     - 2.1 (partner window full)
+   * - Training in recovery
+     - 31.2
+     - 31.6
+   * - Share, lowest to highest
+     - 83.3 to 87.5%
+     - 84.9 to 88.6%
+
+No resend was unowed in the 160 windows of both runs, and every recovery of the design followed a
+run of four uncorrectable flits. A go-back after a lost resend or a lost NAK costs about 43 slots,
+as the Replay chapter expects, and a recovery about 37 slots of training. Link to host, every
+recovery also makes the partner go back from A, because the design drops the payload flits that
+arrive in recovery. A lost go-back NAK, or a lost resend of E in go-back-N, leaves the port
+waiting for its NAK timer, and the partner sends up to a full window of 128 flits and then NOPs,
+about 200 slots in all (seed 35014 port 1 in the simulator, seed 35019 port 1 under Verilator).
+The one-port host-to-link windows send 30 to 50 NOPs each although the host offers a W beat in
+every cycle, about half of them in cycles in which the port refuses W. The error-free
+``perf_host_writes_rt8`` (seed 70) sends 44 and 50 of them. The misses of 84% in these runs were
+port 1 of ``perf_host_writes_rt8_noisy`` seed 35019 in the simulator (83.3%) and port 1 of
+``perf_writes_rt8_noisy`` seed 35019 under Verilator (83.0%).
 
 With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by up
 to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1 the

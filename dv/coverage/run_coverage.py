@@ -121,6 +121,7 @@ def run(test, args):
         command.append("+verilator+rand+reset+2")
     if test["build"] not in UNIT_BUILDS:
         command.append(f"+test={test['name']}")
+    command += getattr(args, "plusargs", [])
     # The log is written as the run goes, so that a run cut at the limit shows how far it got
     start = time.time()
     with open(log_path, "w") as log:

@@ -27,6 +27,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
+    # Verilator stops at the first $error, and a run that misses its share would print no slot
+    # lines after it, so every run goes on to its end
+    args.plusargs = ["+verilator+error+limit+1000"]
 
     # The same seeds as the simulator's regression: every listed seed is skipped
     listed = []

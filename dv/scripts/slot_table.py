@@ -40,9 +40,11 @@ def rows_of(path, run_label):
         slot = slots.get((figure, direction))
         event = events.get((figure, direction))
         if slot is None or event is None:
-            sys.exit(f"{path}: {figure} has no SLOTS or EVENTS line for {direction}")
+            print(f"{path}: {figure} has no SLOTS or EVENTS line for {direction}", file=sys.stderr)
+            slot, event = {}, {}
         rows.append([run_label, test, seed, port, share, target, direction] +
-                    [slot.get(c, "-") for c in CAUSES] + [event.get(e, "-") for e in EVENTS])
+                    [slot.get(c, "missing") for c in CAUSES] +
+                    [event.get(e, "missing") for e in EVENTS])
     return rows
 
 
@@ -54,11 +56,13 @@ def main():
     rows = []
     for path in args.logs:
         rows += rows_of(path, args.label)
+    missing = sum(1 for row in rows if "missing" in row)
     rows.sort(key=lambda r: (r[1] or "", int(r[2] or 0), r[3]))
     print(" ".join(HEADER))
     for row in rows:
         print(" ".join(str(v) for v in row))
+    return 1 if missing else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
