@@ -789,15 +789,15 @@ windows of each test in the simulator:
      - 83.3 to 87.5%
      - 84.9 to 88.6%
 
-No resend was unowed in the 160 windows of both runs, and every recovery of the design followed a
-run of four uncorrectable flits. A go-back after a lost resend or a lost NAK costs about 43 slots,
-as the Replay chapter expects, and a recovery about 37 slots of training. Link to host, every
-recovery also makes the partner go back from A, because the design drops the payload flits that
-arrive in recovery. A lost go-back NAK, or a lost resend of E in go-back-N, leaves the port
+No resend was unowed in the 160 port windows of both sweeps, and every recovery of the design
+followed a run of four uncorrectable flits. A go-back after a lost resend or a lost NAK costs about
+43 slots, as the Replay chapter expects, and a recovery about 37 slots of training. Link to host,
+every recovery also makes the partner go back from A, because the design drops the payload flits
+that arrive in recovery. A lost go-back NAK, or a lost resend of E in go-back-N, leaves the port
 waiting for its NAK timer, and the partner sends up to a full window of 128 flits and then NOPs,
-about 200 slots in all (seed 35014 port 1 in the simulator, seed 35019 port 1 under Verilator).
-The one-port host-to-link windows send 30 to 50 NOPs each although the host offers a W beat in
-every cycle, about half of them in cycles in which the port refuses W. The error-free
+about 200 slots in all (seed 35014 port 1 in the simulator, seed 35019 port 1 under Verilator). The
+one-port host-to-link windows send 21 to 57 NOPs each although the host offers a W beat in every
+cycle, about half of them in cycles in which the port refuses W. The error-free
 ``perf_host_writes_rt8`` (seed 70) sends 44 and 50 of them. The misses of 84% in these runs were
 port 1 of ``perf_host_writes_rt8_noisy`` seed 35019 in the simulator (83.3%) and port 1 of
 ``perf_writes_rt8_noisy`` seed 35019 under Verilator (83.0%).
