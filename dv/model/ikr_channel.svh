@@ -91,15 +91,12 @@ class ikr_channel;
       dropped_flits++;
       return;
     end
-    entry.flit = flit;
+    entry.flit  = flit;
     lost_before = uncorrectable_flits;
     inject(entry.flit);
     if (keep_records)
-      records.push_back('{
-          control: ikr_flit_codec::get_control(flit),
-          uncorrectable: uncorrectable_flits != lost_before,
-          cause: cause
-      });
+      records.push_back('{control: ikr_flit_codec::get_control(flit),
+                        uncorrectable: uncorrectable_flits != lost_before, cause: cause});
     entry.due = now + FlitBeats * latency_flits;
     pipeline.push_back(entry);
   endfunction

@@ -102,7 +102,7 @@ class ikr_replay_tx;
       return 1;
     end
     if (going_back) begin
-      last_selective = 0;
+      last_selective  = 0;
       sequence_number = pointer;
       pointer++;
       going_back = pointer != next;

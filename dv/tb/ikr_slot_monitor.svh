@@ -31,9 +31,9 @@ class ikr_slot_monitor;
   } wire_flit_t;
 
   typedef struct {
-    longint unsigned due;
+    longint unsigned   due;
     bit [SeqWidth-1:0] first;
-    bit [SeqWidth-1:0] last;  // exclusive
+    bit [SeqWidth-1:0] last;   // exclusive
   } retire_t;
 
   ikr_env env;
@@ -98,7 +98,7 @@ class ikr_slot_monitor;
     trace = $test$plusargs("slot_trace");
     for (int p = 0; p < PortCount; p++) begin
       env.downstream[p].keep_records = 1;
-      env.upstream[p].keep_records = 1;
+      env.upstream[p].keep_records   = 1;
       for (int d = 0; d < 2; d++) beat[p][d] = -1;
       restart(p);
     end
@@ -141,8 +141,10 @@ class ikr_slot_monitor;
   task wait_reports();
     for (int unsigned i = 0; reports_owed != 0; i++) begin
       if (i == ResolveLimit) begin
-        env.error($sformatf("%0d slot reports missing %0d cycles after the last window",
-                            reports_owed, ResolveLimit));
+        env.error(
+            $sformatf(
+            "%0d slot reports missing %0d cycles after the last window", reports_owed, ResolveLimit
+            ));
         return;
       end
       @(posedge env.pipe_vif[0].clk);
@@ -162,33 +164,44 @@ class ikr_slot_monitor;
       for (int c = 0; c < Causes; c++) total += cause_cycles[port][d][c];
       $display(
           "SLOTS %s %s window %s new %s selective %s go_back %s unowed %s nop_window_full %s nop_blocked %s nop_filling %s nop_idle %s no_flit %s",
-          figure, direction_name(d), slots_text(window_cycles[port]),
-          slots_text(cause_cycles[port][d][CauseNew]),
-          slots_text(cause_cycles[port][d][CauseSelective]),
-          slots_text(cause_cycles[port][d][CauseGoBack]),
-          slots_text(cause_cycles[port][d][CauseUnowed]),
-          slots_text(cause_cycles[port][d][CauseNopWindowFull]),
-          slots_text(cause_cycles[port][d][CauseNopBlocked]),
-          slots_text(cause_cycles[port][d][CauseNopFilling]),
-          slots_text(cause_cycles[port][d][CauseNopIdle]),
+          figure, direction_name(d), slots_text(window_cycles[port]), slots_text(
+          cause_cycles[port][d][CauseNew]), slots_text(cause_cycles[port][d][CauseSelective]),
+          slots_text(cause_cycles[port][d][CauseGoBack]), slots_text(
+          cause_cycles[port][d][CauseUnowed]), slots_text(cause_cycles[port][d][CauseNopWindowFull]
+          ), slots_text(cause_cycles[port][d][CauseNopBlocked]), slots_text(
+          cause_cycles[port][d][CauseNopFilling]), slots_text(cause_cycles[port][d][CauseNopIdle]),
           slots_text(cause_cycles[port][d][CauseNoFlit]));
       $display(
           "EVENTS %s %s uncorrectable %0d lost_naks %0d lost_resends %0d go_backs %0d go_back_naks %0d recoveries %0d",
           figure, direction_name(d), uncorrectable[port][d], lost_naks[port][d],
-          lost_resends[port][d],
-          d == Tx ? go_backs[port][d] : partner_go_backs[port], go_back_naks[port][d],
-          recoveries[port][d]);
+          lost_resends[port][d], d == Tx ? go_backs[port][d] : partner_go_backs[port],
+          go_back_naks[port][d], recoveries[port][d]);
       if (total != window_cycles[port])
-        env.error($sformatf("port %0d %s slot causes add up to %0d of %0d cycles", port,
-                            direction_name(d), total, window_cycles[port]));
+        env.error($sformatf(
+                  "port %0d %s slot causes add up to %0d of %0d cycles",
+                  port,
+                  direction_name(
+                      d
+                  ),
+                  total,
+                  window_cycles[port]
+                  ));
       if (mismatches[port][d] != 0)
         env.error($sformatf(
                   "port %0d %s: %0d flits in the window disagree with the channel's record",
-                  port, direction_name(d), mismatches[port][d]));
+                  port,
+                  direction_name(
+                      d
+                  ),
+                  mismatches[port][d]
+                  ));
     end
     if (ack_timer_go_backs[port] != 0)
-      $display("port %0d tx: %0d go-backs from A taken as ack timer expiries", port,
-               ack_timer_go_backs[port]);
+      $display(
+          "port %0d tx: %0d go-backs from A taken as ack timer expiries",
+          port,
+          ack_timer_go_backs[port]
+      );
     reports_owed--;
   endfunction
 
@@ -209,7 +222,7 @@ class ikr_slot_monitor;
       };
       for (int p = 0; p < PortCount; p++) begin
         for (int d = 0; d < 2; d++) begin
-          sample(p, d);
+          sample (p, d);
           match(p, d);
           check_closed(p, d);
         end
@@ -222,14 +235,14 @@ class ikr_slot_monitor;
           retire_t entry = retiring[p].pop_front();
           for (bit [SeqWidth-1:0] s = entry.first; s != entry.last; s++) begin
             selective_owed[p][s] = 0;
-            go_back_owed[p][s] = 0;
+            go_back_owed[p][s]   = 0;
           end
         end
       end
     end
   endtask
 
-  function void sample(int p, int d);
+  function void sample (int p, int d);
     bit cut;
     bit valid;
     bit start;
@@ -237,16 +250,16 @@ class ikr_slot_monitor;
     bit [BeatWidth-1:0] data;
     if (d == Tx) begin
       ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
-      cut = tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1;
+      cut   = tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1;
       valid = !cut && tx.data_valid === 1'b1;
       start = tx.start_flit === 1'b1;
-      data = tx.data;
+      data  = tx.data;
     end else begin
       ikr_pipe_rx_t rx = env.pipe_vif[p].rx;
-      cut = 0;
+      cut   = 0;
       valid = rx.data_valid === 1'b1;
       start = rx.start_flit === 1'b1;
-      data = rx.data;
+      data  = rx.data;
     end
 
     // The window opens on a flit boundary and runs for its cycles
@@ -257,7 +270,7 @@ class ikr_slot_monitor;
       if (d == Rx) partner_go_backs[p] = env.partner[p].replay_tx.go_backs;
     end
     if (open[p][d] && cycle == opened_at[p][d] + window_cycles[p]) begin
-      open[p][d] = 0;
+      open[p][d]   = 0;
       ending[p][d] = 1;
       if (d == Rx) partner_go_backs[p] = env.partner[p].replay_tx.go_backs - partner_go_backs[p];
     end
@@ -294,7 +307,7 @@ class ikr_slot_monitor;
   function void check_closed(int p, int d);
     if (!ending[p][d] || unresolved[p][d] != 0) return;
     if (beat[p][d] >= 0 && current[p][d].window_beats != 0) return;
-    ending[p][d]  = 0;
+    ending[p][d] = 0;
     closed[p][d] = 1;
   endfunction
 
@@ -366,18 +379,35 @@ class ikr_slot_monitor;
       if (flit.in_window) recoveries[p][d]++;
       if (d == Tx && bad_run[p] < RecoveryRun && !(in_training[p][Rx] && seen_l0[p][Rx]) &&
           !(last_bad_run[p] >= RecoveryRun && cycle - last_bad_run_end[p] <= RecoveryReach))
-        $display("port %0d tx: recovery at %0t without %0d uncorrectable flits in a row before it",
-                 p, $time, RecoveryRun);
+        $display(
+            "port %0d tx: recovery at %0t without %0d uncorrectable flits in a row before it",
+            p,
+            $time,
+            RecoveryRun
+        );
     end
     if (from_detect) seen_l0[p][d] = 0;
     if (!training) seen_l0[p][d] = 1;
     in_training[p][d] = training;
 
     if (trace && (open[p][d] || ending[p][d]))
-      $display("slot_trace %0t cycle %0d port %0d %s first beat %0d %s seq %0d ack %0d nak %s+%0d%s: %s",
-               $time, cycle, p, direction_name(d), flit.first_beat, control.flit_type.name(),
-               control.sequence_number, control.ack, control.nak_kind.name(), control.nak_offset,
-               record.uncorrectable ? " uncorrectable" : "", cause.name());
+      $display(
+          "slot_trace %0t cycle %0d port %0d %s first beat %0d %s seq %0d ack %0d nak %s+%0d%s: %s",
+          $time,
+          cycle,
+          p,
+          direction_name(
+              d
+          ),
+          flit.first_beat,
+          control.flit_type.name(),
+          control.sequence_number,
+          control.ack,
+          control.nak_kind.name(),
+          control.nak_offset,
+          record.uncorrectable ? " uncorrectable" : "",
+          cause.name()
+      );
     cause_cycles[p][d][cause] += flit.window_beats;
     if (flit.window_beats != 0) unresolved[p][d]--;
     if (!flit.in_window) return;
@@ -401,14 +431,21 @@ class ikr_slot_monitor;
       request_grace[p][s] = 0;
     end
     retiring[p].delete();
-    ack_progress[p] = cycle;
+    ack_progress[p]  = cycle;
     go_back_until[p] = 0;
   endfunction
 
   function void go_back(int p, bit [SeqWidth-1:0] first);
     if (trace && open[p][Tx])
-      $display("slot_trace %0t cycle %0d port %0d tx go back from %0d, A %0d S %0d", $time, cycle,
-               p, first, acked[p], next[p]);
+      $display(
+          "slot_trace %0t cycle %0d port %0d tx go back from %0d, A %0d S %0d",
+          $time,
+          cycle,
+          p,
+          first,
+          acked[p],
+          next[p]
+      );
     for (bit [SeqWidth-1:0] s = first; s != next[p]; s++) begin
       naked[p][s] = 0;
       go_back_owed[p][s]++;
@@ -425,7 +462,7 @@ class ikr_slot_monitor;
 
   // Ack and NAK of a good partner flit, at its last beat on the wire
   function void design_takes(int p, ikr_link_control_t control, longint unsigned first_beat);
-    bit [SeqWidth:0] step;
+    bit [  SeqWidth:0] step;
     bit [SeqWidth-1:0] naked_sequence;
     step = (SeqWidth + 1)'(SeqWidth'(control.ack - (acked[p] - 1)));
     if (step >= 1 && step <= (SeqWidth + 1)'(SeqWidth'(next[p] - acked[p]))) begin

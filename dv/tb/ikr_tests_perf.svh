@@ -253,9 +253,8 @@ class ikr_tests_perf extends ikr_tests_errors;
     env.wait_cycles(WarmupCycles);
     for (int p = 0; p < PortCount; p++) begin
       start[p] = transmit ? sb.tx_payload_bytes[p] : sb.rx_payload_bytes[p];
-      slot_monitor.open_window(
-          p, MeasureCycles,
-          $sformatf("%s_payload_share_%s_port%0d", transmit ? "tx" : "rx", name, p));
+      slot_monitor.open_window(p, MeasureCycles, $sformatf(
+                               "%s_payload_share_%s_port%0d", transmit ? "tx" : "rx", name, p));
     end
     env.wait_cycles(MeasureCycles);
     for (int p = 0; p < PortCount; p++)
@@ -302,8 +301,8 @@ class ikr_tests_perf extends ikr_tests_errors;
       flits = env.downstream[p].flits;
       lost_flits = env.downstream[p].uncorrectable_flits;
       payload_flits = env.partner[p].payload_flits_received;
-      slot_monitor.open_window(p, MeasureCycles,
-                               $sformatf("tx_payload_share_one_port_%s_port%0d", name, p));
+      slot_monitor.open_window(p, MeasureCycles, $sformatf(
+                               "tx_payload_share_one_port_%s_port%0d", name, p));
       count_w_beats(MeasureCycles, w_taken, w_refused);
       check_share($sformatf("tx_payload_share_one_port_%s_port%0d", name, p),
                   sb.tx_payload_bytes[p] - start, target);
