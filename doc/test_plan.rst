@@ -478,6 +478,81 @@ credit keeps coming back. A sample counts only when the state held on its port t
 eight must count on each port. These tests find the flit that carries each write by delineating
 the TLPs on both PIPE directions.
 
+Every payload share test also prints where the flit slots of its window went, for each port and
+each direction (``tx`` from the design to the partner, ``rx`` from the partner to the design):
+
+.. code-block:: text
+
+   SLOTS figure direction window N new N selective N go_back N unowed N nop_window_full N
+         nop_blocked N nop_filling N nop_idle N no_flit N
+   EVENTS figure direction uncorrectable N lost_naks N lost_resends N go_backs N go_back_naks N
+          recoveries N
+
+A monitor reads both PIPE directions of the port, decodes the link control of every flit with the
+reference codec and takes from the channel model which flits it made uncorrectable. Each
+direction's window opens at the first flit boundary after the share window opens and lasts as many
+cycles. Every cycle of it is counted once, as a beat of a flit of one cause or as a cycle without
+a flit, and the test fails unless the causes add up to the window. A slot is four cycles, so a
+count can end in .25, .50 or .75 only where the wire has gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Cause
+     - ``tx``
+     - ``rx``
+   * - ``new``
+     - payload flit with the next new sequence
+     - the partner's new payload flit
+   * - ``selective``
+     - resend owed by a first selective NAK
+     - the partner's resend of a requested slot
+   * - ``go_back``
+     - resend owed by a go-back
+     - the partner's resend from its resend pointer
+   * - ``unowed``
+     - resend that no NAK, go-back, recovery or ack timer owes, which is a fault
+     - never
+   * - ``nop_window_full``
+     - NOP with 128 flits unacked
+     - NOP with the partner's window full
+   * - ``nop_blocked``
+     - NOP with a host W beat offered and not taken in one of the four cycles before it
+     - NOP with a TLP queued at the partner that the design's credits do not admit
+   * - ``nop_filling``
+     - NOP with host W beats taken and none refused in those four cycles
+     - never
+   * - ``nop_idle``
+     - NOP with no host W beat offered in those four cycles
+     - NOP with nothing queued at the partner
+   * - ``no_flit``
+     - training flits (training and recovery) and cycles without a flit
+     - the same
+
+The host W channel is shared, so in the tests with both ports busy a W beat may be meant for
+the other port. In the ``tx`` direction the causes come from the wires alone. The monitor keeps
+A, S and the NAKed flags of the design's transmitter by the rules of "Replay", section
+Transmitter, from the acks and NAKs of the partner flits that reached the design intact, and
+counts the resends each flit is owed: one for a first selective NAK, one for every go-back from a
+NAK, from the end of a recovery, or from the ack timer (a resend of A after 1,000 cycles without
+ack progress). Because the transmitter acts on a NAK some cycles after its last beat, new flits
+that leave up to 16 cycles after a go-back NAK are owed to it, a request resend up to 12 cycles
+after the go-back that clears its request still counts as selective, and what a flit is owed is
+dropped only 32 cycles after its ack. In the ``rx`` direction the partner model records why it
+sent each flit.
+
+The events count over the same window, each against the direction of the flits it concerns:
+``uncorrectable`` flits of that direction, ``lost_resends`` among them, ``lost_naks`` (flits of
+the other direction made uncorrectable while they carried a NAK for this one), ``go_backs`` of
+its transmitter (in ``rx`` the partner's own count), the go-back-N NAKs its receiver put on the
+wire intact (``go_back_naks``), and ``recoveries`` (runs of training flits after payload or NOP
+flits on this wire). The monitor also prints a line for every ``unowed`` resend and for a
+recovery of the design that neither a run of RECOVERY_RUN (4) uncorrectable partner flits nor a
+TS1 of the partner comes before. The plusarg ``+slot_trace`` prints every flit and go-back of the
+windows, and ``dv/scripts/slot_table.py`` collects the share, slot and event figures of a set of
+logs into one table.
+
 Long use case 1 run
 -------------------
 
@@ -541,6 +616,8 @@ build with its run. Each run's time goes to ``build/coverage/run_times.txt``, an
 that file takes the copy committed in ``dv/coverage/run_times.txt``, which was written the same way.
 ``make coverage ONLY=REGEX`` runs a subset, which then fails on whatever the subset does not
 reach, and ``dv/coverage/run_coverage.py --report-only`` reports the last run again.
+``make verilator-seeds ONLY=REGEX SEEDS=N SEED_BASE=B`` builds the default top level the same
+way and runs the chosen tests on the seeds that ``make regress`` would pick, outside CI.
 
 The last full run of ``make coverage`` was the coverage step of ``make ci`` on a clean clone, with
 eight jobs on an otherwise idle machine. It built both top levels and the ten unit testbenches,
@@ -669,9 +746,9 @@ alone runs as ``make test ONLY=NAME``.
      - 88.2 to 88.3%
      - 87.8 to 88.2%
      - 85%
-   * - Receive payload share, 8 flits, one flit in 100 uncorrectable
-     - 84.9 to 87.3%
-     - 85.8 to 88.0%
+   * - Receive payload share, 8 flits, one flit in 100 uncorrectable (known issue on seed 32003)
+     - 84.9 to 88.3%
+     - 83.7 to 88.0%
      - 84%
    * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, both ports busy (known
        issue)
@@ -679,8 +756,8 @@ alone runs as ``make test ONLY=NAME``.
      - 49.7%
      - 84%
    * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, one port at a time (known
-       issue on seeds 9100 and 9310)
-     - 83.4 to 87.8%
+       issue on seeds 9100, 9310, 32002 and 32006)
+     - 83.2 to 87.8%
      - 84.3 to 87.6%
      - 84%
    * - Receive payload share, 100 flits, one flit in 100 uncorrectable (known issue)
@@ -766,6 +843,48 @@ without errors (seeds 9100 to 9105 of ``perf_host_writes_rt8`` and ``perf_host_w
 With errors it is 83.4 to 87.6% on seeds 72 and 9100 to 9105, and port 0 of seed 9100 is the one
 figure under 84%. The arbiter unit test's ``back_to_back`` case checks that twelve queued 512-byte
 writes leave in 96 cycles.
+
+The slot breakdown of the two noisy 8-flit tests on seeds 35000 to 35019 shows where the share
+goes (``make regress ONLY='^(perf_host_writes_rt8_noisy|perf_writes_rt8_noisy)$' SEEDS=20
+SEED_BASE=35000`` and ``make verilator-seeds`` with the same arguments, each port's window in
+``dv/tests/cases/noisy_share_seeds.txt``). Per window of 5,000 slots, averaged over the 40
+windows of each test in the simulator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Slots
+     - Host to link, one port
+     - Link to host, both ports
+   * - Selective resends
+     - 44.1
+     - 44.5
+   * - Go-back resends
+     - 29.0
+     - 55.4
+   * - NOPs
+     - 41.6
+     - 2.1 (partner window full)
+   * - Training in recovery
+     - 31.2
+     - 31.6
+   * - Share, lowest to highest
+     - 83.3 to 87.5%
+     - 84.9 to 88.6%
+
+No resend was unowed in the 160 port windows of both sweeps, and every recovery of the design
+followed a run of four uncorrectable flits. A go-back after a lost resend or a lost NAK costs about
+43 slots, as the Replay chapter expects, and a recovery about 37 slots of training. Link to host,
+every recovery also makes the partner go back from A, because the design drops the payload flits
+that arrive in recovery. A lost go-back NAK, or a lost resend of E in go-back-N, leaves the port
+waiting for its NAK timer, and the partner sends up to a full window of 128 flits and then NOPs,
+about 200 slots in all (seed 35014 port 1 in the simulator, seed 35019 port 1 under Verilator). The
+one-port host-to-link windows send 21 to 57 NOPs each although the host offers a W beat in every
+cycle, about half of them in cycles in which the port refuses W. The error-free
+``perf_host_writes_rt8`` (seed 70) sends 44 and 50 of them. The misses of 84% in these runs were
+port 1 of ``perf_host_writes_rt8_noisy`` seed 35019 in the simulator (83.3%) and port 1 of
+``perf_writes_rt8_noisy`` seed 35019 under Verilator (83.0%).
 
 With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by up
 to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1 the
