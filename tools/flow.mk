@@ -3,8 +3,8 @@
 SIMULATOR       ?= poppy
 SIM_RUN         ?= $(SIMULATOR) sim --timescale 1ns/1ps
 SIM_RANDOM_START ?= --two-state=random:{seed} --two-state-module ikr_top
-# Regression runs: one thread a run, and the compiled design kept in {dir} for every seed
-SIM_REGRESS_OPTS ?= --threads 1 --cache {dir}
+# Test and regression runs: one thread a run, and each build compiled once into {dir}
+SIM_CACHE_OPTS  ?= --threads 1 --cache {dir}
 ELAB_CHECK      ?= gatesyn lint --rules chip --no-latches
 SYNTHESIS       ?= gatesyn
 EQUIVALENCE     ?= eqcheck
