@@ -480,11 +480,9 @@ continuous assignment. These are not counted:
 The summary in ``build/coverage/summary.txt`` gives the line and branch figures of each RTL file
 and of the whole RTL, every covergroup bin hit or missed, and each cover point of the table above
 as hit, missed or waived. ``make coverage`` builds the two top levels first, each with every core,
-and then keeps one task per core busy: the top-level runs, longest first, and each unit testbench's
-build with its run. Each run's time goes to ``build/coverage/run_times.txt``, and a folder without
-that file takes the copy committed in ``dv/coverage/run_times.txt``, which was written the same way.
-``make coverage ONLY=REGEX`` runs a subset, which then fails on whatever the subset does not
-reach, and ``dv/coverage/run_coverage.py --report-only`` reports the last run again.
+and then keeps one task per core busy: each unit testbench's build with its runs first, because
+these take longest, and then the top-level runs in the order of the list. ``make coverage
+ONLY=REGEX`` runs a subset, which then fails on whatever the subset does not reach.
 
 The last full run of ``make coverage`` was the coverage step of ``make ci`` on a clean clone, with
 eight jobs on an otherwise idle machine. It built both top levels and the ten unit testbenches,
