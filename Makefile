@@ -47,12 +47,13 @@ elab: tools-check-elab
 	done
 
 test: tools-check-test
-	python3 dv/scripts/run_tests.py --sim "$(SIM_RUN)" --list dv/tests/list.txt \
-	  --logs $(BUILD)/tests --jobs $(JOBS) --only '$(ONLY)' --random-start "$(SIM_RANDOM_START)"
+	python3 dv/scripts/run_tests.py --sim "$(SIM_RUN)" --cache-option "$(SIM_CACHE_OPTS)" \
+	  --cache $(BUILD)/tests_cache --random-start "$(SIM_RANDOM_START)" --list dv/tests/list.txt \
+	  --logs $(BUILD)/tests --jobs $(JOBS) --only '$(ONLY)'
 
 # Random tests on SEEDS new seeds from SEED_BASE, outside CI
 regress: tools-check-regress
-	python3 dv/scripts/regress.py --sim "$(SIM_RUN)" --cache-option "$(SIM_REGRESS_OPTS)" \
+	python3 dv/scripts/regress.py --sim "$(SIM_RUN)" --cache-option "$(SIM_CACHE_OPTS)" \
 	  --random-start "$(SIM_RANDOM_START)" --lists dv/tests/list.txt dv/tests/regress.txt \
 	  --out $(BUILD)/regress --only '$(ONLY)' --builds '$(REGRESS_BUILDS)' --seeds $(SEEDS) \
 	  --seed-base $(SEED_BASE) --jobs $(JOBS)

@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
 """Run the random tests of the test lists over new seeds and list every failing run."""
 import argparse
-import concurrent.futures
 import os
 import re
-import shutil
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -13,15 +11,6 @@ import run_tests  # noqa: E402
 # Stimulus fixed whatever the seed
 DIRECTED = {("codec_vectors", "default"), ("codec_vectors", "lite"), ("error", "unit"),
             ("link", "unit")}
-
-
-def compile_key(test):
-    # The random start state is a compile option, so each of its seeds builds anew
-    if test["build"] in run_tests.UNIT_BUILDS:
-        return (test["build"], test["name"])
-    if test["build"] == "random":
-        return ("random", test["seed"])
-    return (test["build"],)
 
 
 def main():
@@ -64,44 +53,34 @@ def main():
         sys.exit("no tests selected")
 
     logs = os.path.join(args.out, "logs")
-    cache = os.path.join(args.out, "cache")
-    shutil.rmtree(cache, ignore_errors=True)
     os.makedirs(logs, exist_ok=True)
-    os.makedirs(cache, exist_ok=True)
-    args.sim = f"{args.sim} {args.cache_option.replace('{dir}', cache)}"
+    args.sim = run_tests.add_cache(args, os.path.join(args.out, "cache"))
     args.logs = logs
 
     # Seed-major order, so an early stop still has every test on the first seeds
     runs = [{"name": name, "build": build, "seed": seed, "known": None}
             for seed in seeds for name, build in pairs]
 
-    # One run per build compiles first; the others then find it in the cache
-    first, rest, keys = [], [], set()
-    for test in runs:
-        (rest if compile_key(test) in keys else first).append(test)
-        keys.add(compile_key(test))
-
     print(f"regress: {len(pairs)} tests, seeds {', '.join(map(str, seeds))}, "
           f"{len(runs)} runs on {args.jobs} jobs", flush=True)
     failed = []
     results_path = os.path.join(args.out, "results.txt")
-    with open(results_path, "w") as results, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for batch in (first, rest):
-            futures = {pool.submit(run_tests.run, test, args): test for test in batch}
-            for future in concurrent.futures.as_completed(futures):
-                test = futures[future]
-                try:
-                    _, _, ok, seconds, log_path = future.result()
-                except Exception as problem:  # a run that cannot start is a failure too
-                    ok, seconds, log_path = False, 0, f"not started: {problem}"
-                results.write(f"{'PASS' if ok else 'FAIL'} {test['name']} {test['build']} "
-                              f"{test['seed']} {seconds:.0f} {log_path}\n")
-                results.flush()
-                if not ok:
-                    failed.append(test)
-                    print(f"FAIL {test['name']} build {test['build']} seed {test['seed']} "
-                          f"({log_path})", flush=True)
+    with open(results_path, "w") as results:
+        def finished(index, future):
+            test = runs[index]
+            try:
+                _, _, ok, seconds, log_path = future.result()
+            except Exception as problem:  # a run that cannot start is a failure too
+                ok, seconds, log_path = False, 0, f"not started: {problem}"
+            results.write(f"{'PASS' if ok else 'FAIL'} {test['name']} {test['build']} "
+                          f"{test['seed']} {seconds:.0f} {log_path}\n")
+            results.flush()
+            if not ok:
+                failed.append(test)
+                print(f"FAIL {test['name']} build {test['build']} seed {test['seed']} "
+                      f"({log_path})", flush=True)
+
+        run_tests.run_all(runs, args, finished)
 
     print(f"regress: {len(runs)} runs, {len(runs) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0

@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -32,6 +33,15 @@ def parse_list(path):
     return tests
 
 
+def compile_key(test):
+    # The random start state is a compile option, so each of its seeds builds anew
+    if test["build"] in UNIT_BUILDS:
+        return (test["build"], test["name"])
+    if test["build"] == "random":
+        return ("random", test["seed"])
+    return (test["build"],)
+
+
 def command_for(test, args):
     sim = shlex.split(args.sim)
     if test["build"] in UNIT_BUILDS:
@@ -49,6 +59,14 @@ def command_for(test, args):
                             f"+test={test['name']}"]
 
 
+def passed(test, code, output):
+    if test["build"] in UNIT_BUILDS:
+        summary = re.findall(r"^(\d+) passed, (\d+) failed", output, re.M)
+        return code == 0 and bool(summary) and summary[-1][1] == "0" and summary[-1][0] != "0"
+    return code == 0 and re.search(rf"^TEST {re.escape(test['name'])} PASSED$", output, re.M) \
+        is not None and "FAILED" not in output
+
+
 def run(test, args):
     label = f"{test['name']}[{test['build']},{test['seed']}]"
     log_path = os.path.join(args.logs, label.replace("[", "_").replace("]", "").replace(",", "_") + ".log")
@@ -64,18 +82,44 @@ def run(test, args):
         code = -1
     with open(log_path, "w") as log:
         log.write(output)
-    if test["build"] in UNIT_BUILDS:
-        summary = re.findall(r"^(\d+) passed, (\d+) failed", output, re.M)
-        passed = code == 0 and bool(summary) and summary[-1][1] == "0" and summary[-1][0] != "0"
-    else:
-        passed = code == 0 and re.search(rf"^TEST {re.escape(test['name'])} PASSED$", output, re.M) \
-            is not None and "FAILED" not in output
-    return test, label, passed, time.time() - start, log_path
+    return test, label, passed(test, code, output), time.time() - start, log_path
+
+
+def run_all(tests, args, finished):
+    """Runs every test, one compile per key: its first run fills the cache, the others wait for it.
+
+    finished(index, future) is called in this thread as each run ends."""
+    groups = {}
+    for index, test in enumerate(tests):
+        groups.setdefault(compile_key(test), []).append(index)
+    # Builds with most runs compile first
+    order = sorted(groups.values(), key=len, reverse=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        pending = {pool.submit(run, tests[group[0]], args): (group[0], group[1:]) for group in order}
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                index, waiting = pending.pop(future)
+                for other in waiting:
+                    pending[pool.submit(run, tests[other], args)] = (other, [])
+                finished(index, future)
+
+
+def add_cache(args, cache):
+    """Simulator command with the cache option, on an emptied cache folder."""
+    if not args.cache_option:
+        return args.sim
+    shutil.rmtree(cache, ignore_errors=True)
+    os.makedirs(cache, exist_ok=True)
+    return f"{args.sim} {args.cache_option.replace('{dir}', cache)}"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True, help="simulator command that compiles and runs")
+    parser.add_argument("--cache-option", default="",
+                        help="simulator options that keep the compiled design, {dir} is replaced")
+    parser.add_argument("--cache", default="build/tests_cache", help="folder of the compiled designs")
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--logs", default="build/tests")
     parser.add_argument("--only", default="", help="regular expression on test names")
@@ -89,24 +133,34 @@ def main():
     tests = [t for t in parse_list(args.list) if re.search(args.only, t["name"])]
     if not tests:
         sys.exit("no tests selected")
+    args.sim = add_cache(args, args.cache)
 
-    passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, label, ok, seconds, log_path in pool.map(lambda t: run(t, args), tests):
+    # Results in list order, each as soon as it and every one above it has ended
+    results = [None] * len(tests)
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    printed = 0
+
+    def finished(index, future):
+        nonlocal printed
+        results[index] = future.result()
+        while printed < len(tests) and results[printed]:
+            test, label, ok, seconds, log_path = results[printed]
+            printed += 1
             if ok:
-                passed += 1
+                counts["passed"] += 1
                 note = "  (listed as a known issue, now passes)" if test["known"] else ""
                 print(f"PASS {label} {seconds:.0f} s{note}", flush=True)
             elif test["known"]:
-                known_failed += 1
+                counts["known"] += 1
                 print(f"KNOWN {label} {seconds:.0f} s: {test['known']} ({log_path})", flush=True)
             else:
-                failed += 1
+                counts["failed"] += 1
                 print(f"FAIL {label} {seconds:.0f} s ({log_path})", flush=True)
 
-    print(f"known issues failing as listed: {known_failed}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    run_all(tests, args, finished)
+    print(f"known issues failing as listed: {counts['known']}")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
 
 
 if __name__ == "__main__":
