@@ -162,8 +162,12 @@ def read_exclusions(path):
                 waivers[waiver.group(1)] = waiver.group(2)
             elif lines and os.path.exists(lines.group(1)):
                 file_name, first, last, reason = lines.groups()
-                exclusions.append({"file": file_name, "first": int(first),
-                                   "last": int(last or first), "reason": reason, "points": 0})
+                first, last = int(first), int(last or first)
+                with open(file_name) as source:
+                    if not 0 < first <= last <= sum(1 for _ in source):
+                        raise ReportError(f"{path}:{number}: lines {first}-{last} outside {file_name}")
+                exclusions.append({"file": file_name, "first": first, "last": last,
+                                   "reason": reason, "points": 0})
             elif line and not line.startswith("#"):
                 raise ReportError(f"{path}:{number}: expected 'rtl/FILE:FIRST[-LAST] reason' "
                                   "with an existing file, or 'bin GROUP.POINT.BIN reason'")
