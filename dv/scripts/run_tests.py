@@ -86,22 +86,25 @@ def run(test, args):
 
 
 def run_all(tests, args, finished):
-    """Runs every test, one compile per key: its first run fills the cache, the others wait for it.
+    """Runs the tests in list order, but the first run of each build compiles it into the cache
+    and the others of that build wait for it.
 
     finished(index, future) is called in this thread as each run ends."""
     groups = {}
     for index, test in enumerate(tests):
         groups.setdefault(compile_key(test), []).append(index)
-    # Builds with most runs compile first
-    order = sorted(groups.values(), key=len, reverse=True)
+    waiting = {group[0]: group[1:] for group in groups.values()}
+    ready = sorted(waiting)
+    running = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = {pool.submit(run, tests[group[0]], args): (group[0], group[1:]) for group in order}
-        while pending:
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+        while ready or running:
+            while ready and len(running) < args.jobs:
+                index = ready.pop(0)
+                running[pool.submit(run, tests[index], args)] = index
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                index, waiting = pending.pop(future)
-                for other in waiting:
-                    pending[pool.submit(run, tests[other], args)] = (other, [])
+                index = running.pop(future)
+                ready = sorted(ready + waiting.pop(index, []))
                 finished(index, future)
 
 
