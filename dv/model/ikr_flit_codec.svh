@@ -12,6 +12,7 @@ class ikr_flit_codec;
   localparam bit [7:0] AlphaPlusOne = 8'd3;
   localparam int unsigned CodedBytes = FlitFecOffset;
   localparam int unsigned StripeBits = LaneWidth;
+  localparam ikr_nak_kind_e NakRepeat = ikr_nak_kind_e'(2'd3);  // repeat NAK of E
 
   static bit [7:0] gf_exp[512];
   static bit [7:0] gf_log[256];

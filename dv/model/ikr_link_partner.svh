@@ -79,6 +79,9 @@ class ikr_link_partner;
   bit [7:0] rx_stream[$];
   int unsigned rx_need;
   bit [SeqWidth-1:0] frozen_ack;
+  bit [SeqWidth-1:0] design_expected;  // E of the design, from its last good flit
+  bit design_repeated;  // repeat NAK of that E seen
+  bit design_go_back;  // go-back-N NAK of that E seen
 
   // Own advertised credits
   bit [HeaderCreditWidth-1:0] own_header_limit[ClassCount];
@@ -128,6 +131,7 @@ class ikr_link_partner;
     replay_rx.reset();
     rx_stream.delete();
     rx_need = 0;
+    clear_design_repeat();
     for (int c = 0; c < ClassCount; c++) begin
       header_consumed[c] = 0;
       data_consumed[c] = 0;
@@ -270,6 +274,8 @@ class ikr_link_partner;
     // NAK: go-back-N first, then the oldest pending sequence
     replay_rx.select_nak(control.nak_kind, control.nak_offset, now);
     if (control.nak_kind != NakNone) naks_sent++;
+    if (control.nak_kind == ikr_flit_codec::NakRepeat)
+      $display("%0t %s: repeat NAK of %0d", $time, name, replay_rx.expected);
 
     // Credit update, rotating over finite classes
     control.credit_class = ClassNone;
@@ -363,6 +369,7 @@ class ikr_link_partner;
 
     replay_tx.check_timer(now, knobs.ack_timeout);
     replay_rx.check_timer(now, knobs.nak_timeout);
+    replay_rx.check_repeat(now, knobs.nak_repeat);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -400,6 +407,7 @@ class ikr_link_partner;
 
     check_flit(flit, control);
     replay_tx.take_control(control, now);
+    check_repeat_nak(control);
     naks_received += control.nak_kind != NakNone;
     take_credit_update(control);
     if (control.flit_type == FlitPayload) begin
@@ -421,9 +429,10 @@ class ikr_link_partner;
     empty = 1;
     for (int i = 0; i < FlitTlpBytes; i++) if (flit[i] != 0) empty = 0;
     if (control.reserved != 0) error("link control reserved bit set");
-    if (control.nak_kind == NakReserved) error("reserved NAK kind");
     if (control.nak_kind == NakGoBackN && control.nak_offset != 0)
       error($sformatf("go-back-N NAK with offset %0d", control.nak_offset));
+    if (control.nak_kind == ikr_flit_codec::NakRepeat && control.nak_offset != 0)
+      error($sformatf("repeat NAK with offset %0d", control.nak_offset));
     if (control.credit_class == ClassCpl && (control.header_limit != 0 || control.data_limit != 0))
       error($sformatf(
             "completion credit update %0d/%0d, infinite class carries zero",
@@ -437,6 +446,39 @@ class ikr_link_partner;
         error($sformatf(
               "NOP carries S = %0d behind E = %0d", control.sequence_number, replay_rx.expected));
     end
+  endfunction
+
+  // A repeat NAK from the design names E, the partner's oldest unacked flit, once per value of E
+  // and never in go-back-N. Checked after the ack of the same flit has moved A.
+  function void check_repeat_nak(ikr_link_control_t control);
+    bit [SeqWidth-1:0] design_next;
+    bit [SeqWidth-1:0] repeated_sequence;
+    design_next = control.ack + 1;
+    if (design_next != design_expected) begin
+      design_expected = design_next;
+      clear_design_repeat();
+    end
+    if (control.nak_kind == NakGoBackN) design_go_back = 1;
+    if (control.nak_kind != ikr_flit_codec::NakRepeat) return;
+    repeated_sequence = design_next + SeqWidth'(control.nak_offset);
+    if (!replay_tx.in_window(repeated_sequence) || repeated_sequence != replay_tx.acked)
+      error($sformatf(
+            "repeat NAK of %0d, the partner's oldest unacked flit is %0d of [%0d, %0d)",
+            repeated_sequence,
+            replay_tx.acked,
+            replay_tx.acked,
+            replay_tx.next
+            ));
+    if (design_repeated) error($sformatf("second repeat NAK of E = %0d", design_next));
+    if (design_go_back) error($sformatf("repeat NAK of E = %0d after its go-back-N NAK", design_next));
+    design_repeated = 1;
+    $display("%0t %s: repeat NAK of %0d from the design, %0d taken and %0d ignored so far", $time,
+             name, repeated_sequence, replay_tx.repeats_taken, replay_tx.repeats_ignored);
+  endfunction
+
+  function void clear_design_repeat();
+    design_repeated = 0;
+    design_go_back  = 0;
   endfunction
 
   function void break_runs();
@@ -592,6 +634,7 @@ class ikr_link_partner;
     end
     // Recovery keeps A, S and E, drops what was held and resends from A
     replay_rx.recovery_clear();
+    clear_design_repeat();
     if (replay_tx.unacked() != 0) replay_tx.go_back_from(replay_tx.acked);
   endfunction
 

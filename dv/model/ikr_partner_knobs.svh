@@ -7,6 +7,9 @@ class ikr_partner_knobs;
   int unsigned hold_flits = 32;
   int unsigned ack_timeout = 1000;  // cycles without ack progress before a resend from A
   int unsigned nak_timeout = 800;  // cycles a NAK may stay unanswered before go-back-N
+  // Cycles the NAK of E may stay unanswered before its repeat, 0 is off. Off until the port
+  // takes the repeat NAK; the chapter proposes 64.
+  int unsigned nak_repeat = 0;
   ikr_credit_t own_credit[3];  // advertised to the design, zero means infinite
 
   // Misbehaviour, rates per 10,000 TLPs or flits
@@ -24,5 +27,6 @@ class ikr_partner_knobs;
 
   function new();
     foreach (own_credit[c]) own_credit[c] = '0;
+    void'($value$plusargs("partner_nak_repeat=%d", nak_repeat));
   endfunction
 endclass

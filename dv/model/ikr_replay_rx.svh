@@ -19,12 +19,16 @@ class ikr_replay_rx;
   bit go_back_pending;
   bit go_back_sent;
   longint unsigned timer_start;
+  bit repeat_pending;  // repeat NAK of E due at the next flit
+  bit repeated;  // repeat NAK of E sent
+  longint unsigned repeat_start;
 
   int unsigned duplicates;
   int unsigned beyond_window;
   int unsigned selective_naks;
   int unsigned go_back_naks;
   int unsigned timer_expiries;
+  int unsigned repeat_naks;
 
   function void reset();
     expected = 0;
@@ -38,6 +42,13 @@ class ikr_replay_rx;
     go_back = 0;
     go_back_pending = 0;
     go_back_sent = 0;
+    clear_repeat();
+  endfunction
+
+  // The repeat state belongs to the current E
+  function void clear_repeat();
+    repeat_pending = 0;
+    repeated = 0;
   endfunction
 
   function int slot(bit [SeqWidth-1:0] sequence_number);
@@ -53,6 +64,7 @@ class ikr_replay_rx;
     go_back_pending = 1;
     hold.delete();
     timer_start = now;
+    clear_repeat();
   endfunction
 
   function void mark_pending(bit [SeqWidth-1:0] last);
@@ -114,6 +126,8 @@ class ikr_replay_rx;
     deliver.push_back(flit);
     expected++;
     timer_start = now;
+    clear_repeat();
+    repeat_start = now;
   endfunction
 
   // A NOP reveals the holes before its next sequence
@@ -124,7 +138,7 @@ class ikr_replay_rx;
     mark_pending(next_sequence);
   endfunction
 
-  // NAK for the next flit: go-back-N, else the oldest pending sequence in the window
+  // NAK for the next flit: go-back-N, else a repeat of E, else the oldest pending sequence
   function void select_nak(output ikr_nak_kind_e kind, output bit [NakOffsetWidth-1:0] offset,
                            input longint unsigned now);
     kind   = NakNone;
@@ -138,11 +152,19 @@ class ikr_replay_rx;
       return;
     end
     if (go_back) return;
+    if (repeat_pending) begin
+      kind = ikr_flit_codec::NakRepeat;
+      repeat_pending = 0;
+      repeated = 1;
+      repeat_naks++;
+      return;
+    end
     for (int i = 0; i < int'(window); i++) begin
       bit [SeqWidth-1:0] s;
       s = expected + SeqWidth'(i);
       if (nak_state[slot(s)] == NakPending && !held(s)) begin
         if (!timer_running()) timer_start = now;
+        if (i == 0) repeat_start = now;
         nak_state[slot(s)] = NakSent;
         kind = NakSelective;
         offset = NakOffsetWidth'(i);
@@ -164,5 +186,12 @@ class ikr_replay_rx;
     timer_start = now;
     if (go_back) go_back_pending = 1;
     else enter_go_back(now);
+  endfunction
+
+  // Repeat timer: not in go-back-N, NAK of E sent and not repeated, E unchanged; 0 is off
+  function void check_repeat(longint unsigned now, int unsigned repeat_time);
+    if (repeat_time == 0 || go_back || repeated || repeat_pending) return;
+    if (nak_state[slot(expected)] != NakSent || held(expected)) return;
+    if (now - repeat_start > longint'(repeat_time)) repeat_pending = 1;
   endfunction
 endclass

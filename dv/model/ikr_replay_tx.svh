@@ -17,6 +17,8 @@ class ikr_replay_tx;
   int unsigned go_backs;
   int unsigned stale_acks;
   int unsigned stale_naks;
+  int unsigned repeats_taken;
+  int unsigned repeats_ignored;
 
   function void reset();
     acked = 0;
@@ -69,10 +71,20 @@ class ikr_replay_tx;
       end
     end else if (step != 0) stale_acks++;
 
-    if (control.nak_kind == NakNone || control.nak_kind == NakReserved) return;
+    if (control.nak_kind == NakNone) return;
     naked_sequence = control.ack + 1 + SeqWidth'(control.nak_offset);
     if (!in_window(naked_sequence)) begin
       stale_naks++;
+      return;
+    end
+    // A repeat is a first NAK or nothing, never a go-back
+    if (control.nak_kind == ikr_flit_codec::NakRepeat) begin
+      if (naked[naked_sequence]) repeats_ignored++;
+      else begin
+        naked[naked_sequence] = 1;
+        requested[naked_sequence] = 1;
+        repeats_taken++;
+      end
       return;
     end
     if (control.nak_kind == NakSelective && !naked[naked_sequence]) begin
