@@ -470,7 +470,8 @@ class ikr_link_partner;
             replay_tx.next
             ));
     if (design_repeated) error($sformatf("second repeat NAK of E = %0d", design_next));
-    if (design_go_back) error($sformatf("repeat NAK of E = %0d after its go-back-N NAK", design_next));
+    if (design_go_back)
+      error($sformatf("repeat NAK of E = %0d after its go-back-N NAK", design_next));
     design_repeated = 1;
     $display("%0t %s: repeat NAK of %0d from the design, %0d taken and %0d ignored so far", $time,
              name, repeated_sequence, replay_tx.repeats_taken, replay_tx.repeats_ignored);
