@@ -273,7 +273,8 @@ class ikr_link_partner;
 
     // NAK: go-back-N first, then the oldest pending sequence
     replay_rx.select_nak(control.nak_kind, control.nak_offset, now);
-    if (control.nak_kind != NakNone) naks_sent++;
+    // Repeats apart, so that selective and go-back-N NAKs still match the design's replays
+    if (control.nak_kind inside {NakSelective, NakGoBackN}) naks_sent++;
     if (control.nak_kind == ikr_flit_codec::NakRepeat)
       $display("%0t %s: repeat NAK of %0d", $time, name, replay_rx.expected);
 
