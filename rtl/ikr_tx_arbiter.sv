@@ -364,6 +364,17 @@ module ikr_tx_arbiter
       (posted_drop_slots != '0) || (cpl_drop_slots != '0) |-> contained);
   header_only_with_final_beat :
   assert property (@(posedge clk) disable iff (!rst_n) !header_open |-> !tx_tlp_hdr_valid);
+  // A stored posted head with credits is taken as soon as the output register and the streamer
+  // are free. Only another eligible class may go ahead of it, never a non-posted head that is
+  // still waiting for its stamp or credits, and never an empty cycle that leaves the packer a NOP.
+  posted_never_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_up && !contained && eligible[Posted] && !pending_valid && job_ready
+      |-> pick_valid && eligible[pick]);
+  posted_held_cover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      link_up && !contained && eligible[Posted] && pending_valid
+      && (pending_class == ClassNonPosted));
 `endif
 
 endmodule
