@@ -122,14 +122,16 @@ A class head is eligible when all of the following hold:
 * its payload is fully stored (the last beat of a posted write, or every beat of a completion),
 * its stamp is covered, as in the table above,
 * the partner's credits cover it (header credit and ``ceil(bytes / 16)`` data units, or the
-  class's infinite flag), after subtracting what the arbiter handed over in the previous cycle,
+  class's infinite flag), after subtracting what the output queue holds and what left it in the
+  previous cycle,
 * the link is up (``link_up``) and the port is not contained.
 
 The arbiter rotates among eligible classes, starting after the class it picked last. A class that
 waits for credit is simply not eligible, so it never blocks another class, and a posted write never
 waits for a non-posted request or a completion. Credits are consumed (``tx_consume``) when the
-packer takes the header. The arbiter subtracts the previous cycle's consumption itself, so
-``tx_credit_room`` must show a consumption no later than the second cycle after it.
+packer takes the header. The arbiter counts a TLP's credits itself from its pick until the cycle
+after the packer takes it, so ``tx_credit_room`` must show a consumption no later than the second
+cycle after it.
 
 Each class is one queue, so only its head is looked at. A completion with RO therefore passes
 waiting posted writes only when no completion without RO is ahead of it in the completion queue.
@@ -137,11 +139,20 @@ The same holds for a non-posted request with IDO. ``tx_class_waiting`` is set fo
 by ordering but not covered by credits, and is held low while the link is down or the port is
 contained.
 
-The chosen TLP goes to a single output register. Its header is offered to the packer only when
+Chosen TLPs wait in a two-entry output queue, and the payload order of each goes to the payload
+streamer when it is picked. The header at the head of the queue is offered to the packer only when
 its first payload beat is already read from the buffer, and the remaining beats follow one per
 cycle, so the packer sees no gap once it has taken the header. On an idle port the header of a
 posted write is offered 4 cycles after its last beat is stored, and its first beat one cycle after
 the packer takes the header.
+
+The second entry is there for short TLPs. A write that the host bridge splits (a 448-byte and a
+64-byte part, say) leaves a TLP whose beats all fit in the streamer's FIFO. With a single output
+register the next TLP could only be picked after that short TLP's header was taken, and the
+streamer then sat idle for the pick and the buffer read, which starved the packer of a full region
+and cost a NOP flit. With two entries the TLP after the short one is picked while the short one
+waits, and its beats are read behind it. A full queue picks again in the cycle after a hand-over,
+because the pick looks only at the registered count of entries.
 
 While a TLP is in transfer, the next header is offered together with its final beat, as soon as
 the first beat of the next TLP waits behind that final beat in the payload streamer's four-beat
@@ -152,10 +163,11 @@ TLPs. A header without payload can go with the final beat in the same way. If th
 neither, both stay on offer. If the link goes down or containment starts, the header is withdrawn
 and only the final beat stays on offer.
 
-Example. Two 512-byte writes A and B are queued. The packer takes A's header in cycle 0 and its
-eight beats in cycles 1 to 8. B is picked in cycle 1 and its first beat enters the FIFO while A's
-last beats drain. In cycle 8 A's final beat and B's header are taken together, and B's beats
-follow in cycles 9 to 16.
+Example. Three 512-byte writes A, B and C are queued, and A and B wait in the output queue. The
+packer takes A's header in cycle 0 and its eight beats in cycles 1 to 8. C is picked in cycle 1,
+and B's first beat enters the FIFO while A's last beats drain. In cycle 8 A's final beat and B's
+header are taken together, B's beats follow in cycles 9 to 16, and the next write is picked in
+cycle 9.
 
 A completion header from the DMA AXI4 master with kind CplD and a status other than successful
 completion owns ``ceil(length / 16)`` beats of the completion buffer, like any CplD. The arbiter

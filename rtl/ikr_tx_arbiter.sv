@@ -1,9 +1,10 @@
 // Transmit ordering arbiter.
 // It looks at the heads of the posted, non-posted and completion queues, lets a head go only when
 // its payload is stored, its stamp is covered by the posted TLPs that have left and the partner's
-// credits cover it, and rotates among the eligible classes. The chosen TLP waits in one output
-// register until the flit packer takes it; while contained, heads are dropped instead and their
-// buffer slots are freed at once, without an order to the payload streamer.
+// credits cover it, and rotates among the eligible classes. Chosen TLPs wait in a two-entry output
+// queue until the flit packer takes them, so the streamer can read a short TLP's successor ahead;
+// while contained, heads are dropped instead and their buffer slots are freed at once, without an
+// order to the payload streamer.
 module ikr_tx_arbiter
   import ikr_pkg::*;
   import ikr_order_pkg::*;
@@ -167,47 +168,50 @@ module ikr_tx_arbiter
   assign head_ready[Completion] = cpl_head_valid && cpl_met;
 
   // ---------------------------------------------------------------------------
-  // Credits, less what was handed over in the previous cycle
+  // Credits, less what the output queue holds and what left it in the previous cycle
   // ---------------------------------------------------------------------------
-  class_mask_t consumed_header;
-  logic [DataCreditWidth-1:0] consumed_data[ClassCount];
+  // Credits are consumed when the packer takes a header, and tx_credit_room shows that from the
+  // second cycle on. A TLP therefore counts here from its pick until the cycle after it leaves.
+  localparam int unsigned HeldHeaderWidth = 2;
+  localparam int unsigned HeldDataWidth = DataCreditWidth + 2;
+
+  logic [HeldHeaderWidth-1:0] held_header[ClassCount];
+  logic [HeldDataWidth-1:0] held_data[ClassCount];
+  logic released_valid;
+  ikr_class_e released_class;
+  logic [DataCreditWidth-1:0] released_data;
 
   always_comb begin
     for (int unsigned index = 0; index < ClassCount; index++) begin
       logic header_ok;
       logic data_ok;
       header_ok = tx_header_infinite[index]
-          || (tx_credit_room[index].header > HeaderCreditWidth'(consumed_header[index]));
+          || (tx_credit_room[index].header > HeaderCreditWidth'(held_header[index]));
       data_ok = tx_data_infinite[index]
-          || (({1'b0, need_data[index]} + {1'b0, consumed_data[index]})
-              <= {1'b0, tx_credit_room[index].data});
+          || ((HeldDataWidth'(need_data[index]) + held_data[index])
+              <= HeldDataWidth'(tx_credit_room[index].data));
       credit_ok[index] = header_ok && data_ok;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      consumed_header <= '0;
-      for (int unsigned index = 0; index < ClassCount; index++) begin
-        consumed_data[index] <= '0;
-      end
-    end else begin
-      for (int unsigned index = 0; index < ClassCount; index++) begin
-        consumed_header[index] <= tx_consume_valid && (tx_consume_class == ikr_class_e'(index));
-        consumed_data[index] <= (tx_consume_valid && (tx_consume_class == ikr_class_e'(index))) ?
-            tx_consume_data : '0;
-      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Selection
   // ---------------------------------------------------------------------------
+  localparam int unsigned OutputDepth = 2;
+
+  typedef struct packed {
+    ikr_tlp_hdr_t hdr;
+    ikr_class_e tlp_class;
+    logic [DataCreditWidth-1:0] data;
+    logic [SlotBeatsWidth-1:0] beats;
+  } output_entry_t;
+
+  output_entry_t output_head;
+  output_entry_t output_tail;
+  output_entry_t picked_entry;
+  logic [1:0] output_count;
   logic pending_valid;
-  ikr_tlp_hdr_t pending_hdr;
   ikr_class_e pending_class;
-  logic [DataCreditWidth-1:0] pending_data;
-  logic [SlotBeatsWidth-1:0] pending_beats;
   logic [1:0] last_class;
   logic [1:0] pick;
   logic pick_valid;
@@ -215,11 +219,18 @@ module ikr_tx_arbiter
   logic drop_valid;
   logic pending_drop;
   logic handover;
+  logic output_pop;
   ikr_tlp_hdr_t picked_hdr;
 
+  assign pending_valid = (output_count != '0);
+  assign pending_class = output_head.tlp_class;
+
+  // The free entry is judged on the registered count alone, so the packer's ready does not reach
+  // the pick; a full queue picks again in the cycle after a hand-over.
   assign eligible = head_ready & credit_ok;
   assign pick = rotate_pick(eligible, last_class);
-  assign pick_valid = (eligible != '0) && !pending_valid && job_ready && link_up && !contained;
+  assign pick_valid = (eligible != '0) && (output_count != 2'(OutputDepth)) && job_ready && link_up
+      && !contained;
 
   // Drops while contained, posted first. A drop sends no order to the streamer, which may sit
   // behind a TLP in transfer that the packer never takes (full replay window, link going to
@@ -248,6 +259,13 @@ module ikr_tx_arbiter
     end
   end
 
+  assign picked_entry = '{
+          hdr: picked_hdr,
+          tlp_class: ikr_class_e'(pick),
+          data: need_data[pick],
+          beats: packer_beats[pick]
+      };
+
   // Payload order for the streamer
   always_comb begin
     job_valid = pick_valid && (job_beats[pick] != '0);
@@ -258,26 +276,62 @@ module ikr_tx_arbiter
     job.data = np_head.data;
   end
 
+  // Output queue, one entry leaves a cycle, dropped ones too
   assign handover = tx_tlp_hdr_valid && tx_tlp_hdr_ready;
+  assign output_pop = handover || pending_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_valid <= 1'b0;
-      pending_hdr   <= '0;
-      pending_class <= ClassNone;
-      pending_data  <= '0;
-      pending_beats <= '0;
-      last_class    <= 2'(Completion);
+      output_count <= '0;
+      last_class   <= 2'(Completion);
     end else begin
+      output_count <= output_count + 2'(pick_valid) - 2'(output_pop);
       if (pick_valid) begin
-        pending_valid <= 1'b1;
-        pending_hdr   <= picked_hdr;
-        pending_class <= ikr_class_e'(pick);
-        pending_data  <= need_data[pick];
-        pending_beats <= packer_beats[pick];
-        last_class    <= pick;
-      end else if (handover || pending_drop) begin
-        pending_valid <= 1'b0;
+        last_class <= pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_head <= '0;
+      output_tail <= '0;
+    end else begin
+      if (output_pop) begin
+        output_head <= (pick_valid && (output_count == 2'd1)) ? picked_entry : output_tail;
+      end else if (pick_valid && (output_count == '0)) begin
+        output_head <= picked_entry;
+      end
+      if (pick_valid && ((output_count == 2'd1) != output_pop)) begin
+        output_tail <= picked_entry;
+      end
+    end
+  end
+
+  // Held credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_valid <= 1'b0;
+      released_class <= ClassNone;
+      released_data  <= '0;
+      for (int unsigned index = 0; index < ClassCount; index++) begin
+        held_header[index] <= '0;
+        held_data[index]   <= '0;
+      end
+    end else begin
+      released_valid <= output_pop;
+      released_class <= output_head.tlp_class;
+      released_data  <= output_head.data;
+      for (int unsigned index = 0; index < ClassCount; index++) begin
+        logic picked_here;
+        logic released_here;
+        picked_here = pick_valid && (pick == 2'(index));
+        released_here = released_valid && (released_class == ikr_class_e'(index));
+        held_header[index] <= held_header[index] + HeldHeaderWidth'(picked_here)
+            - HeldHeaderWidth'(released_here);
+        held_data[index] <= held_data[index]
+            + (picked_here ? HeldDataWidth'(need_data[index]) : '0)
+            - (released_here ? HeldDataWidth'(released_data) : '0);
       end
     end
   end
@@ -309,14 +363,14 @@ module ikr_tx_arbiter
   // The header may go with the final beat of the TLP before it, and its own first beat must
   // then already wait behind that beat
   assign tx_tlp_hdr_valid = pending_valid && header_open
-      && ((pending_beats == '0) || first_beat_stored) && link_up && !contained;
-  assign tx_tlp_hdr = pending_hdr;
+      && ((output_head.beats == '0) || first_beat_stored) && link_up && !contained;
+  assign tx_tlp_hdr = output_head.hdr;
   assign payload_start = handover;
-  assign payload_beats = pending_beats;
+  assign payload_beats = output_head.beats;
 
   assign tx_consume_valid = handover;
-  assign tx_consume_class = pending_class;
-  assign tx_consume_data = pending_data;
+  assign tx_consume_class = output_head.tlp_class;
+  assign tx_consume_data = output_head.data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,13 +418,20 @@ module ikr_tx_arbiter
       (posted_drop_slots != '0) || (cpl_drop_slots != '0) |-> contained);
   header_only_with_final_beat :
   assert property (@(posedge clk) disable iff (!rst_n) !header_open |-> !tx_tlp_hdr_valid);
-  // A stored posted head with credits is taken as soon as the output register and the streamer
-  // are free. Only another eligible class may go ahead of it, never a non-posted head that is
-  // still waiting for its stamp or credits, and never an empty cycle that leaves the packer a NOP.
+  // A stored posted head with credits is taken as soon as the output queue has room and the
+  // streamer takes orders. Only another eligible class may go ahead of it, never a non-posted head
+  // that is still waiting for its stamp or credits, and never an empty cycle that leaves the packer
+  // a NOP.
   posted_never_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_up && !contained && eligible[Posted] && !pending_valid && job_ready
+      link_up && !contained && eligible[Posted] && (output_count != 2'(OutputDepth)) && job_ready
       |-> pick_valid && eligible[pick]);
+  output_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) output_count <= 2'(OutputDepth));
+  held_credits_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pending_valid && !released_valid |-> (held_header[Posted] == '0)
+      && (held_header[NonPosted] == '0) && (held_header[Completion] == '0));
   posted_held_cover :
   cover property (@(posedge clk) disable iff (!rst_n)
       link_up && !contained && eligible[Posted] && pending_valid
