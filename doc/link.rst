@@ -165,6 +165,16 @@ reported once per entry.
   recovery. Its from_detect bit must be clear too once the partner has been seen in L0 (see
   Surprise link down).
 
+The run trigger has to tell a lost lock from a transient burst. A transient burst on this link
+spoils 2 to 4 flits in a row, and selective replay repairs it for about one slot a flit, while a
+recovery costs the transmitter at least 37 slots of training flits (``make test
+ONLY='^perf_host_writes_rt8_noisy$'``) and the go-back from A after it. A lost lock that leaves
+``valid`` high fails every flit until the link retrains, so the run length only decides how soon
+it is noticed. RECOVERY_RUN therefore resets to 8, twice the longest burst. A burst that meets an
+independent uncorrectable flit next to it stays below that, and a lost lock is still caught within
+8 flits (32 cycles), which is short against the recovery itself. With a reset value of 4, every
+burst of the full length retrained the link, about a third of them.
+
 Recovery has two steps. In the lock step the port sends TS1 and waits for 8 consecutive counted
 TS1 or TS2. In the config step it sends TS2 and waits for 8 consecutive counted TS2 and 16 TS2
 sent since the first counted TS2 was received. It then returns to L0 and pulses

@@ -299,8 +299,10 @@ Control registers
      - 7:0
      - RECOVERY_RUN
      - RW
-     - 4
-     - Consecutive uncorrectable flits in L0 that start recovery, 0 turns this trigger off
+     - 8
+     - Consecutive uncorrectable flits in L0 that start recovery, 0 turns this trigger off. The
+       reset value is twice the longest transient burst of the link (Link training and recovery,
+       section Recovery).
    * - 0x024
      - FLOOD_LIMIT
      - 15:0

@@ -75,7 +75,7 @@ module ikr_reg_port
       ack_timeout: 16'd1000,
       nak_timeout: 16'd800,
       recovery_timeout: 16'd4000,
-      recovery_run: 8'd4,
+      recovery_run: 8'd8,
       flood_limit: 16'd16,
       error_mask: 16'hF800,
       error_severity: 32'h003B_FEA7,

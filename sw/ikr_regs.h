@@ -86,7 +86,7 @@
 #define IKR_ACK_TIMEOUT_RESET            1000u
 #define IKR_NAK_TIMEOUT_RESET            800u
 #define IKR_RECOVERY_TIMEOUT_RESET       4000u
-#define IKR_RECOVERY_RUN_RESET           4u
+#define IKR_RECOVERY_RUN_RESET           8u
 #define IKR_FLOOD_LIMIT_RESET            16u
 
 /* Error numbers: bit in mask and status, counter index */

@@ -1592,6 +1592,7 @@ class ikr_tests_replay extends ikr_tests_perf;
     start_replay(ok);
     if (!ok) return;
     backpressure();
+    set_port(port, PortRecoveryRun, 4);
     start_traffic();
     env.wait_cycles(3000);
     run = add_rule(port, Upstream, ActCorrupt);
