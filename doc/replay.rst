@@ -52,9 +52,9 @@ carry them as well as payload flits.
    * - ack
      - E - 1, the last sequence received in order
    * - NAK kind
-     - none, selective or go-back-N
+     - none, selective, go-back-N or repeat (code 3)
    * - NAK offset
-     - selective: NAKed sequence minus (ack + 1). Go-back-N: zero, the NAK is for E
+     - selective: NAKed sequence minus (ack + 1). Go-back-N and repeat: zero, the NAK is for E
 
 A flit carries at most one NAK. Because the offset is taken from the ack of the
 same flit, the NAKed sequence x is (ack + 1 + offset) mod 256, which always lies
@@ -81,6 +81,8 @@ acked.
      - Set the NAKed flag and the resend request of x.
    * - Selective NAK of x whose NAKed flag is set, or go-back-N NAK of x
      - Go back from x. The resend pointer is set to x, and the NAKed flags and requests of x to S - 1 are cleared.
+   * - Repeat NAK of x
+     - If the NAKed flag of x is clear, as a first selective NAK. Otherwise ignored. A repeat never goes back.
    * - Ack timer expires
      - Go back from A, as above, also when a go-back NAK is taken in the same cycle.
    * - Ack moves A past the resend pointer
@@ -136,6 +138,29 @@ window. The chosen sequence turns from pending to sent. A pending NAK is sent
 once. A sent NAK returns to idle only when its flit arrives, so one loss of a
 flit gives one selective NAK, however many NOPs reveal the hole afterwards.
 
+The NAK itself can be lost, and the receiver cannot tell that from a lost
+resend. So when the NAK of E has been sent and E has not arrived within the NAK
+repeat time, the receiver sends a repeat NAK of E, once for each value of E. E is
+the oldest hole, so a pending repeat goes ahead of every pending selective NAK.
+The transmitter takes a repeat as the first NAK when it has not seen one, and
+ignores it when the NAKed flag of E is set, because the first NAK then arrived
+and its resend is either on the way or lost. A repeat is therefore never a
+second NAK. The second NAK of a flit stays the go-back-N NAK of the NAK timer or
+of a full hold buffer, as the requirements ask, and a lost resend still costs a
+go-back. A lost NAK now costs the repeat time and one resend instead.
+
+Example. Flit 40 is lost, flit 41 reveals the hole, and the NAK of 40 goes out
+in the receiver's next flit, which is lost as well. The transmitter goes on
+sending 42, 43 and so on, which wait in the hold buffer. After the repeat time
+the receiver sends a repeat NAK of 40. The NAKed flag of 40 is clear, so the
+transmitter resends 40 from its request, and E moves past the held flits when it
+arrives. Had the first NAK arrived and only the resend been lost, the flag would
+be set, the repeat would be ignored, and the hold buffer would fill and start
+go-back-N as before.
+
+The repeat is specified and model-checked at message level only. The RTL, the
+pipeline models and the replay proofs do not contain it yet.
+
 Timers
 ------
 
@@ -151,11 +176,22 @@ Timers
    * - NAK timer (receiver)
      - a NAK is in state sent, or a go-back-N NAK was sent, and E has not moved
      - in normal mode enter go-back-N. In go-back-N repeat the go-back-N NAK.
+   * - NAK repeat timer (receiver)
+     - not in go-back-N, the NAK of E is in state sent and not yet repeated, and E has not moved
+     - send a repeat NAK of E
 
 The second NAK of a sequence comes only from the NAK timer, and it is always a
 go-back-N NAK. The NAK timer must be longer than the NAK round trip, or every
-selective NAK turns into go-back-N. Both timers are correctness-neutral, since
-the models let them expire at any time their condition holds.
+selective NAK turns into go-back-N. All three timers are correctness-neutral,
+since the models let them expire at any time their condition holds.
+
+The repeat time only helps when the repeat and the resend it asks for fit in
+before the hold buffer fills. At a round trip of 8 flits the buffer fills 32
+flits after the hole, so the repeat must go out within about 24 flits (96
+cycles). A repeat that goes out too early costs nothing but a NAK field, because
+the transmitter ignores it once the first NAK has arrived. We propose a reset
+value of 64 cycles, two round trips of 8 flits, in a new field NAK_REPEAT beside
+NAK_TIMEOUT, with 0 turning the repeat off.
 
 Go-back-N fall-back
 -------------------
@@ -178,7 +214,8 @@ only when a flit arrives beyond the full hold buffer or the NAK timer expires,
 and with the default NAK timer of 800 cycles the hold buffer fills first. The
 go-back then resends the 32 flits of the window and every flit sent while the
 go-back NAK was on its way, so at a round trip of 8 flits a lost resend costs
-about 45 flit slots, where a lost flit whose resend arrives costs one.
+about 45 flit slots, where a lost flit whose resend arrives costs one. Without
+the repeat NAK a lost NAK costs the same go-back.
 
 A held flit that was dropped by the fall-back and whose resend is then lost is a
 new loss, and it is NAKed selectively once more. The transmitter may still hold
@@ -343,9 +380,9 @@ and writes meet in one cycle. The transmit pipeline model has a replay buffer of
      - States
      - Run time, one thread
    * - replay_message.m
-     - transmitter, receiver with unpacker, two channels of two flits each that deliver in order or lose any flit, both timers free to expire
-     - 833,445
-     - 59 to 68 s
+     - transmitter, receiver with unpacker, two channels of two flits each that deliver in order or lose any flit, all three timers free to expire, the repeat NAK of E
+     - 1,511,719
+     - 115 s of processor time (593 s on a loaded machine)
    * - replay_pipeline.m
      - receive pipeline cycle by cycle with hold valid bits and halves, NAK table, go-back-N, unpacker and the packer's NAK select and sample. The partner may start a payload flit 2 behind to 3 ahead of E or a NOP 0 to 4 ahead in any cycle after a burst ends.
      - 2,171
@@ -356,7 +393,10 @@ and writes meet in one cycle. The transmit pipeline model has a replay buffer of
      - 54 to 65 s
 
 The run times are those of two runs of ``make model`` on a shared machine, with
-the verifier built for one thread (``THREADS`` in the model Makefile).
+the verifier built for one thread (``THREADS`` in the model Makefile). The
+message model was last run with the repeat NAK by itself, on a machine so loaded
+that only its processor time is comparable. Without the repeat it had 833,445
+states and took 59 to 68 s.
 
 All models check that nothing is lost, duplicated or delivered out of order.
 For that check each flit carries its number modulo 16, which the receiver

@@ -18,7 +18,7 @@ type
   channel_count_t: 0..CHANNEL_DEPTH;
 
   flit_kind_t: enum { NOP, PAYLOAD };
-  nak_kind_t: enum { NAK_NONE, NAK_SELECTIVE, NAK_GO_BACK };
+  nak_kind_t: enum { NAK_NONE, NAK_SELECTIVE, NAK_GO_BACK, NAK_REPEAT };
   nak_state_t: enum { NAK_IDLE, NAK_PENDING, NAK_SENT };
 
   -- The data field is the absolute flit number modulo 16. It is a checking
@@ -51,6 +51,8 @@ var
   rx_go_back: boolean;
   rx_go_back_nak: nak_state_t;
   rx_naked_since_write: array [slot_t] of boolean;
+  -- The repeat of E's selective NAK, once per E
+  rx_repeat: nak_state_t;
 
   -- channels
   forward: array [channel_index_t] of data_flit_t;
@@ -191,7 +193,15 @@ begin
   if flit.nak != NAK_NONE then
     naked := (flit.ack + 1 + flit.offset) % SEQ_SIZE;
     assert tx_offset(naked) < tx_unacked() "unexpected NAK";
-    if flit.nak = NAK_GO_BACK | tx_naked[naked] then
+    if flit.nak = NAK_REPEAT then
+      -- A repeat stands for the first NAK and never goes back. A flag that
+      -- is already set means the first NAK arrived and its resend is on its
+      -- way or lost, and the receiver's NAK timer deals with a lost one.
+      if !tx_naked[naked] then
+        tx_naked[naked] := true;
+        tx_request[naked] := true;
+      endif;
+    elsif flit.nak = NAK_GO_BACK | tx_naked[naked] then
       tx_go_back(naked);
     else
       tx_naked[naked] := true;
@@ -213,6 +223,7 @@ begin
   endfor;
   rx_go_back := true;
   rx_go_back_nak := NAK_PENDING;
+  rx_repeat := NAK_IDLE;
 end;
 
 procedure rx_mark_missing(limit: count_t);
@@ -231,6 +242,7 @@ procedure rx_advance();
 begin
   while rx_window() > 0 & !isundefined(rx_slot[rx_expected % HOLD_DEPTH]) do
     rx_expected := id_add(rx_expected, 1);
+    rx_repeat := NAK_IDLE;
   endwhile;
 end;
 
@@ -373,6 +385,7 @@ begin
   endfor;
   rx_go_back := false;
   undefine rx_go_back_nak;
+  rx_repeat := NAK_IDLE;
 
   undefine forward;
   forward_count := 0;
@@ -507,6 +520,11 @@ begin
       flit.offset := 0;
       rx_go_back_nak := NAK_SENT;
     endif;
+  elsif rx_repeat = NAK_PENDING then
+    -- E is the oldest hole, so its repeat goes ahead of every pending NAK
+    flit.nak := NAK_REPEAT;
+    flit.offset := 0;
+    rx_repeat := NAK_SENT;
   else
     for offset: count_t do
       if !found & offset < rx_window() then
@@ -523,6 +541,17 @@ begin
   endif;
   backward[backward_count] := flit;
   backward_count := backward_count + 1;
+  normalize();
+end;
+
+-- The repeat timer is shorter than the NAK timer and may expire at any time
+-- while E's NAK is sent and not yet repeated.
+rule "rx NAK repeat timer"
+  !rx_go_back & rx_window() > 0 & rx_nak[rx_expected % HOLD_DEPTH] = NAK_SENT
+  & rx_repeat = NAK_IDLE
+==>
+begin
+  rx_repeat := NAK_PENDING;
   normalize();
 end;
 
@@ -585,6 +614,11 @@ invariant "no hold in go-back"
       isundefined(rx_slot[slot])
       | id_distance(rx_unread, rx_slot[slot]) < id_distance(rx_unread, rx_expected)
     endforall;
+
+invariant "repeat only for a missing E with its NAK sent"
+  rx_go_back | rx_repeat = NAK_IDLE
+  | (rx_window() > 0 & isundefined(rx_slot[rx_expected % HOLD_DEPTH])
+     & rx_nak[rx_expected % HOLD_DEPTH] = NAK_SENT);
 
 liveness "all sent flits delivered"
   rx_unread = tx_next & tx_oldest = tx_next;
