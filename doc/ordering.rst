@@ -133,6 +133,11 @@ packer takes the header. The arbiter counts a TLP's credits itself from its pick
 after the packer takes it, so ``tx_credit_room`` must show a consumption no later than the second
 cycle after it.
 
+The rotation also sets the pace of non-posted requests beside a stream of posted writes. Each
+pick of a posted write is followed by at most one non-posted request, so beside 512-byte writes
+that leave at one beat a cycle, MRd leave at one per write, about one every 9 cycles at best. A
+port that streams host writes therefore fills its 256 tags far more slowly than an idle one.
+
 Each class is one queue, so only its head is looked at. A completion with RO therefore passes
 waiting posted writes only when no completion without RO is ahead of it in the completion queue.
 The same holds for a non-posted request with IDO. ``tx_class_waiting`` is set for a class whose head is stored and allowed
