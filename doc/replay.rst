@@ -158,8 +158,8 @@ arrives. Had the first NAK arrived and only the resend been lost, the flag would
 be set, the repeat would be ignored, and the hold buffer would fill and start
 go-back-N as before.
 
-The repeat is specified and model-checked at message level only. The RTL, the
-pipeline models and the replay proofs do not contain it yet.
+The repeat is specified and model-checked in all three models. The RTL and the
+replay proofs do not contain it yet.
 
 Timers
 ------
@@ -266,12 +266,12 @@ Every register below is read at the start of a cycle and written at its end.
      - reads the first half when U differs from E, the second half one cycle later, then clears the valid bit and increments U
    * - boundary - 1
      - NAK select
-     - E, U, NAK table
-     - the selected sequence register
+     - E, U, NAK table, repeat state
+     - the selected sequence register and a repeat flag, E itself when a repeat is pending
    * - boundary
      - NAK sample
-     - E, U, NAK table, selected sequence
-     - ack E - 1 and the NAK into the outgoing link control, NAK state to sent
+     - E, U, NAK table, repeat state, selected sequence
+     - ack E - 1 and the NAK into the outgoing link control, NAK state or repeat state to sent
 
 There is no stall and no bypass. E and U are registered, so the check stage uses
 the U of the previous cycle and may see a window one slot short, which is safe.
@@ -286,7 +286,10 @@ The model forced two rules on the NAK sample. At the boundary the packer drops
 the selected NAK when the selected sequence is no longer in [E, U + 32) or no
 longer pending (case P2). It also drops it when the check stage writes that
 sequence in the same cycle, and the write of the NAK state to idle wins (case
-P1).
+P1). The repeat has the same hazard (case P3). It is sent only if E is unchanged,
+its repeat still pending and its slot not written in the boundary cycle, because
+a repeat sampled with the new ack would NAK the flit after the one that just
+arrived.
 
 A fall-back in the cycle between the two beats of a held flit clears its valid
 bit. The second beat is then written into a free slot, which is harmless because
@@ -385,18 +388,18 @@ and writes meet in one cycle. The transmit pipeline model has a replay buffer of
      - 115 s of processor time (593 s on a loaded machine)
    * - replay_pipeline.m
      - receive pipeline cycle by cycle with hold valid bits and halves, NAK table, go-back-N, unpacker and the packer's NAK select and sample. The partner may start a payload flit 2 behind to 3 ahead of E or a NOP 0 to 4 ahead in any cycle after a burst ends.
-     - 2,171
-     - under 1 s
+     - 3,105, with the NAK repeat timer free to expire
+     - 4 s on a loaded machine
    * - replay_transmit.m
-     - transmit pipeline cycle by cycle with A, S, NAKed flags, requests, the replay buffer's two rows per slot, the capture, NAK, clear and pick registers, the resend pointer and reader and the packer's four-cycle slots. The partner is a receiver at message level. In any cycle after a burst it may send an ack, a go-back-N NAK of E once a hole is known, or a selective NAK of any missing flit it knows of, and every flit may be lost. The ack timer may expire in any cycle with flits unacked.
-     - 162,987
-     - 54 to 65 s
+     - transmit pipeline cycle by cycle with A, S, NAKed flags, requests, the replay buffer's two rows per slot, the capture, NAK, clear and pick registers, the resend pointer and reader and the packer's four-cycle slots. The partner is a receiver at message level. In any cycle after a burst it may send an ack, a go-back-N NAK or a repeat NAK of E once a hole is known, or a selective NAK of any missing flit it knows of, and every flit may be lost. The ack timer may expire in any cycle with flits unacked.
+     - 204,746
+     - 286 s on a loaded machine
 
 The run times are those of two runs of ``make model`` on a shared machine, with
 the verifier built for one thread (``THREADS`` in the model Makefile). The
-message model was last run with the repeat NAK by itself, on a machine so loaded
-that only its processor time is comparable. Without the repeat it had 833,445
-states and took 59 to 68 s.
+models were last run with the repeat NAK one at a time, on a machine so loaded
+that their times are upper bounds. Without the repeat the three models had
+833,445, 2,171 and 162,987 states and took 59 to 68 s, under 1 s and 54 to 65 s.
 
 All models check that nothing is lost, duplicated or delivered out of order.
 For that check each flit carries its number modulo 16, which the receiver
@@ -495,6 +498,10 @@ instead.
      - pipeline
      - The packer selects x, then E passes x before the boundary. The NAK offset x - E is negative.
      - recheck at the boundary
+   * - P3
+     - pipeline
+     - Flit 0 is lost and NAKed, and the repeat of E = 0 is selected. In the boundary cycle flit 0 arrives and E moves to 4 past the held flits. Sampled then, the repeat would go out with ack 3 and name flit 4, which is not missing (a variant without the recheck fails with a repeat of a held flit).
+     - arrival wins, the repeat is dropped
    * - T1
      - transmit
      - Flit 0 is lost and the ack timer goes back from 0, whose resend starts. A selective NAK of 0, sent before the resend arrived, is then checked and sets the request of 0, and in the same cycle the ack timer goes back from 0 again. The clear lands a cycle later, after the pick register has found the request. In the next cycle the pick resends 0 although the go-back has cleared its request, and the pointer sends 0 as well.

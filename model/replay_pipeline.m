@@ -48,9 +48,13 @@ var
   -- unpacker reads half 1 next
   unpack_second: boolean;
 
+  -- repeat of E's NAK, once per E
+  rx_repeat: nak_state_t;
+
   -- packer side
   packer_phase: phase_t;
   nak_select: id_t;
+  repeat_select: boolean;
 
 -- sequence helpers
 
@@ -79,6 +83,7 @@ begin
   endfor;
   rx_go_back := true;
   rx_go_back_nak := NAK_PENDING;
+  rx_repeat := NAK_IDLE;
 end;
 
 procedure mark_missing(expected: id_t; unread: id_t; limit: count_t);
@@ -153,16 +158,21 @@ begin
   unpack_second := false;
   packer_phase := 0;
   undefine nak_select;
+  rx_repeat := NAK_IDLE;
+  repeat_select := false;
 end;
 
 -- One rule is one clock cycle. The partner chooses the flit that starts in
--- this cycle and whether the NAK timer expires.
-ruleset input: input_t; timer: boolean do
+-- this cycle and whether the NAK timer and the NAK repeat timer expire.
+ruleset input: input_t; timer: boolean; repeat: boolean do
 rule "cycle"
   (input = INPUT_NONE | isundefined(beat_slot))
   & (!timer
      | (rx_go_back & rx_go_back_nak = NAK_SENT)
      | (!rx_go_back & exists slot: slot_t do nak_table[slot] = NAK_SENT endexists))
+  & (!repeat
+     | (!rx_go_back & rx_repeat = NAK_IDLE & rx_expected != id_add(rx_unread, HOLD_DEPTH)
+        & nak_table[slot_of(rx_expected)] = NAK_SENT))
 ==>
 var
   expected: id_t;
@@ -174,10 +184,12 @@ var
   selected: id_t;
   found: boolean;
   nak_registered: array [slot_t] of nak_state_t;
+  repeat_registered: nak_state_t;
 begin
   -- registered values seen by every stage
   expected := rx_expected;
   nak_registered := nak_table;
+  repeat_registered := rx_repeat;
   unread := rx_unread;
   window := id_distance(expected, id_add(unread, HOLD_DEPTH));
   undefine written;
@@ -250,7 +262,13 @@ begin
         & hold_valid[slot_of(rx_expected)]
         & id_distance(rx_unread, rx_expected) < HOLD_DEPTH do
     rx_expected := id_add(rx_expected, 1);
+    rx_repeat := NAK_IDLE;
   endwhile;
+
+  -- NAK repeat timer, for the E of the start of the cycle
+  if repeat & rx_expected = expected & !rx_go_back then
+    rx_repeat := NAK_PENDING;
+  endif;
 
   -- NAK timer
   if timer then
@@ -264,9 +282,16 @@ begin
   -- The packer selects the oldest pending NAK one cycle before the flit
   -- boundary and samples the ack and the NAK at the boundary. A selected
   -- NAK whose sequence is no longer pending is dropped there.
+  -- A pending repeat is for E, the oldest hole, and is selected first.
   if packer_phase = PACKER_PHASES - 1 then
     found := false;
     undefine nak_select;
+    repeat_select := false;
+    if !rx_go_back & repeat_registered = NAK_PENDING then
+      nak_select := expected;
+      repeat_select := true;
+      found := true;
+    endif;
     for offset: count_t do
       if !found & offset < window then
         if nak_registered[slot_of(id_add(expected, offset))] = NAK_PENDING then
@@ -278,6 +303,15 @@ begin
   elsif packer_phase = 0 then
     if rx_go_back & rx_go_back_nak = NAK_PENDING then
       rx_go_back_nak := NAK_SENT;
+    elsif !rx_go_back & repeat_select then
+      -- The repeat is sent only while its E is still missing and unchanged
+      if nak_select = expected & repeat_registered = NAK_PENDING
+         & rx_repeat = NAK_PENDING
+         & (isundefined(written) | written != slot_of(expected)) then
+        assert !hold_valid[slot_of(expected)] "repeat of a held flit";
+        assert nak_registered[slot_of(expected)] = NAK_SENT "repeat before the first NAK";
+        rx_repeat := NAK_SENT;
+      endif;
     elsif !rx_go_back & !isundefined(nak_select) then
       selected := nak_select;
       if id_distance(expected, selected) < window
@@ -290,6 +324,7 @@ begin
       endif;
     endif;
     undefine nak_select;
+    repeat_select := false;
   endif;
   packer_phase := (packer_phase + 1) % PACKER_PHASES;
 
@@ -321,6 +356,10 @@ invariant "valid slot has no NAK"
   forall slot: slot_t do
     !hold_valid[slot] | nak_table[slot] = NAK_IDLE
   endforall;
+
+invariant "repeat only for a missing E with its NAK sent"
+  rx_go_back | rx_repeat = NAK_IDLE
+  | (!hold_valid[slot_of(rx_expected)] & nak_table[slot_of(rx_expected)] = NAK_SENT);
 
 liveness "pipeline drains"
   rx_unread = rx_expected & !rx_go_back & isundefined(beat_slot) & !unpack_second;

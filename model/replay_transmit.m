@@ -13,7 +13,9 @@ const
   CONTROL_ACK: 1;
   CONTROL_GO_BACK: 2;
   CONTROL_SELECTIVE_FIRST: 3;
-  CONTROL_LAST: 4;
+  CONTROL_SELECTIVE_LAST: 4;
+  CONTROL_REPEAT: 5;
+  CONTROL_LAST: 5;
 
 type
   seq_t: 0..SEQ_SIZE-1;
@@ -27,7 +29,7 @@ type
   phase_t: 0..PACKER_PHASES-1;
   control_t: CONTROL_NONE..CONTROL_LAST;
 
-  nak_kind_t: enum { NAK_SELECTIVE, NAK_GO_BACK };
+  nak_kind_t: enum { NAK_SELECTIVE, NAK_GO_BACK, NAK_REPEAT };
   slot_kind_t: enum { SLOT_NOP, SLOT_NEW, SLOT_RESEND };
 
 var
@@ -289,7 +291,9 @@ rule "cycle"
   (control = CONTROL_NONE | !control_valid)
   & (control != CONTROL_GO_BACK | rx_go_back | rx_revealed > 0)
   & (control < CONTROL_SELECTIVE_FIRST
-     | (!rx_go_back
+     | (control = CONTROL_REPEAT & !rx_go_back & rx_revealed > 0)
+     | (control <= CONTROL_SELECTIVE_LAST
+        & !rx_go_back
         & control - CONTROL_SELECTIVE_FIRST < rx_revealed
         & (control = CONTROL_SELECTIVE_FIRST | !rx_held_next)))
   & (!timer | tx_oldest != tx_next)
@@ -377,8 +381,11 @@ begin
     nak_live := seq_distance(seq_of(oldest), nak_sequence) < unacked;
     assert nak_live "unexpected NAK";
     nak_flit := id_add(oldest, seq_distance(seq_of(oldest), nak_sequence));
-    nak_go_back := nak_kind = NAK_GO_BACK | naked_registered[slot_of(nak_flit)];
-    nak_queue := !nak_go_back;
+    -- A repeat never goes back, and with the NAKed flag set it is dropped
+    nak_go_back := nak_kind = NAK_GO_BACK
+                   | (nak_kind = NAK_SELECTIVE & naked_registered[slot_of(nak_flit)]);
+    nak_queue := !nak_go_back
+                 & (nak_kind = NAK_SELECTIVE | !naked_registered[slot_of(nak_flit)]);
   endif;
 
   -- The ack timer goes back from A, also over a go-back NAK in the same cycle.
@@ -604,6 +611,9 @@ begin
   undefine control_nak_offset;
   if control = CONTROL_GO_BACK then
     control_nak_kind := NAK_GO_BACK;
+    control_nak_offset := 0;
+  elsif control = CONTROL_REPEAT then
+    control_nak_kind := NAK_REPEAT;
     control_nak_offset := 0;
   elsif control >= CONTROL_SELECTIVE_FIRST then
     control_nak_kind := NAK_SELECTIVE;
