@@ -277,7 +277,7 @@ module ikr_tx_arbiter
   end
 
   // Output queue, one entry leaves a cycle, dropped ones too
-  assign handover = tx_tlp_hdr_valid && tx_tlp_hdr_ready;
+  assign handover   = tx_tlp_hdr_valid && tx_tlp_hdr_ready;
   assign output_pop = handover || pending_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,7 +325,7 @@ module ikr_tx_arbiter
       for (int unsigned index = 0; index < ClassCount; index++) begin
         logic picked_here;
         logic released_here;
-        picked_here = pick_valid && (pick == 2'(index));
+        picked_here   = pick_valid && (pick == 2'(index));
         released_here = released_valid && (released_class == ikr_class_e'(index));
         held_header[index] <= held_header[index] + HeldHeaderWidth'(picked_here)
             - HeldHeaderWidth'(released_here);
