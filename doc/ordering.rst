@@ -157,7 +157,10 @@ register the next TLP could only be picked after that short TLP's header was tak
 streamer then sat idle for the pick and the buffer read, which starved the packer of a full region
 and cost a NOP flit. With two entries the TLP after the short one is picked while the short one
 waits, and its beats are read behind it. A full queue picks again in the cycle after a hand-over,
-because the pick looks only at the registered count of entries.
+because the pick looks only at the registered count of entries. A queue of posted writes of two
+beats or more therefore leaves at one beat a cycle, and writes of one beat leave every second
+cycle (``back_to_back`` and ``short_back_to_back`` in the arbiter unit test, ``make test
+ONLY='^arbiter$'``).
 
 While a TLP is in transfer, the next header is offered together with its final beat, as soon as
 the first beat of the next TLP waits behind that final beat in the payload streamer's four-beat

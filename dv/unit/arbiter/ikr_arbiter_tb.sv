@@ -6,6 +6,7 @@ module ikr_arbiter_tb;
   localparam ikr_cfg_t Cfg = IkrDefaultCfg;
   localparam int unsigned ClassCount = 3;
   localparam int unsigned BackToBackWrites = 12;  // fits the 8 KB posted buffer
+  localparam int unsigned ShortWrites = 24;  // 128 bytes each, fits the 32 posted headers
   localparam logic [IdWidth-1:0] IdChoices[4] = '{16'h0100, 16'h0101, 16'h0208, 16'h0305};
 
   // One TLP as the testbench sent it
@@ -852,11 +853,13 @@ module ikr_arbiter_tb;
   endtask
 
   // Writes queued behind a stalled packer leave with one beat every cycle once it takes them, each
-  // header going with the final beat of the write before it
-  task automatic test_back_to_back();
+  // header going with the final beat of the write before it. Writes of two beats need the output
+  // queue's second entry, so that the next write is read while the short one waits.
+  task automatic test_back_to_back(string name, int unsigned length, int unsigned writes);
     int unsigned errors_before = errors;
     int unsigned waited = 0;
     int unsigned beats = 0;
+    int unsigned write_beats = (4 * length + 63) / 64;
     longint unsigned first_beat = 0;
     longint unsigned final_beat = 0;
     reset_all();
@@ -865,8 +868,8 @@ module ikr_arbiter_tb;
     ready_percent = 0;
     credit_percent = 0;
     link_flap_percent = 0;
-    posted_length = 128;
-    set_traffic(BackToBackWrites, 0, 0, 0);
+    posted_length = length;
+    set_traffic(writes, 0, 0, 0);
     while (!all_sent() && waited < 20000) begin
       @(negedge clk);
       waited++;
@@ -874,7 +877,7 @@ module ikr_arbiter_tb;
     repeat (10) @(negedge clk);
     ready_percent = 100;
     waited = 0;
-    while (beats < 8 * BackToBackWrites && waited < 2000) begin
+    while (beats < write_beats * writes && waited < 2000) begin
       @(negedge clk);
       #0.7;
       if (tx_tlp_beat_valid && tx_tlp_beat_ready) begin
@@ -886,14 +889,14 @@ module ikr_arbiter_tb;
       end
       waited++;
     end
-    $display("back to back: %0d beats of %0d writes in %0d cycles", beats, BackToBackWrites,
+    $display("%s: %0d beats of %0d writes in %0d cycles", name, beats, writes,
              final_beat - first_beat + 1);
-    if (beats != 8 * BackToBackWrites || final_beat - first_beat + 1 != 8 * BackToBackWrites) begin
-      fail("512-byte posted writes not sent back to back");
+    if (beats != write_beats * writes || final_beat - first_beat + 1 != write_beats * writes) begin
+      fail($sformatf("%0d-byte posted writes not sent back to back", 4 * length));
     end
-    drain("back_to_back", 1000);
+    drain(name, 1000);
     posted_length = 0;
-    finish_test("back_to_back", errors_before);
+    finish_test(name, errors_before);
   endtask
 
   // Idle-port latency of one 512-byte posted write through the queues
@@ -942,7 +945,8 @@ module ikr_arbiter_tb;
     test_containment();
     test_containment_stalled_packer();
     test_idle_latency();
-    test_back_to_back();
+    test_back_to_back("back_to_back", 128, BackToBackWrites);
+    test_back_to_back("short_back_to_back", 32, ShortWrites);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "arbiter tests failed");
