@@ -54,8 +54,8 @@ module ikr_replay_transmit_checker
       control_ack <= flit_ack;
       control_nak_kind <= flit_nak_kind;
       control_nak_offset <= flit_nak_offset;
-      nak_stage_valid <= control_valid &&
-          ((control_nak_kind == NakSelective) || (control_nak_kind == NakGoBackN));
+      nak_stage_valid <= control_valid && ((control_nak_kind == NakSelective) ||
+          (control_nak_kind == NakGoBackN) || (control_nak_kind == NakRepeat));
       nak_stage_sequence <= control_ack + 1'b1 + seq_t'(control_nak_offset);
     end
   end

@@ -348,8 +348,11 @@ package ikr_pkg;
     NakNone      = 2'd0,
     NakSelective = 2'd1,
     NakGoBackN   = 2'd2,
-    NakReserved  = 2'd3
+    NakRepeat    = 2'd3
   } ikr_nak_kind_e;
+
+  // Code 3 was reserved before the repeat NAK, and the testbench's link partner still names it so
+  localparam ikr_nak_kind_e NakReserved = NakRepeat;
 
   typedef struct packed {
     ikr_flit_type_e               flit_type;
@@ -465,6 +468,7 @@ package ikr_pkg;
     logic [15:0] starvation_timeout_us;
     logic [15:0] ack_timeout;  // cycles
     logic [15:0] nak_timeout;  // cycles
+    logic [7:0] nak_repeat;  // cycles, 0 for no repeat NAK
     logic [15:0] recovery_timeout;  // cycles
     logic [7:0] recovery_run;  // consecutive uncorrectable flits
     logic [15:0] flood_limit;  // unexpected completions per microsecond window

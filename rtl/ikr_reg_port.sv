@@ -74,6 +74,7 @@ module ikr_reg_port
       starvation_timeout_us: 16'd10,
       ack_timeout: 16'd1000,
       nak_timeout: 16'd800,
+      nak_repeat: 8'd0,
       recovery_timeout: 16'd4000,
       recovery_run: 8'd8,
       flood_limit: 16'd16,
@@ -133,7 +134,7 @@ module ikr_reg_port
       RegCplTimeout: control_view[15:0] = control_q.cpl_timeout_us;
       RegStarvationTimeout: control_view[15:0] = control_q.starvation_timeout_us;
       RegAckTimeout: control_view[15:0] = control_q.ack_timeout;
-      RegNakTimeout: control_view[15:0] = control_q.nak_timeout;
+      RegNakTimeout: control_view = {8'd0, control_q.nak_repeat, control_q.nak_timeout};
       RegRecoveryTimeout: control_view[15:0] = control_q.recovery_timeout;
       RegRecoveryRun: control_view[7:0] = control_q.recovery_run;
       RegFloodLimit: control_view[15:0] = control_q.flood_limit;
@@ -232,7 +233,10 @@ module ikr_reg_port
           RegCplTimeout: control_q.cpl_timeout_us <= clamp_cpl_timeout(merged[15:0]);
           RegStarvationTimeout: control_q.starvation_timeout_us <= merged[15:0];
           RegAckTimeout: control_q.ack_timeout <= merged[15:0];
-          RegNakTimeout: control_q.nak_timeout <= merged[15:0];
+          RegNakTimeout: begin
+            control_q.nak_timeout <= merged[15:0];
+            control_q.nak_repeat  <= merged[23:16];
+          end
           RegRecoveryTimeout: control_q.recovery_timeout <= merged[15:0];
           RegRecoveryRun: control_q.recovery_run <= merged[7:0];
           RegFloodLimit: control_q.flood_limit <= merged[15:0];

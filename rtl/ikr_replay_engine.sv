@@ -9,7 +9,7 @@ module ikr_replay_engine
 ) (
     input logic clk,
     input logic rst_n,
-    // Only the two timeouts of the port control are used here
+    // Only the timeouts and the NAK repeat time of the port control are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input ikr_port_control_t control,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -90,6 +90,7 @@ module ikr_replay_engine
       .clk               (clk),
       .rst_n             (rst_n),
       .nak_timeout       (control.nak_timeout),
+      .nak_repeat        (control.nak_repeat),
       .link_up           (link_up),
       .recovery_exit     (recovery_exit),
       .flit_valid        (flit_valid),

@@ -1,9 +1,10 @@
 // Receive half of the replay engine: expected sequence E, hold buffer, receive window and NAKs.
 // A good payload flit inside the window [E, U + depth) is written to the hold buffer at slot
 // sequence mod depth, and E steps over every consecutive valid slot in the same cycle. Holes
-// that a held flit or a NOP reveals are NAKed selectively once, and a NAK that times out, or a
-// flit beyond the window, drops the held flits and falls back to go-back-N for E. The check
-// runs on the first beat of the burst, which is written at once, and the second beat follows.
+// that a held flit or a NOP reveals are NAKed selectively once, and E's NAK is repeated once if
+// E has not come after the repeat time. A NAK that times out, or a flit beyond the window, drops
+// the held flits and falls back to go-back-N for E. The check runs on the first beat of the
+// burst, which is written at once, and the second beat follows.
 module ikr_replay_receive
   import ikr_pkg::*;
 #(
@@ -13,6 +14,7 @@ module ikr_replay_receive
     input logic clk,
     input logic rst_n,
     input logic [15:0] nak_timeout,
+    input logic [7:0] nak_repeat,
     input logic link_up,
     input logic recovery_exit,
 
@@ -217,25 +219,83 @@ module ikr_replay_receive
     end
   end
 
+  // NAK repeat timer and repeat state, both for the current E only
+  logic expected_waiting;
+  logic repeat_running;
+  logic repeat_due;
+  logic repeat_pending;
+  logic repeat_done;
+  logic repeat_clear;
+  logic [7:0] repeat_timer;
+  logic enter_go_back;
+
+  assign expected_waiting = nak_waiting[expected[SlotWidth-1:0]];
+  assign repeat_running = SelectiveReplay && link_up && !go_back && (nak_repeat != '0) &&
+      expected_waiting && !repeat_pending && !repeat_done;
+  assign repeat_due = repeat_running && (repeat_timer >= nak_repeat);
+  assign repeat_clear = take_expected || enter_go_back || recovery_apply;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repeat_timer <= '0;
+    end else if (!repeat_running || repeat_due || repeat_clear) begin
+      repeat_timer <= '0;
+    end else begin
+      repeat_timer <= repeat_timer + 1'b1;
+    end
+  end
+
   // NAK to send
   // The selected NAK is held until it is sent or its slot stops pending, so a packer that
-  // reports nak_sent a cycle after it sampled the fields still marks the NAK it sent.
+  // reports nak_sent a cycle after it sampled the fields still marks the NAK it sent. The kind
+  // on offer is kept for a cycle, so a repeat that comes or goes between the sample and the
+  // report is not taken for the selective NAK that went out, or the other way round.
   logic [RunWidth-1:0] select_offset;
   logic held_valid;
   seq_t held_sequence;
   logic held_live;
   logic present_go_back;
+  logic present_repeat;
   logic present_selective;
   logic consume_selective;
-  logic enter_go_back;
+  logic consume_repeat;
+  ikr_nak_kind_e offered_kind;
 
   assign select_offset = first_set(rotate_right(nak_pending, expected[SlotWidth-1:0]));
   assign held_live = held_valid && nak_pending[held_sequence[SlotWidth-1:0]];
   assign present_go_back = go_back && go_back_nak_pending;
+  // A repeat goes out only while E is still missing, so E arriving in the sampling cycle wins
+  assign present_repeat = !go_back && repeat_pending && expected_waiting && !recovery_request &&
+      !(take_write && (arrival_slot == expected[SlotWidth-1:0]));
   assign present_selective = !go_back && held_live &&
       ((held_sequence - expected) < room) &&
       !(take_write && (arrival_slot == held_sequence[SlotWidth-1:0]));
-  assign consume_selective = nak_sent && present_selective;
+  assign consume_selective = nak_sent && present_selective && !present_repeat &&
+      (offered_kind != NakRepeat);
+  assign consume_repeat = nak_sent && present_repeat && (offered_kind != NakSelective);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_kind <= NakNone;
+    end else begin
+      offered_kind <= control_nak_kind;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repeat_pending <= 1'b0;
+      repeat_done <= 1'b0;
+    end else if (repeat_clear) begin
+      repeat_pending <= 1'b0;
+      repeat_done <= 1'b0;
+    end else if (consume_repeat) begin
+      repeat_pending <= 1'b0;
+      repeat_done <= 1'b1;
+    end else if (repeat_due) begin
+      repeat_pending <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,8 +311,9 @@ module ikr_replay_receive
 
   assign control_ack = expected - 1'b1;
   assign control_nak_kind = present_go_back ? NakGoBackN :
-      (present_selective ? NakSelective : NakNone);
-  assign control_nak_offset = present_selective ? NakOffsetWidth'(held_sequence - expected) : '0;
+      (present_repeat ? NakRepeat : (present_selective ? NakSelective : NakNone));
+  assign control_nak_offset = (present_selective && !present_repeat) ?
+      NakOffsetWidth'(held_sequence - expected) : '0;
 
   // Slot state update
   slots_t write_mask;
@@ -411,6 +472,12 @@ module ikr_replay_receive
   nak_states_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       (nak_pending & nak_waiting) == '0 && (nak_pending & filled) == '0);
+  repeat_only_for_missing_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repeat_pending || repeat_done |-> !go_back && expected_waiting && !filled[expected[SlotWidth-1:0]]);
+  repeat_never_in_go_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_nak_kind == NakRepeat |-> !go_back && (control_nak_offset == '0));
 
 `endif
 

@@ -138,7 +138,7 @@ module ikr_replay_transmit
       nak_kind <= NakNone;
       nak_sequence <= '0;
     end else begin
-      nak_valid <= control_valid && (control_nak_kind inside {NakSelective, NakGoBackN});
+      nak_valid <= control_valid && (control_nak_kind inside {NakSelective, NakGoBackN, NakRepeat});
       nak_kind <= control_nak_kind;
       nak_sequence <= control_ack + 1'b1 + seq_t'(control_nak_offset);
     end
@@ -146,9 +146,11 @@ module ikr_replay_transmit
 
   assign nak_slot = nak_sequence[SlotWidth-1:0];
   assign nak_live = nak_valid && ((nak_sequence - oldest) < unacked);
-  assign nak_go_back = nak_live &&
-      ((nak_kind == NakGoBackN) || !SelectiveReplay || naked[nak_slot]);
-  assign nak_queue = nak_live && !nak_go_back;
+  // A repeat stands for a first NAK that was lost. It never goes back, and once the NAKed flag
+  // is set it is dropped.
+  assign nak_go_back = nak_live && ((nak_kind == NakGoBackN) || !SelectiveReplay ||
+      ((nak_kind == NakSelective) && naked[nak_slot]));
+  assign nak_queue = nak_live && !nak_go_back && ((nak_kind != NakRepeat) || !naked[nak_slot]);
   assign nak_accepted = nak_live;
 
   // NAKed flags and resend requests

@@ -165,6 +165,8 @@ module ikr_replay_tb
   // observations
   int                               selective_naks       [Sides]                            [256];
   int                               go_back_naks         [Sides];
+  int                               repeat_naks          [Sides];
+  int                               lose_naks            [Sides];
   int                               resends              [Sides]                            [256];
   int                               resend_total         [Sides];
   int                               replay_events        [Sides];
@@ -234,6 +236,8 @@ module ikr_replay_tb
         nak_sent[side] = (side == 0);
         if (control_nak_kind[side] == NakSelective) begin
           selective_naks[side][8'(control_ack[side]+1+control_nak_offset[side])]++;
+        end else if (control_nak_kind[side] == NakRepeat) begin
+          repeat_naks[side]++;
         end else begin
           go_back_naks[side]++;
         end
@@ -328,6 +332,10 @@ module ikr_replay_tb
         entry.control.sequence_number == target_sequence[side] && target_times[side] > 0) begin
       entry.corrupt = 1'b1;
       target_times[side]--;
+    end
+    if (lose_naks[side] > 0 && entry.control.nak_kind == NakSelective) begin
+      entry.corrupt = 1'b1;
+      lose_naks[side]--;
     end
     if (burst_left[side] > 0) begin
       entry.corrupt = 1'b1;
@@ -576,7 +584,19 @@ module ikr_replay_tb
       end
     end
 
-    // NAK check
+    // NAK check. A repeat stands for a first NAK and is dropped once the NAKed flag is set.
+    if (rule_nak_stage[side].valid && rule_nak_stage[side].control.nak_kind == NakRepeat) begin
+      flit = rule_nak_stage[side].control;
+      naked_sequence = flit.ack + 1'b1 + 8'(flit.nak_offset);
+      if (rule_in_window(side, naked_sequence)) begin
+        if (!Cfg.selective_replay) begin
+          rule_go_back(side, naked_sequence);
+        end else if (!rule_naked[side][naked_sequence]) begin
+          rule_naked[side][naked_sequence] = 1'b1;
+          rule_owed[side][naked_sequence]  = 1'b1;
+        end
+      end
+    end
     if (rule_nak_stage[side].valid && rule_nak_stage[side].control.nak_kind inside
         {NakSelective, NakGoBackN}) begin
       flit = rule_nak_stage[side].control;
@@ -677,6 +697,7 @@ module ikr_replay_tb
       target_valid[side] = 1'b0;
       target_sequence[side] = '0;
       target_times[side] = 0;
+      lose_naks[side] = 0;
       unpack_stall_permille[side] = 0;
       unpack_hold[side] = 1'b0;
       timeout_plan[side].delete();
@@ -702,6 +723,7 @@ module ikr_replay_tb
         resends[side][s] = 0;
       end
       go_back_naks[side] = 0;
+      repeat_naks[side] = 0;
       resend_total[side] = 0;
       replay_events[side] = 0;
       stall_events[side] = 0;
@@ -753,9 +775,10 @@ module ikr_replay_tb
   task automatic finish_test();
     if (test_errors == 0) begin
       passed++;
-      $display("PASS %s (%0d cycles, flits %0d/%0d, resends %0d/%0d, go-back NAKs %0d/%0d)",
-               test_name, cycle, tx_new_count[0], tx_new_count[1], resend_total[0],
-               resend_total[1], go_back_naks[0], go_back_naks[1]);
+      $display(
+          "PASS %s (%0d cycles, flits %0d/%0d, resends %0d/%0d, go-back NAKs %0d/%0d, repeats %0d/%0d)",
+          test_name, cycle, tx_new_count[0], tx_new_count[1], resend_total[0], resend_total[1],
+          go_back_naks[0], go_back_naks[1], repeat_naks[0], repeat_naks[1]);
     end else begin
       failed++;
       $display("FAIL %s (%0d errors)", test_name, test_errors);
@@ -782,12 +805,19 @@ module ikr_replay_tb
   endtask
 
   // Random corruption, bursts and losses in both directions
-  task automatic test_noisy(int seed_flits, int permille, int delay, int nak_timeout = 800);
-    test_name =
-        $sformatf("noisy_%0d_permille_delay_%0d_nak_timeout_%0d", permille, delay, nak_timeout);
+  task automatic test_noisy(int seed_flits, int permille, int delay, int nak_timeout = 800,
+                            int nak_repeat = 0);
+    test_name = $sformatf(
+        "noisy_%0d_permille_delay_%0d_nak_timeout_%0d_repeat_%0d",
+        permille,
+        delay,
+        nak_timeout,
+        nak_repeat
+    );
     reset_all();
     for (int side = 0; side < Sides; side++) begin
       control[side].nak_timeout = 16'(nak_timeout);
+      control[side].nak_repeat = 8'(nak_repeat);
       tx_budget[side] = seed_flits;
       tx_load_permille[side] = 950;
       corrupt_permille[side] = permille;
@@ -797,6 +827,50 @@ module ikr_replay_tb
       unpack_stall_permille[side] = 200;
     end
     drain(400000);
+    finish_test();
+  endtask
+
+  // The selective NAK of a lost flit is lost too. The repeat of E then brings one resend,
+  // and nothing goes back. Off, the same loss ends in go-back-N once the hold buffer fills.
+  task automatic test_repeat_lost_nak(int nak_repeat);
+    logic [SeqWidth-1:0] lost;
+    test_name = $sformatf("repeat_lost_nak_%0d", nak_repeat);
+    reset_all();
+    for (int side = 0; side < Sides; side++) begin
+      control[side].nak_repeat = 8'(nak_repeat);
+    end
+    tx_budget[0] = 120;
+    tx_load_permille[0] = 1000;
+    lost = 8'd40;
+    target_valid[0] = 1'b1;
+    target_sequence[0] = lost;
+    target_times[0] = 1;
+    lose_naks[1] = 1;
+    drain(40000);
+    if (Cfg.selective_replay && nak_repeat != 0) begin
+      if (repeat_naks[1] != 1 || resends[0][lost] != 1 || resend_total[0] != 1) begin
+        fail($sformatf(
+             "%0d repeats, sequence %0d resent %0d times, %0d resends in all",
+             repeat_naks[1],
+             lost,
+             resends[0][lost],
+             resend_total[0]
+             ));
+      end
+      if (go_back_naks[1] != 0) begin
+        fail("go-back-N NAK after a lost NAK that was repeated");
+      end
+    end else begin
+      if (repeat_naks[1] != 0) begin
+        fail("repeat NAK sent while the repeat is off");
+      end
+      if (Cfg.selective_replay && go_back_naks[1] == 0) begin
+        fail("a lost NAK without repeat did not end in go-back-N");
+      end
+    end
+    if (stall_events[0] != 0) begin
+      fail("ack timer expired");
+    end
     finish_test();
   endtask
 
@@ -1370,6 +1444,11 @@ module ikr_replay_tb
     test_noisy(1500, 40, 8);
     test_noisy(1500, 20, 8, 60);
     test_noisy(1500, 20, 3, 25);
+    test_noisy(3000, 10, 8, 800, 32);
+    test_noisy(1500, 40, 8, 800, 32);
+    test_noisy(1500, 20, 3, 800, 4);
+    test_repeat_lost_nak(32);
+    test_repeat_lost_nak(0);
     test_transmit_t2();
     test_transmit_t1();
     $display("%0d passed, %0d failed", passed, failed);
