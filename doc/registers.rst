@@ -287,6 +287,14 @@ Control registers
      - RW
      - 800
      - Cycles after a NAK before the same sequence is NAKed again
+   * -
+     -
+     - 23:16
+     - NAK_REPEAT
+     - RW
+     - 0
+     - Cycles after the NAK of E before it is repeated once, 0 turns the repeat off. See Replay,
+       section Receiver, for the value to program.
    * - 0x01C
      - RECOVERY_TIMEOUT
      - 15:0

@@ -140,14 +140,25 @@ flit gives one selective NAK, however many NOPs reveal the hole afterwards.
 
 The NAK itself can be lost, and the receiver cannot tell that from a lost
 resend. So when the NAK of E has been sent and E has not arrived within the NAK
-repeat time, the receiver sends a repeat NAK of E, once for each value of E. E is
-the oldest hole, so a pending repeat goes ahead of every pending selective NAK.
-The transmitter takes a repeat as the first NAK when it has not seen one, and
-ignores it when the NAKed flag of E is set, because the first NAK then arrived
-and its resend is either on the way or lost. A repeat is therefore never a
-second NAK. The second NAK of a flit stays the go-back-N NAK of the NAK timer or
-of a full hold buffer, as the requirements ask, and a lost resend still costs a
+repeat time, the receiver sends a repeat NAK of E (NAK kind 3, offset zero), once
+for the current E. The receiver keeps two flags for it, repeat pending and
+repeated, which belong to the current E only. Both are cleared when E moves, when
+the receiver enters go-back-N and in recovery. E is the oldest hole, so a pending
+repeat goes ahead of every pending selective NAK. In go-back-N the go-back-N NAK
+is the only NAK that can be selected.
+
+The transmitter takes a repeat of x as a first selective NAK when the NAKed flag
+of x is clear, and ignores it when the flag is set, because the first NAK then
+arrived and its resend is either on the way or lost. A repeat never makes the
+transmitter go back. The go-back stays with the go-back-N NAK of the NAK timer or
+of a full hold buffer, as the requirements ask, so a lost resend still costs a
 go-back. A lost NAK now costs the repeat time and one resend instead.
+
+A go-back that covers x also clears the NAKed flag of x (an ack timer expiry, or
+the go-back from A after recovery). A repeat of x that arrives after such a
+go-back is taken as a first NAK, and x then goes out once more from its request
+beside the copy of the go-back. That costs one flit slot, and the receiver drops
+the extra copy. It also recovers a go-back copy of x that was lost, so we keep it.
 
 Example. Flit 40 is lost, flit 41 reveals the hole, and the NAK of 40 goes out
 in the receiver's next flit, which is lost as well. The transmitter goes on
@@ -158,8 +169,24 @@ arrives. Had the first NAK arrived and only the resend been lost, the flag would
 be set, the repeat would be ignored, and the hold buffer would fill and start
 go-back-N as before.
 
-The repeat is specified and model-checked in all three models. The RTL and the
-replay proofs do not contain it yet.
+The repeat time T must let the repeat and its resend arrive before the hold
+buffer fills. Counted in flits from the time E was due, with R the round trip
+from a NAK leaving the receiver to the resend arriving and k the unpacker's lag,
+the NAK leaves by flit 2, the repeat by 3 + T, the resend arrives by 4 + T + R,
+and flit E + 32 - k starts go-back-N at 32 - k. The repeat therefore helps only
+while T <= 27 - R - k, that is NAK_REPEAT <= 4 x (27 - R - k) cycles. A repeat
+that goes out too early costs one NAK field when the first NAK has arrived, and
+one flit slot after a go-back as above. We advise 32 cycles (8 flits). That
+leaves 8 flits between the NAK and its repeat, so that one burst on the reverse
+link rarely takes both, and it works up to a round trip of 19 flits.
+
+NAK_REPEAT resets to 0, which turns the repeat off, because the testbench's link
+partner does not take kind 3 yet and the top-level tests run with the reset
+value. The replay unit testbench runs the repeat between two replay engines
+(``make test ONLY='^replay$'``). At the 100-flit round trip of the
+specification's budget neither the repeat nor the resend of a first NAK arrives
+before the 32-flit hold buffer fills, so every loss there ends in go-back-N
+(design review, case 12).
 
 Timers
 ------
@@ -177,21 +204,14 @@ Timers
      - a NAK is in state sent, or a go-back-N NAK was sent, and E has not moved
      - in normal mode enter go-back-N. In go-back-N repeat the go-back-N NAK.
    * - NAK repeat timer (receiver)
-     - not in go-back-N, the NAK of E is in state sent and not yet repeated, and E has not moved
-     - send a repeat NAK of E
+     - in L0 and not in go-back-N, NAK_REPEAT is not 0, the NAK of E is in state sent, the repeat of E is neither pending nor done, and E has not moved
+     - the repeat of E becomes pending
 
-The second NAK of a sequence comes only from the NAK timer, and it is always a
-go-back-N NAK. The NAK timer must be longer than the NAK round trip, or every
-selective NAK turns into go-back-N. All three timers are correctness-neutral,
-since the models let them expire at any time their condition holds.
-
-The repeat time only helps when the repeat and the resend it asks for fit in
-before the hold buffer fills. At a round trip of 8 flits the buffer fills 32
-flits after the hole, so the repeat must go out within about 24 flits (96
-cycles). A repeat that goes out too early costs nothing but a NAK field, because
-the transmitter ignores it once the first NAK has arrived. We propose a reset
-value of 64 cycles, two round trips of 8 flits, in a new field NAK_REPEAT beside
-NAK_TIMEOUT, with 0 turning the repeat off.
+Apart from the repeat, a sequence is NAKed a second time only by the go-back-N
+NAK of the NAK timer or of a full hold buffer. The NAK timer must be longer than
+the NAK round trip, or every selective NAK turns into go-back-N. All three
+timers are correctness-neutral, since the models let them expire at any time
+their condition holds.
 
 Go-back-N fall-back
 -------------------
@@ -209,8 +229,8 @@ forced (case M2). A NOP that was sent before the transmitter went back reveals
 the same holes again after E arrives, and without the table it would NAK them a
 second time.
 
-A lost resend is never NAKed selectively a second time. The receiver finds it
-only when a flit arrives beyond the full hold buffer or the NAK timer expires,
+A lost resend is found only when a flit arrives beyond the full hold buffer or
+the NAK timer expires (or by a repeat after a go-back, as above),
 and with the default NAK timer of 800 cycles the hold buffer fills first. The
 go-back then resends the 32 flits of the window and every flit sent while the
 go-back NAK was on its way, so at a round trip of 8 flits a lost resend costs
@@ -227,8 +247,8 @@ Recovery and the lite build
 ---------------------------
 
 Recovery keeps A, S, E, U, the replay buffer and the hold buffer contents in
-[U, E). It clears the held flits, the NAK table, both timers and the go-back-N
-state, since the link may have lost anything in flight. A payload flit that
+[U, E). It clears the held flits, the NAK table, the three timers, the repeat
+flags and the go-back-N state, since the link may have lost anything in flight. A payload flit that
 arrives during recovery is dropped, and the partner sends it again when it goes
 back from A after its own recovery. After recovery the transmitter goes back
 from A. To the replay rules a recovery is a loss of every
@@ -286,10 +306,13 @@ The model forced two rules on the NAK sample. At the boundary the packer drops
 the selected NAK when the selected sequence is no longer in [E, U + 32) or no
 longer pending (case P2). It also drops it when the check stage writes that
 sequence in the same cycle, and the write of the NAK state to idle wins (case
-P1). The repeat has the same hazard (case P3). It is sent only if E is unchanged,
-its repeat still pending and its slot not written in the boundary cycle, because
-a repeat sampled with the new ack would NAK the flit after the one that just
-arrived.
+P1). The repeat has the same hazard (case P3). It is offered only outside
+go-back-N and recovery, while its repeat is pending, the NAK of E is in state
+sent and the slot of E is not written in the boundary cycle, because a repeat
+sampled with the new ack would NAK the flit after the one that just arrived. The
+packer reports ``nak_sent`` a cycle after it samples, so the receiver keeps the
+kind it offered for a cycle and marks a repeat or a selective NAK as sent only if
+that kind was on offer when the packer sampled.
 
 A fall-back in the cycle between the two beats of a held flit clears its valid
 bit. The second beat is then written into a free slot, which is harmless because
@@ -560,6 +583,13 @@ allowed order.
    * - replay_lite_gap
      - lite build, lose one payload flit in back-to-back traffic
      - a go-back-N NAK for E, the two-flit FIFO is never written while unread
+
+The repeat NAK is tested in the replay unit testbench, between two replay engines.
+``repeat_lost_nak_32`` loses flit 40 and the flit that carries its selective
+NAK, and expects one repeat, one resend of 40 and no go-back-N.
+``repeat_lost_nak_0`` does the same with the repeat off and expects go-back-N.
+Three noisy runs set NAK_REPEAT to 32 or 4 cycles, and the testbench's own copy
+of the transmitter rules takes the repeat as section Transmitter gives it.
 
 Cases T1 and T2 are directed tests of the replay unit testbench instead, in both builds, because
 they need the ack timer to expire in a chosen cycle. Side 0 sends flits up to x = 126 and drains
