@@ -310,9 +310,12 @@ P1). The repeat has the same hazard (case P3). It is offered only outside
 go-back-N and recovery, while its repeat is pending, the NAK of E is in state
 sent and the slot of E is not written in the boundary cycle, because a repeat
 sampled with the new ack would NAK the flit after the one that just arrived. The
-packer reports ``nak_sent`` a cycle after it samples, so the receiver keeps the
-kind it offered for a cycle and marks a repeat or a selective NAK as sent only if
-that kind was on offer when the packer sampled.
+packer reports ``nak_sent`` a cycle after it samples, and the receiver marks as
+sent whatever it offers in the cycle of the report. So the offer changes between
+a repeat and a selective NAK only through a cycle with neither, and a report in
+the sampling cycle or the next one always marks the kind that went out. A
+pending repeat withdraws the selective NAK on offer, so the repeat keeps its
+priority.
 
 A fall-back in the cycle between the two beats of a held flit clears its valid
 bit. The second beat is then written into a free slot, which is harmless because

@@ -247,9 +247,9 @@ module ikr_replay_receive
 
   // NAK to send
   // The selected NAK is held until it is sent or its slot stops pending, so a packer that
-  // reports nak_sent a cycle after it sampled the fields still marks the NAK it sent. The kind
-  // on offer is kept for a cycle, so a repeat that comes or goes between the sample and the
-  // report is not taken for the selective NAK that went out, or the other way round.
+  // reports nak_sent a cycle after it sampled the fields still marks the NAK it sent. For the
+  // same reason the offer changes between a repeat and a selective NAK only through a cycle
+  // with neither, so a report in the sampling cycle or the next one marks the kind that left.
   logic [RunWidth-1:0] select_offset;
   logic held_valid;
   seq_t held_sequence;
@@ -266,13 +266,12 @@ module ikr_replay_receive
   assign present_go_back = go_back && go_back_nak_pending;
   // A repeat goes out only while E is still missing, so E arriving in the sampling cycle wins
   assign present_repeat = !go_back && repeat_pending && expected_waiting && !recovery_request &&
-      !(take_write && (arrival_slot == expected[SlotWidth-1:0]));
-  assign present_selective = !go_back && held_live &&
-      ((held_sequence - expected) < room) &&
+      (offered_kind != NakSelective) && !(take_write && (arrival_slot == expected[SlotWidth-1:0]));
+  assign present_selective = !go_back && held_live && !repeat_pending &&
+      (offered_kind != NakRepeat) && ((held_sequence - expected) < room) &&
       !(take_write && (arrival_slot == held_sequence[SlotWidth-1:0]));
-  assign consume_selective = nak_sent && present_selective && !present_repeat &&
-      (offered_kind != NakRepeat);
-  assign consume_repeat = nak_sent && present_repeat && (offered_kind != NakSelective);
+  assign consume_selective = nak_sent && present_selective;
+  assign consume_repeat = nak_sent && present_repeat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,8 +311,7 @@ module ikr_replay_receive
   assign control_ack = expected - 1'b1;
   assign control_nak_kind = present_go_back ? NakGoBackN :
       (present_repeat ? NakRepeat : (present_selective ? NakSelective : NakNone));
-  assign control_nak_offset = (present_selective && !present_repeat) ?
-      NakOffsetWidth'(held_sequence - expected) : '0;
+  assign control_nak_offset = present_selective ? NakOffsetWidth'(held_sequence - expected) : '0;
 
   // Slot state update
   slots_t write_mask;
