@@ -174,7 +174,12 @@ buffer fills. Counted in flits from the time E was due, with R the round trip
 from a NAK leaving the receiver to the resend arriving and k the unpacker's lag,
 the NAK leaves by flit 2, the repeat by 3 + T, the resend arrives by 4 + T + R,
 and flit E + 32 - k starts go-back-N at 32 - k. The repeat therefore helps only
-while T <= 27 - R - k, that is NAK_REPEAT <= 4 x (27 - R - k) cycles. A repeat
+while T <= 27 - R - k, that is NAK_REPEAT <= 4 x (27 - R - k) cycles. For the
+second of two holes d flits apart whose first NAK arrived, E reaches it only when
+the first resend arrives. The timer is therefore not restarted when E moves onto
+a hole whose NAK is already sent, and counts about the age of the oldest
+unanswered NAK. Were it restarted there, the repeat would need 2R + T + 6 < 33 + d,
+which fails at R = 8 for T of 12 flits or more. A repeat
 that goes out too early costs one NAK field when the first NAK has arrived, and
 one flit slot after a go-back as above. We advise 32 cycles (8 flits). That
 leaves 8 flits between the NAK and its repeat, so that one burst on the reverse
@@ -204,7 +209,7 @@ Timers
      - a NAK is in state sent, or a go-back-N NAK was sent, and E has not moved
      - in normal mode enter go-back-N. In go-back-N repeat the go-back-N NAK.
    * - NAK repeat timer (receiver)
-     - in L0 and not in go-back-N, NAK_REPEAT is not 0, the NAK of E is in state sent, the repeat of E is neither pending nor done, and E has not moved
+     - in L0 and not in go-back-N, NAK_REPEAT is not 0, the NAK of E is in state sent, and the repeat of E is neither pending nor done. E moving onto a hole whose NAK is sent does not restart it.
      - the repeat of E becomes pending
 
 Apart from the repeat, a sequence is NAKed a second time only by the go-back-N
@@ -306,7 +311,9 @@ The model forced two rules on the NAK sample. At the boundary the packer drops
 the selected NAK when the selected sequence is no longer in [E, U + 32) or no
 longer pending (case P2). It also drops it when the check stage writes that
 sequence in the same cycle, and the write of the NAK state to idle wins (case
-P1). The repeat has the same hazard (case P3). It is offered only outside
+P1). The repeat has the same hazard (case P3): sampled in the cycle in which E
+arrives, it would name E, the flit that has just arrived, and a transmitter that
+never saw the first NAK would resend it for nothing. It is offered only outside
 go-back-N and recovery, while its repeat is pending, the NAK of E is in state
 sent and the slot of E is not written in the boundary cycle, because a repeat
 sampled with the new ack would NAK the flit after the one that just arrived. The
@@ -423,9 +430,13 @@ and writes meet in one cycle. The transmit pipeline model has a replay buffer of
 
 The run times are those of two runs of ``make model`` on a shared machine, with
 the verifier built for one thread (``THREADS`` in the model Makefile). The
-models were last run with the repeat NAK one at a time, on a machine so loaded
-that their times are upper bounds. Without the repeat the three models had
-833,445, 2,171 and 162,987 states and took 59 to 68 s, under 1 s and 54 to 65 s.
+models were last run with the repeat NAK one at a time, on a machine with a load
+of about 50 on 8 cores. The message model took 593 s of wall time there, past the
+five-minute limit of ``make model``, and 115 s of processor time. The limit is
+not shown to hold on an idle machine until the models are rerun there. Without
+the repeat the three models had 833,445, 2,171 and 162,987 states and took 59 to
+68 s, under 1 s and 54 to 65 s. The in-flight variant of the transmit model was
+not rerun with the repeat.
 
 All models check that nothing is lost, duplicated or delivered out of order.
 For that check each flit carries its number modulo 16, which the receiver
@@ -526,7 +537,7 @@ instead.
      - recheck at the boundary
    * - P3
      - pipeline
-     - Flit 0 is lost and NAKed, and the repeat of E = 0 is selected. In the boundary cycle flit 0 arrives and E moves to 4 past the held flits. Sampled then, the repeat would go out with ack 3 and name flit 4, which is not missing (a variant without the recheck fails with a repeat of a held flit).
+     - Flit 0 is lost and NAKed, and the repeat of E = 0 is selected. In the boundary cycle flit 0 arrives and is written, and E moves to 4 past the held flits at the end of the cycle. Sampled then, the repeat would name flit 0, which has just arrived (a variant without the recheck fails with a repeat of a held flit).
      - arrival wins, the repeat is dropped
    * - T1
      - transmit
@@ -590,7 +601,13 @@ allowed order.
 The repeat NAK is tested in the replay unit testbench, between two replay engines.
 ``repeat_lost_nak_32`` loses flit 40 and the flit that carries its selective
 NAK, and expects one repeat, one resend of 40 and no go-back-N.
-``repeat_lost_nak_0`` does the same with the repeat off and expects go-back-N.
+``repeat_lost_nak_32_burst`` loses 40 and 41 together and only the NAK of 41, at
+a round trip of about 8 flits, and expects one resend of each, no go-back-N, and
+a repeat of 41 (with perhaps an early repeat of 40, which is dropped).
+``repeat_lost_nak_0`` does the same as the first with the repeat off and expects
+go-back-N. There is no directed test yet of a lost resend with the repeat on, a
+lost repeat, case P3, a repeat after an ack timer go-back, or a repeat across
+recovery.
 Three noisy runs set NAK_REPEAT to 32 or 4 cycles, and the testbench's own copy
 of the transmitter rules takes the repeat as section Transmitter gives it.
 

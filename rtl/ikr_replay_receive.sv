@@ -219,7 +219,9 @@ module ikr_replay_receive
     end
   end
 
-  // NAK repeat timer and repeat state, both for the current E only
+  // NAK repeat timer and repeat state, the flags for the current E only. The timer is not
+  // restarted when E moves onto a hole whose NAK is already sent, so it counts about the age of
+  // the oldest unanswered NAK and a second hole of a burst gets its repeat in time.
   logic expected_waiting;
   logic repeat_running;
   logic repeat_due;
@@ -238,7 +240,7 @@ module ikr_replay_receive
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       repeat_timer <= '0;
-    end else if (!repeat_running || repeat_due || repeat_clear) begin
+    end else if (!repeat_running || repeat_due || enter_go_back || recovery_apply) begin
       repeat_timer <= '0;
     end else begin
       repeat_timer <= repeat_timer + 1'b1;

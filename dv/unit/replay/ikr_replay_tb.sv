@@ -167,6 +167,8 @@ module ikr_replay_tb
   int                               go_back_naks         [Sides];
   int                               repeat_naks          [Sides];
   int                               lose_naks            [Sides];
+  logic                             lose_nak_named       [Sides];
+  logic [SeqWidth-1:0]              lose_nak_sequence    [Sides];
   int                               resends              [Sides]                            [256];
   int                               resend_total         [Sides];
   int                               replay_events        [Sides];
@@ -333,7 +335,9 @@ module ikr_replay_tb
       entry.corrupt = 1'b1;
       target_times[side]--;
     end
-    if (lose_naks[side] > 0 && entry.control.nak_kind == NakSelective) begin
+    if (lose_naks[side] > 0 && entry.control.nak_kind == NakSelective && (!lose_nak_named[side]
+        || (8'(entry.control.ack + 1'b1 + 8'(entry.control.nak_offset)) == lose_nak_sequence[side])
+        )) begin
       entry.corrupt = 1'b1;
       lose_naks[side]--;
     end
@@ -698,6 +702,8 @@ module ikr_replay_tb
       target_sequence[side] = '0;
       target_times[side] = 0;
       lose_naks[side] = 0;
+      lose_nak_named[side] = 1'b0;
+      lose_nak_sequence[side] = '0;
       unpack_stall_permille[side] = 0;
       unpack_hold[side] = 1'b0;
       timeout_plan[side].delete();
@@ -832,23 +838,34 @@ module ikr_replay_tb
 
   // The selective NAK of a lost flit is lost too. The repeat of E then brings one resend,
   // and nothing goes back. Off, the same loss ends in go-back-N once the hold buffer fills.
-  task automatic test_repeat_lost_nak(int nak_repeat);
+  // With burst set, 40 and 41 are lost together and only the NAK of 41 is lost, at a round trip
+  // of about 8 flits. The repeat timer of 41 counts on from the NAK of 40, so the repeat of 41
+  // still comes in time. A repeat of 40 before its resend arrives is allowed and dropped.
+  task automatic test_repeat_lost_nak(int nak_repeat, bit burst = 1'b0);
     logic [SeqWidth-1:0] lost;
-    test_name = $sformatf("repeat_lost_nak_%0d", nak_repeat);
+    test_name = $sformatf("repeat_lost_nak_%0d%s", nak_repeat, burst ? "_burst" : "");
     reset_all();
     for (int side = 0; side < Sides; side++) begin
       control[side].nak_repeat = 8'(nak_repeat);
     end
     tx_budget[0] = 120;
     tx_load_permille[0] = 1000;
-    lost = 8'd40;
+    lost = burst ? 8'd41 : 8'd40;
     target_valid[0] = 1'b1;
     target_sequence[0] = lost;
     target_times[0] = 1;
+    if (burst) begin
+      channel_delay[0] = 4;
+      channel_delay[1] = 4;
+      loss_pattern[0][40][0] = 1'b1;
+      lose_nak_named[1] = 1'b1;
+      lose_nak_sequence[1] = lost;
+    end
     lose_naks[1] = 1;
     drain(40000);
     if (Cfg.selective_replay && nak_repeat != 0) begin
-      if (repeat_naks[1] != 1 || resends[0][lost] != 1 || resend_total[0] != 1) begin
+      if (repeat_naks[1] < 1 || repeat_naks[1] > 1 + int'(burst) || resends[0][lost] != 1
+          || resend_total[0] != 1 + int'(burst)) begin
         fail($sformatf(
              "%0d repeats, sequence %0d resent %0d times, %0d resends in all",
              repeat_naks[1],
@@ -1448,6 +1465,7 @@ module ikr_replay_tb
     test_noisy(1500, 40, 8, 800, 32);
     test_noisy(1500, 20, 3, 800, 4);
     test_repeat_lost_nak(32);
+    test_repeat_lost_nak(32, 1'b1);
     test_repeat_lost_nak(0);
     test_transmit_t2();
     test_transmit_t1();
