@@ -287,6 +287,14 @@ Control registers
      - RW
      - 800
      - Cycles after a NAK before the same sequence is NAKed again
+   * -
+     -
+     - 23:16
+     - NAK_REPEAT
+     - RW
+     - 0
+     - Cycles after the NAK of E before it is repeated once, 0 turns the repeat off. See Replay,
+       section Receiver, for the value to program.
    * - 0x01C
      - RECOVERY_TIMEOUT
      - 15:0
@@ -299,8 +307,10 @@ Control registers
      - 7:0
      - RECOVERY_RUN
      - RW
-     - 4
-     - Consecutive uncorrectable flits in L0 that start recovery, 0 turns this trigger off
+     - 8
+     - Consecutive uncorrectable flits in L0 that start recovery, 0 turns this trigger off. The
+       reset value is twice the longest transient burst of the link (Link training and recovery,
+       section Recovery).
    * - 0x024
      - FLOOD_LIMIT
      - 15:0
