@@ -515,13 +515,15 @@ module ikr_axi_slave_bridge
   // The turns go to port 0, port 1 and unowned answers (DECERR, unsupported forms). An SLVERR
   // the bridge gives for a port's request takes that port's turn, alternating with the port's
   // own beats, so a contained port's flush and its new SLVERRs never squeeze the other port.
+  localparam int unsigned TurnMembers = 2;  // the port's own beats, then the bridge's answers
+  localparam int unsigned LocalMember = 1;
+
   logic r_load;
   logic r_valid;
   ikr_host_r_t r_beat;
-  logic [RSourceWidth-1:0] r_pointer;
   logic [RSources-1:0] owner_valid;
   logic [PortCount-1:0] local_owner;
-  logic [PortCount-1:0] local_turn;
+  logic [PortCount-1:0] local_picked;
   logic chosen_valid;
   logic [RSourceWidth-1:0] chosen_owner;
   logic [RSourceWidth-1:0] chosen;
@@ -530,33 +532,51 @@ module ikr_axi_slave_bridge
 
   always_comb begin
     for (int port = 0; port < PortCount; port++) begin
-      local_owner[port] = source_valid[LocalRSource] && local_output.owned
-          && (local_output.port == 1'(port));
+      local_owner[port] = answer_takes_turn(source_valid[LocalRSource], local_output.owned,
+                                            local_output.port, port);
       owner_valid[port] = source_valid[port] || local_owner[port];
     end
     owner_valid[LocalRSource] = source_valid[LocalRSource] && !local_output.owned;
   end
 
-  always_comb begin
-    chosen_valid = 1'b0;
-    chosen_owner = '0;
-    for (int offset = RSources - 1; offset >= 0; offset--) begin
-      logic [RSourceWidth:0] index;
-      index = (RSourceWidth + 1)'(r_pointer) + (RSourceWidth + 1)'(offset);
-      if (index >= (RSourceWidth + 1)'(RSources)) begin
-        index = index - (RSourceWidth + 1)'(RSources);
-      end
-      if (owner_valid[RSourceWidth'(index)]) begin
-        chosen_valid = 1'b1;
-        chosen_owner = RSourceWidth'(index);
-      end
-    end
+  ikr_round_robin_pick #(
+      .Count(RSources)
+  ) u_owner_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  (owner_valid),
+      .advance   (r_load && chosen_valid),
+      .pick_valid(chosen_valid),
+      .pick      (chosen_owner)
+  );
 
-    // Source within the owner's turn
+  // Source within the owner's turn, which passes only when both contend
+  for (genvar port = 0; port < PortCount; port++) begin : g_turn
+    logic member_valid_unused;
+    logic member_advance;
+    logic member;
+
+    assign member_advance = r_load && chosen_valid && chosen_owner == RSourceWidth'(port)
+        && local_owner[port] && source_valid[port];
+
+    ikr_round_robin_pick #(
+        .Count(TurnMembers)
+    ) u_member_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .eligible  ({local_owner[port], source_valid[port]}),
+        .advance   (member_advance),
+        .pick_valid(member_valid_unused),
+        .pick      (member)
+    );
+
+    assign local_picked[port] = (member == 1'(LocalMember));
+  end
+
+  always_comb begin
     chosen = chosen_owner;
     for (int port = 0; port < PortCount; port++) begin
-      if (chosen_owner == RSourceWidth'(port) && local_owner[port]
-          && (local_turn[port] || !source_valid[port])) begin
+      if (chosen_owner == RSourceWidth'(port) && local_picked[port]) begin
         chosen = RSourceWidth'(LocalRSource);
       end
     end
@@ -569,20 +589,9 @@ module ikr_axi_slave_bridge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid    <= 1'b0;
-      r_pointer  <= '0;
-      local_turn <= '0;
+      r_valid <= 1'b0;
     end else if (r_load) begin
       r_valid <= chosen_valid;
-      if (chosen_valid) begin
-        r_pointer <= (chosen_owner == RSourceWidth'(RSources - 1)) ? '0 : chosen_owner + 1'b1;
-      end
-      for (int port = 0; port < PortCount; port++) begin
-        if (chosen_valid && chosen_owner == RSourceWidth'(port) && local_owner[port]
-            && source_valid[port]) begin
-          local_turn[port] <= !local_turn[port];
-        end
-      end
     end
   end
 

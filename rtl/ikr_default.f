@@ -6,6 +6,7 @@ rtl/ikr_tag_pkg.sv
 rtl/common/ikr_reset_sync.sv
 rtl/common/ikr_tick.sv
 rtl/common/ikr_fifo.sv
+rtl/common/ikr_round_robin_pick.sv
 rtl/common/ikr_ram_1r1w.sv
 rtl/common/ikr_ram_1p.sv
 rtl/ikr_apb_registers.sv

@@ -119,9 +119,8 @@ module ikr_host_b_order
 
   // Turns by owner, then by queue within a port's turn
   logic load;
-  logic [OwnerWidth-1:0] owner_pointer;
-  logic [PortCount-1:0][MemberWidth-1:0] member_pointer;
   logic [PortCount-1:0][Members-1:0] member_eligible;
+  logic [PortCount-1:0] member_valid_unused;
   logic [PortCount-1:0][MemberWidth-1:0] port_member;
   logic [Owners-1:0] owner_eligible;
   logic chosen_valid;
@@ -134,7 +133,7 @@ module ikr_host_b_order
   always_comb begin
     for (int port = 0; port < PortCount; port++) begin
       member_eligible[port] = {
-        eligible[LocalSource] && local_head.owned && local_head.port == 1'(port),
+        answer_takes_turn(eligible[LocalSource], local_head.owned, local_head.port, port),
         eligible[2*port+1],
         eligible[2*port]
       };
@@ -144,38 +143,32 @@ module ikr_host_b_order
   end
 
   // Queue within each port's turn
-  always_comb begin
-    for (int port = 0; port < PortCount; port++) begin
-      port_member[port] = '0;
-      for (int offset = Members - 1; offset >= 0; offset--) begin
-        logic [MemberWidth:0] member;
-        member = (MemberWidth + 1)'(member_pointer[port]) + (MemberWidth + 1)'(offset);
-        if (member >= (MemberWidth + 1)'(Members)) begin
-          member = member - (MemberWidth + 1)'(Members);
-        end
-        if (member_eligible[port][MemberWidth'(member)]) begin
-          port_member[port] = MemberWidth'(member);
-        end
-      end
-    end
+  for (genvar port = 0; port < PortCount; port++) begin : g_member
+    ikr_round_robin_pick #(
+        .Count(Members)
+    ) u_member_pick (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .eligible  (member_eligible[port]),
+        .advance   (load && chosen_valid && chosen_owner == OwnerWidth'(port)),
+        .pick_valid(member_valid_unused[port]),
+        .pick      (port_member[port])
+    );
   end
 
   // Owner
-  always_comb begin
-    chosen_valid = 1'b0;
-    chosen_owner = '0;
-    for (int offset = Owners - 1; offset >= 0; offset--) begin
-      logic [OwnerWidth:0] owner;
-      owner = (OwnerWidth + 1)'(owner_pointer) + (OwnerWidth + 1)'(offset);
-      if (owner >= (OwnerWidth + 1)'(Owners)) begin
-        owner = owner - (OwnerWidth + 1)'(Owners);
-      end
-      if (owner_eligible[OwnerWidth'(owner)]) begin
-        chosen_valid = 1'b1;
-        chosen_owner = OwnerWidth'(owner);
-      end
-    end
+  ikr_round_robin_pick #(
+      .Count(Owners)
+  ) u_owner_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  (owner_eligible),
+      .advance   (load && chosen_valid),
+      .pick_valid(chosen_valid),
+      .pick      (chosen_owner)
+  );
 
+  always_comb begin
     chosen = SourceWidth'(LocalSource);
     for (int port = 0; port < PortCount; port++) begin
       if (chosen_owner == OwnerWidth'(port) && port_member[port] != MemberWidth'(LocalMember)) begin
@@ -191,21 +184,12 @@ module ikr_host_b_order
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid <= 1'b0;
-      owner_pointer <= '0;
-      member_pointer <= '0;
+      b_valid  <= 1'b0;
       b_source <= '0;
     end else if (load) begin
       b_valid <= chosen_valid;
       if (chosen_valid) begin
         b_source <= chosen;
-        owner_pointer <= (chosen_owner == OwnerWidth'(Owners - 1)) ? '0 : chosen_owner + 1'b1;
-        for (int port = 0; port < PortCount; port++) begin
-          if (chosen_owner == OwnerWidth'(port)) begin
-            member_pointer[port] <= (port_member[port] == MemberWidth'(Members - 1)) ? '0
-                : port_member[port] + 1'b1;
-          end
-        end
       end
     end
   end

@@ -119,7 +119,6 @@ module ikr_host_issue
   ikr_host_read_t context_read;
   ikr_host_cfg_write_t context_cfg;
   logic [PageWidth-1:0] context_next;
-  logic prefer_cfg;
 
   logic [PageWidth-1:0] next_start;
   logic request_valid;
@@ -303,30 +302,44 @@ module ikr_host_issue
   // ---------------------------------------------------------------------------
   // Context load
   // ---------------------------------------------------------------------------
+  localparam int unsigned QueueCount = 2;  // reads, then configuration writes
+  localparam int unsigned CfgQueue = 1;
+
   logic context_drop;
+  logic queued_valid;
+  logic queued_pick;
   logic take_cfg;
 
   assign context_drop = request_valid && request_done && cut && !request.final_request;
   assign context_load = !context_valid || (request_load && computed.final_request) || context_drop;
-  assign take_cfg = queued_cfg_valid && (prefer_cfg || !queued_read_valid);
+
+  // Reads and configuration writes in turn
+  ikr_round_robin_pick #(
+      .Count(QueueCount)
+  ) u_queue_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  ({queued_cfg_valid, queued_read_valid}),
+      .advance   (context_load && queued_valid),
+      .pick_valid(queued_valid),
+      .pick      (queued_pick)
+  );
+
+  assign take_cfg = (queued_pick == 1'(CfgQueue));
   assign queued_cfg_pop = context_load && take_cfg;
   assign queued_read_pop = context_load && !take_cfg && queued_read_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      context_valid <= 1'b0;
+      context_valid  <= 1'b0;
       context_is_cfg <= 1'b0;
-      context_first <= 1'b0;
-      context_next <= '0;
-      prefer_cfg <= 1'b0;
+      context_first  <= 1'b0;
+      context_next   <= '0;
     end else begin
       if (context_load) begin
         context_valid  <= queued_cfg_pop || queued_read_pop;
         context_is_cfg <= take_cfg;
         context_first  <= 1'b1;
-        if (queued_cfg_pop || queued_read_pop) begin
-          prefer_cfg <= !take_cfg;
-        end
       end else if (request_load) begin
         context_first <= 1'b0;
         context_next  <= next_start;

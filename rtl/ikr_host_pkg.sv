@@ -78,6 +78,12 @@ package ikr_host_pkg;
     logic        port;
   } ikr_host_local_b_t;
 
+  // Bridge answer for a port's request, which takes that port's turn on B or R
+  function automatic logic answer_takes_turn(logic valid, logic owned, logic owner_port,
+                                             int unsigned port);
+    return valid && owned && 32'(owner_port) == port;
+  endfunction
+
   // Configuration write toward a port
   typedef struct packed {
     logic [AxiIdWidth-1:0]  id;
