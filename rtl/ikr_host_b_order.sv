@@ -216,29 +216,6 @@ module ikr_host_b_order
   ) && $stable(
       b_resp
   ));
-  // A ready owner waits for at most one turn of each other owner
-  logic [Owners-1:0][OwnerWidth:0] passed_over;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      passed_over <= '0;
-    end else if (load) begin
-      for (int owner = 0; owner < Owners; owner++) begin
-        if (!owner_eligible[owner] || (chosen_valid && chosen_owner == OwnerWidth'(owner))) begin
-          passed_over[owner] <= '0;
-        end else begin
-          passed_over[owner] <= passed_over[owner] + 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar owner = 0; owner < Owners; owner++) begin : g_turns
-    turn_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        passed_over[owner] <= (OwnerWidth + 1)'(Owners - 1));
-  end
-
   chosen_is_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) load && chosen_valid |-> eligible[chosen]);
   one_head_per_id :

@@ -54,6 +54,32 @@ module ikr_round_robin_pick #(
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> eligible[pick]);
   pointer_first :
   assert property (@(posedge clk) disable iff (!rst_n) eligible[pointer] |-> pick == pointer);
+
+  // A requester that stays eligible sees every other one picked at most once before its own turn
+  logic [Count-1:0][Count-1:0][1:0] passed_by;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_by <= '0;
+    end else begin
+      for (int waiting = 0; waiting < Count; waiting++) begin
+        for (int other = 0; other < Count; other++) begin
+          if (!eligible[waiting] || (advance && pick == IndexWidth'(waiting))) begin
+            passed_by[waiting][other] <= '0;
+          end else if (advance && pick == IndexWidth'(other) && passed_by[waiting][other] != '1) begin
+            passed_by[waiting][other] <= passed_by[waiting][other] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar waiting = 0; waiting < Count; waiting++) begin : g_turns
+    for (genvar other = 0; other < Count; other++) begin : g_other
+      one_turn_each :
+      assert property (@(posedge clk) disable iff (!rst_n) passed_by[waiting][other] <= 2'd1);
+    end
+  end
 `endif
 
 endmodule
