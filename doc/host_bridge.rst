@@ -245,6 +245,12 @@ Read limits
 
 A read counts from its admission until its last R beat has been accepted.
 
+An admitted read waits for its tags and for room in its port's non-posted queue in a read queue
+of its own port. That queue holds every read slot and error entry of the port, so a read never
+waits at the head of AR for the MRds of a read ahead of it. A read to one port therefore never
+holds a read to the other port. A read to a port waits at the head of AR only for the limits
+above, the admission timeout below and an ID outstanding at another target.
+
 Admission timeout
 ~~~~~~~~~~~~~~~~~
 

@@ -366,7 +366,9 @@ module ikr_axi_slave_bridge
     logic granted_valid;
     logic [ChunkCountWidth-1:0] granted_beats;
 
-    ikr_host_issue u_issue (
+    ikr_host_issue #(
+        .Cfg(Cfg)
+    ) u_issue (
         .clk              (clk),
         .rst_n            (rst_n),
         .requester_id     (port_control[port].requester_id),

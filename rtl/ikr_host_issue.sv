@@ -7,7 +7,9 @@
 module ikr_host_issue
   import ikr_pkg::*;
   import ikr_host_pkg::*;
-(
+#(
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+) (
     input logic clk,
     input logic rst_n,
     input logic [IdWidth-1:0] requester_id,
@@ -43,7 +45,8 @@ module ikr_host_issue
     output logic busy
 );
 
-  localparam int unsigned ReadDepth = 4;
+  // Every read slot and error entry of the port fits, so an admitted read never holds AR
+  localparam int unsigned ReadDepth = Cfg.host_reads_per_port + ErrorReadsPerPort;
   localparam int unsigned CfgDepth = 2;
   localparam int unsigned RequestDepth = 4;
   localparam int unsigned MaxReadRequestCode = 4;

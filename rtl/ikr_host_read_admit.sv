@@ -165,6 +165,10 @@ module ikr_host_read_admit
   unavailable_port_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       request_valid && !request.handshake_available[port] |-> !to_port);
+  admitted_read_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid && to_port && !hold && (slot_free || (timed_out && error_room))
+      |-> read_ready[port]);
   timeout_only_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) host_admission_timeout != '0 |-> timed_out);
 `endif
