@@ -38,6 +38,7 @@ module ikr_replay_transmit_checker
   ikr_nak_kind_e control_nak_kind;
   logic [NakOffsetWidth-1:0] control_nak_offset;
   logic nak_stage_valid;
+  logic nak_stage_repeat;
   seq_t nak_stage_sequence;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,6 +48,7 @@ module ikr_replay_transmit_checker
       control_nak_kind <= NakNone;
       control_nak_offset <= '0;
       nak_stage_valid <= 1'b0;
+      nak_stage_repeat <= 1'b0;
       nak_stage_sequence <= '0;
     end else begin
       control_valid <= flit_valid && !flit_half && flit_good &&
@@ -56,6 +58,7 @@ module ikr_replay_transmit_checker
       control_nak_offset <= flit_nak_offset;
       nak_stage_valid <= control_valid && ((control_nak_kind == NakSelective) ||
           (control_nak_kind == NakGoBackN) || (control_nak_kind == NakRepeat));
+      nak_stage_repeat <= control_valid && (control_nak_kind == NakRepeat);
       nak_stage_sequence <= control_ack + 1'b1 + seq_t'(control_nak_offset);
     end
   end
@@ -124,7 +127,11 @@ module ikr_replay_transmit_checker
   ack_rule :
   assert property (@(posedge clk) !rst_n || (oldest == expected_oldest));
   nak_rule :
-  assert property (@(posedge clk) !rst_n || (nak_accepted == nak_in_window));
+  assert property (@(posedge clk) !rst_n || !nak_accepted || nak_in_window);
+  nak_taken_unless_repeat :
+  assert property (@(posedge clk) !rst_n || !nak_in_window || nak_stage_repeat || nak_accepted);
+  nak_accepted_has_effect :
+  assert property (@(posedge clk) !rst_n || (nak_accepted == (nak_queue || nak_go_back)));
   nak_effect_in_window :
   assert property (@(posedge clk) !rst_n || !(nak_queue || nak_go_back) || nak_in_window);
   slots_conserved :

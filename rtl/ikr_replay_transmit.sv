@@ -151,7 +151,8 @@ module ikr_replay_transmit
   assign nak_go_back = nak_live && ((nak_kind == NakGoBackN) || !SelectiveReplay ||
       ((nak_kind == NakSelective) && naked[nak_slot]));
   assign nak_queue = nak_live && !nak_go_back && ((nak_kind != NakRepeat) || !naked[nak_slot]);
-  assign nak_accepted = nak_live;
+  // A repeat that is dropped starts no resend, so it is not counted
+  assign nak_accepted = nak_go_back || nak_queue;
 
   // NAKed flags and resend requests
   // A go-back from x resends x to S - 1, so their flags and requests are cleared a cycle later,
