@@ -292,9 +292,9 @@ Control registers
      - 23:16
      - NAK_REPEAT
      - RW
-     - 0
+     - 32
      - Cycles after the NAK of E before it is repeated once, 0 turns the repeat off. See Replay,
-       section Receiver, for the value to program.
+       section Receiver, for the range of useful values.
    * - 0x01C
      - RECOVERY_TIMEOUT
      - 15:0

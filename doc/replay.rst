@@ -181,13 +181,11 @@ a hole whose NAK is already sent, and counts about the age of the oldest
 unanswered NAK. Were it restarted there, the repeat would need 2R + T + 6 < 33 + d,
 which fails at R = 8 for T of 12 flits or more. A repeat
 that goes out too early costs one NAK field when the first NAK has arrived, and
-one flit slot after a go-back as above. We advise 32 cycles (8 flits). That
-leaves 8 flits between the NAK and its repeat, so that one burst on the reverse
-link rarely takes both, and it works up to a round trip of 19 flits.
-
-NAK_REPEAT resets to 0, which turns the repeat off, because the testbench's link
-partner does not take kind 3 yet and the top-level tests run with the reset
-value. The replay unit testbench runs the repeat between two replay engines
+one flit slot after a go-back as above. NAK_REPEAT resets to 32 cycles (8
+flits). That leaves 8 flits between the NAK and its repeat, so that one burst on
+the reverse link rarely takes both, and it works up to a round trip of 19 flits.
+The testbench's link partner sends and takes repeats with the same time, and
+the replay unit testbench also runs the repeat between two replay engines
 (``make test ONLY='^replay$'``). At the 100-flit round trip of the
 specification's budget neither the repeat nor the resend of a first NAK arrives
 before the 32-flit hold buffer fills, so every loss there ends in go-back-N

@@ -74,7 +74,7 @@ module ikr_reg_port
       starvation_timeout_us: 16'd10,
       ack_timeout: 16'd1000,
       nak_timeout: 16'd800,
-      nak_repeat: 8'd0,
+      nak_repeat: 8'd32,
       recovery_timeout: 16'd4000,
       recovery_run: 8'd8,
       flood_limit: 16'd16,

@@ -88,8 +88,7 @@
 #define IKR_NAK_TIMEOUT_MASK             0x0000FFFFu
 #define IKR_NAK_REPEAT_SHIFT             16
 #define IKR_NAK_REPEAT_MASK              0x00FF0000u
-#define IKR_NAK_REPEAT_RESET             0u
-#define IKR_NAK_REPEAT_ADVISED           32u
+#define IKR_NAK_REPEAT_RESET             32u
 #define IKR_RECOVERY_TIMEOUT_RESET       4000u
 #define IKR_RECOVERY_RUN_RESET           8u
 #define IKR_FLOOD_LIMIT_RESET            16u

@@ -9,7 +9,7 @@ class ikr_partner_knobs;
   int unsigned nak_timeout = 800;  // cycles a NAK may stay unanswered before go-back-N
   // Cycles the NAK of E may stay unanswered before its repeat, 0 is off. Off until the port
   // takes the repeat NAK; the chapter proposes 64.
-  int unsigned nak_repeat = 0;
+  int unsigned nak_repeat = 32;
   ikr_credit_t own_credit[3];  // advertised to the design, zero means infinite
 
   // Misbehaviour, rates per 10,000 TLPs or flits
