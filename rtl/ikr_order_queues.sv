@@ -242,24 +242,29 @@ module ikr_order_queues
   // ---------------------------------------------------------------------------
   // Credit releases, posted and non-posted in turn
   // ---------------------------------------------------------------------------
-  logic np_release_turn;
+  logic release_any;
+  logic release_pick;
   logic take_np;
 
-  assign take_np = np_release_valid && (np_release_turn || !p_release_valid);
+  // Posted and non-posted releases in turn
+  ikr_round_robin_pick #(
+      .Count(2)
+  ) u_release_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  ({np_release_valid, p_release_valid}),
+      .advance   (rx_release_valid),
+      .pick_valid(release_any),
+      .pick      (release_pick)
+  );
+
+  assign take_np = release_any && release_pick;
   assign np_release_ready = take_np;
   assign p_release_ready = p_release_valid && !take_np;
 
   assign rx_release_valid = p_release_valid || np_release_valid;
   assign rx_release_class = take_np ? ClassNonPosted : ClassPosted;
   assign rx_release_data = take_np ? np_release_data : p_release_data;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      np_release_turn <= 1'b0;
-    end else if (rx_release_valid) begin
-      np_release_turn <= !take_np;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Dropped posted writes

@@ -74,24 +74,6 @@ module ikr_tx_arbiter
     return !difference[TxStampWidth-1];
   endfunction
 
-  // First set bit after the last pick, in rotation
-  function automatic logic [1:0] rotate_pick(class_mask_t candidates, logic [1:0] last);
-    logic [SelectCount-1:0] padded;
-    logic [1:0] order[ClassCount];
-    padded = {1'b0, candidates};
-    unique case (last)
-      2'(Posted): order = '{2'(NonPosted), 2'(Completion), 2'(Posted)};
-      2'(NonPosted): order = '{2'(Completion), 2'(Posted), 2'(NonPosted)};
-      default: order = '{2'(Posted), 2'(NonPosted), 2'(Completion)};
-    endcase
-    for (int unsigned step = 0; step < ClassCount; step++) begin
-      if (padded[order[step]]) begin
-        return order[step];
-      end
-    end
-    return last;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Head properties
   // ---------------------------------------------------------------------------
@@ -212,8 +194,8 @@ module ikr_tx_arbiter
   logic [1:0] output_count;
   logic pending_valid;
   ikr_class_e pending_class;
-  logic [1:0] last_class;
   logic [1:0] pick;
+  logic pick_any;
   logic pick_valid;
   logic [1:0] drop;
   logic drop_valid;
@@ -228,9 +210,20 @@ module ikr_tx_arbiter
   // The free entry is judged on the registered count alone, so the packer's ready does not reach
   // the pick; a full queue picks again in the cycle after a hand-over.
   assign eligible = head_ready & credit_ok;
-  assign pick = rotate_pick(eligible, last_class);
-  assign pick_valid = (eligible != '0) && (output_count != 2'(OutputDepth)) && job_ready && link_up
-      && !contained;
+  assign pick_valid = pick_any && (output_count != 2'(OutputDepth)) && job_ready && link_up &&
+      !contained;
+
+  // Classes in turn, starting after the last one picked
+  ikr_round_robin_pick #(
+      .Count(ClassCount)
+  ) u_class_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  (eligible),
+      .advance   (pick_valid),
+      .pick_valid(pick_any),
+      .pick      (pick)
+  );
 
   // Drops while contained, posted first. A drop sends no order to the streamer, which may sit
   // behind a TLP in transfer that the packer never takes (full replay window, link going to
@@ -283,12 +276,8 @@ module ikr_tx_arbiter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       output_count <= '0;
-      last_class   <= 2'(Completion);
     end else begin
       output_count <= output_count + 2'(pick_valid) - 2'(output_pop);
-      if (pick_valid) begin
-        last_class <= pick;
-      end
     end
   end
 

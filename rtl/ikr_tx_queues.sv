@@ -256,7 +256,8 @@ module ikr_tx_queues
   ikr_tx_cpl_entry_t cpl_head;
   ikr_tx_cpl_entry_t cpl_entry;
   logic cpl_pop;
-  logic ur_turn;
+  logic cpl_source_any;
+  logic cpl_source_pick;
   logic take_ur;
   logic [CplSlotWidth-1:0] cpl_write_slot;
   logic [CplSlotWidth:0] cpl_free_slots;
@@ -269,7 +270,19 @@ module ikr_tx_queues
   logic cpl_write_enable;
   logic cpl_reserve;
 
-  assign take_ur = ur_valid && (ur_turn || !cpl_hdr_valid);
+  // Unsupported-request answers and completions in turn
+  ikr_round_robin_pick #(
+      .Count(2)
+  ) u_cpl_source_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  ({ur_valid, cpl_hdr_valid}),
+      .advance   ((ur_valid && ur_ready) || (cpl_hdr_valid && cpl_hdr_ready)),
+      .pick_valid(cpl_source_any),
+      .pick      (cpl_source_pick)
+  );
+
+  assign take_ur = cpl_source_any && cpl_source_pick;
   assign ur_ready = active && cpl_fifo_ready && take_ur;
   assign cpl_hdr_ready = active && cpl_fifo_ready && !take_ur;
   assign cpl_entry.hdr = take_ur ? ur_hdr : cpl_hdr;
@@ -278,14 +291,6 @@ module ikr_tx_queues
       stamp_bucket,
       take_ur ? ur_hdr.completer_id[BucketWidth-1:0] : cpl_hdr.completer_id[BucketWidth-1:0]
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ur_turn <= 1'b0;
-    end else if ((ur_valid && ur_ready) || (cpl_hdr_valid && cpl_hdr_ready)) begin
-      ur_turn <= !take_ur;
-    end
-  end
 
   ikr_order_ram_fifo #(
       .item_t(ikr_tx_cpl_entry_t),

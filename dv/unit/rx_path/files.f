@@ -2,6 +2,7 @@ rtl/ikr_pkg.sv
 rtl/ikr_order_pkg.sv
 rtl/common/ikr_fifo.sv
 rtl/common/ikr_ram_1r1w.sv
+rtl/common/ikr_round_robin_pick.sv
 rtl/ikr_order_ram_fifo.sv
 rtl/ikr_tx_arbiter.sv
 rtl/ikr_tx_streamer.sv
