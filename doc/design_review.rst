@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by engineers who had no part in it and were given only the
 requirements and the plan. They worked concrete cases through it and reported faults they could show.
-A second review of the plan later added the cases R1 to R6. Each row gives the failing case, its
+A second review of the plan later added the cases R1 to R6. The repeat NAK of the Replay chapter
+was reviewed the same way, by a reviewer given only the requirements and the changed chapter, and
+added the cases N1 to N6. Each row gives the failing case, its
 severity, the fix (or the reason there is none) and the test or run that covers it, with its
 result on the design as it stands. Where part of a case has no test yet, the row says so.
 
@@ -160,3 +162,47 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - The admission timeout contains the port, which flushes its older reads and refuses later
        ones at once. The admission time is bounded so the other port loses at most 5%.
      - Test ``err_silent_partner`` (passes)
+   * - N1
+     - The NAK of 40 arrives, its resend is lost, and the ack timer goes back from 40, which clears
+       the NAKed flag. The receiver's repeat of 40 then arrives and is taken as a first NAK, so 40
+       is sent twice.
+     - Throughput
+     - Accepted and stated in the chapter: a repeat after a go-back costs one flit slot, and the
+       receiver drops the copy. The requirements' second NAK is a NAK the transmitter takes, so a
+       repeat that is ignored or taken as a first NAK never counts as one.
+     - No directed test of a repeat after an ack timer go-back yet; the noisy top-level tests and
+       ``uc1_noisy_traffic`` run the repeat at its reset value under the scoreboard (pass)
+   * - N2
+     - A repeat pending when recovery starts is sent in L0 for a NAK the table no longer holds, and a
+       repeat flag left from before recovery suppresses the repeat of a new loss of the same E.
+     - Throughput
+     - The repeat's pending and repeated flags belong to the current E. They clear when E moves, on
+       entry to go-back-N and in recovery, and only the go-back-N NAK can be selected in go-back-N.
+     - Replay chapter and receive pipeline model; no directed test of a repeat across recovery yet
+   * - N3
+     - At a round trip of 12 flits or more with a 64-cycle repeat time, the repeat's resend arrives
+       after the 32-flit hold buffer fills, so the repeat saves nothing.
+     - Throughput
+     - NAK_REPEAT resets to 32 cycles, which works up to a round trip of 19 flits, and the chapter
+       gives the rule T <= 27 - R - k. At the 100-flit round trip no resend arrives in time, with or
+       without the repeat (case 12).
+     - ``perf_host_writes_rt8_noisy`` and ``perf_writes_rt8_noisy`` on their listed seeds
+   * - N4
+     - The chapter's case P3 said a repeat sampled in the cycle E arrives would name the next flit.
+       By the pipeline's timing rule it would name the flit that has just arrived.
+     - Documentation
+     - Case P3 rewritten. The repeat is sent only if E is unchanged, the repeat still pending and its
+       slot not written in that cycle.
+     - Receive pipeline model with the repeat; no directed test of P3 yet
+   * - N5
+     - The message model with the repeat ran 593 s on a loaded machine, past the five-minute limit.
+     - Documentation
+     - The chapter gives the state counts and the processor time (115 s) and says that no run on an
+       idle machine was made.
+     - ``make model``
+   * - N6
+     - 40 and 41 are lost together and only the NAK of 41 is lost. The repeat timer restarts when E
+       moves onto 41, so the repeat of 41 goes out too late at a round trip of 8 flits.
+     - Throughput
+     - The repeat timer is not restarted when E moves onto a hole whose NAK is already sent.
+     - Replay unit test ``repeat_lost_nak_32_burst`` (passes)
