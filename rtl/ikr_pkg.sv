@@ -351,9 +351,6 @@ package ikr_pkg;
     NakRepeat    = 2'd3
   } ikr_nak_kind_e;
 
-  // Code 3 was reserved before the repeat NAK, and the testbench's link partner still names it so
-  localparam ikr_nak_kind_e NakReserved = NakRepeat;
-
   typedef struct packed {
     ikr_flit_type_e               flit_type;
     logic [SeqWidth-1:0]          sequence_number;
