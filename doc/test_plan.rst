@@ -534,9 +534,9 @@ The host W channel is shared, so in the tests with both ports busy a W beat may 
 the other port. In the ``tx`` direction the causes come from the wires alone. The monitor keeps
 A, S and the NAKed flags of the design's transmitter by the rules of "Replay", section
 Transmitter, from the acks and NAKs of the partner flits that reached the design intact, and
-counts the resends each flit is owed: one for a first selective NAK, one for every go-back from a
-NAK, from the end of a recovery, or from the ack timer (a resend of A after 1,000 cycles without
-ack progress). Because the transmitter acts on a NAK some cycles after its last beat, new flits
+counts the resends each flit is owed: one for a first selective NAK or a repeat NAK taken as
+one, one for every go-back from a NAK, from the end of a recovery, or from the ack timer (a
+resend of A after 1,000 cycles without ack progress). Because the transmitter acts on a NAK some cycles after its last beat, new flits
 that leave up to 16 cycles after a go-back NAK are owed to it, a request resend up to 12 cycles
 after the go-back that clears its request still counts as selective, and what a flit is owed is
 dropped only 32 cycles after its ack. In the ``rx`` direction the partner model records why it
@@ -548,7 +548,7 @@ the other direction made uncorrectable while they carried a NAK for this one), `
 its transmitter (in ``rx`` the partner's own count), the go-back-N NAKs its receiver put on the
 wire intact (``go_back_naks``), and ``recoveries`` (runs of training flits after payload or NOP
 flits on this wire). The monitor also prints a line for every ``unowed`` resend and for a
-recovery of the design that neither a run of RECOVERY_RUN (4) uncorrectable partner flits nor a
+recovery of the design that neither a run of RECOVERY_RUN (8) uncorrectable partner flits nor a
 TS1 of the partner comes before. The plusarg ``+slot_trace`` prints every flit and go-back of the
 windows, and ``dv/scripts/slot_table.py`` collects the share, slot and event figures of a set of
 logs into one table.

@@ -17,7 +17,7 @@ class ikr_slot_monitor;
   localparam int unsigned RequestGrace = 12;
   localparam int unsigned GoBackLag = 16;
   localparam int unsigned DetailLimit = 8;
-  localparam int unsigned RecoveryRun = 4;  // RECOVERY_RUN reset value
+  localparam int unsigned RecoveryRun = 8;  // RECOVERY_RUN reset value
   localparam int unsigned RecoveryReach = 64;  // cycles from the run's last flit to the first TS1
   localparam int unsigned ResolveLimit = 2000;
 
@@ -414,7 +414,8 @@ class ikr_slot_monitor;
     if (record.uncorrectable) begin
       uncorrectable[p][d]++;
       if (cause inside {CauseSelective, CauseGoBack, CauseUnowed}) lost_resends[p][d]++;
-      if (!training && control.nak_kind inside {NakSelective, NakGoBackN}) lost_naks[p][1-d]++;
+      if (!training && control.nak_kind inside {NakSelective, NakGoBackN, ikr_flit_codec::NakRepeat})
+        lost_naks[p][1-d]++;
     end else if (!training && control.nak_kind == NakGoBackN) go_back_naks[p][1-d]++;
   endfunction
 
@@ -471,10 +472,12 @@ class ikr_slot_monitor;
       acked[p] = control.ack + 1;
       ack_progress[p] = cycle;
     end
-    if (!(control.nak_kind inside {NakSelective, NakGoBackN})) return;
+    if (!(control.nak_kind inside {NakSelective, NakGoBackN, ikr_flit_codec::NakRepeat})) return;
     naked_sequence = control.ack + 1 + SeqWidth'(control.nak_offset);
     if (!unacked(p, naked_sequence)) return;
-    if (control.nak_kind == NakSelective && !naked[p][naked_sequence]) begin
+    // A repeat is a first NAK while the NAKed flag is clear, and is dropped once it is set
+    if (control.nak_kind == ikr_flit_codec::NakRepeat && naked[p][naked_sequence]) return;
+    if (control.nak_kind != NakGoBackN && !naked[p][naked_sequence]) begin
       naked[p][naked_sequence] = 1;
       selective_owed[p][naked_sequence]++;
     end else go_back(p, naked_sequence);
