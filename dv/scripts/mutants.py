@@ -86,13 +86,26 @@ def draw(args):
             raw = raw.strip()
             if raw and not raw.startswith("#"):
                 unit, test, build, *files = raw.split()
+                if args.unit and unit != args.unit:
+                    continue
+                if args.files:
+                    files = [path for path in files if path in args.files]
                 units[unit] = (test, build, files)
+    if args.unit and not units.get(args.unit, (None, None, []))[2]:
+        sys.exit(f"no files of unit {args.unit} to draw from")
 
     rows = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
-    taken = {(row["file"], row["line"]) for row in rows}
+    # A drawn line may have moved since its draw: take it where its text now stands
+    taken = set()
+    for row in rows:
+        index = None
+        if os.path.exists(row["file"]):
+            with open(row["file"]) as handle:
+                index = locate(handle.read().split("\n"), row)
+        taken.add((row["file"], str(index + 1) if index is not None else row["line"]))
 
     candidates = {"control": [], "data": []}
     for unit, (test, build, files) in units.items():
@@ -104,7 +117,11 @@ def draw(args):
                 candidates[kind].append(f"{unit}\t{path}\t{number}")
 
     chosen = []
-    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+    control = args.count // 2 if args.control is None else args.control
+    data = args.count - args.count // 2 if args.data is None else args.data
+    for kind, count in (("control", control), ("data", data)):
+        if count == 0:
+            continue
         # shuf draws the lines, with a fixed random source so that the draw can be repeated
         with tempfile.NamedTemporaryFile("w", delete=False) as listing:
             listing.write("\n".join(candidates[kind]) + "\n")
@@ -117,7 +134,7 @@ def draw(args):
         os.unlink(seed_file.name)
         chosen += [(kind, line.split("\t")) for line in picked.splitlines() if line]
 
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     for kind, (unit, path, number) in chosen:
         with open(path) as handle:
             old = handle.read().splitlines()[int(number) - 1]
@@ -248,6 +265,11 @@ def main():
     draw_parser.add_argument("--units", default="dv/mutants/units.txt")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--unit", default="", help="draw from this unit only")
+    draw_parser.add_argument("--files", nargs="*", default=[],
+                             help="draw from these of the unit's files only")
+    draw_parser.add_argument("--control", type=int, help="control lines to draw, else half of count")
+    draw_parser.add_argument("--data", type=int, help="other lines to draw, else the rest of count")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--sim", required=True)
     run_parser.add_argument("--list", default="dv/tests/list.txt")
