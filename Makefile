@@ -11,6 +11,7 @@ JOBS     ?= $(shell nproc)
 ONLY     ?= .
 SEEDS    ?= 10
 SEED_BASE ?= 5000
+MUTANT_IDS ?= .
 REGRESS_BUILDS ?= .
 BUILDS   := default lite
 TOP_default := ikr_top
@@ -58,8 +59,9 @@ regress: tools-check-regress
 	  --seed-base $(SEED_BASE) --jobs $(JOBS)
 
 mutants: tools-check-test
-	@command -v eqy > /dev/null || { echo "missing tool: eqy"; exit 1; }
-	python3 dv/scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS)
+	@for tool in eqy slang; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	python3 dv/scripts/mutants.py run --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" \
+	  --logs $(BUILD)/mutants --ids '$(MUTANT_IDS)' --jobs $(JOBS)
 
 model:
 	$(MAKE) -C model

@@ -7,13 +7,20 @@ import os
 import re
 import shutil
 import subprocess
+import signal
 import sys
 import tempfile
+import threading
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
 
 TABLE = "dv/mutants/table.tsv"
 WAIVERS = "dv/mutants/waivers.txt"
 EQUIV = "dv/mutants/equiv"
 MAX_WAIVERS = 2
+LOG_LINES = 20000
+LINT = ["slang", "--quiet"]
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "build"]
 
 # Fixed list of operators, tried in this order on a drawn line
@@ -184,23 +191,21 @@ def run_one(row, args):
         lines[index] = lines[index].replace(row["old"], row["new"])
         with open(path, "w") as handle:
             handle.write("\n".join(lines))
-        result = subprocess.run(
-            [sys.executable, "dv/scripts/run_tests.py", "--sim", args.sim, "--list",
-             os.path.abspath(args.list), "--only", f"^{re.escape(row['test'])}$",
-             "--logs", os.path.join(work, "logs"), "--jobs", "1", "--timeout", str(args.timeout)],
-            cwd=work, capture_output=True, text=True)
-        output = result.stdout + result.stderr
-        if "no tests selected" in output:
-            return "ERROR", f"test {row['test']} is not in {args.list}"
-        log_path = glob_log(work)
-        log = open(log_path).read() if log_path else ""
-        if "wall-clock limit" in log:
-            return "TIMEOUT", "wall-clock limit reached, which is no kill"
-        ran = re.search(r"^(TEST \S+ (PASSED|FAILED)|\d+ passed, \d+ failed|ERROR)|Time: \d+", log, re.M)
-        if not ran:
-            return "BUILD", "the mutant does not build, so the row leaves the table"
-        if result.returncode != 0:
-            return "KILLED", f"by {row['test']}"
+        # A mutant that the design's own lint refuses does not build, whatever the simulator makes of it
+        module = os.path.splitext(os.path.basename(row["file"]))[0]
+        lint = subprocess.run(LINT + ["--top", module, "-f", "rtl/ikr_default.f"], cwd=work,
+                              capture_output=True, text=True)
+        if lint.returncode != 0:
+            first = next((text for text in (lint.stdout + lint.stderr).splitlines()
+                          if ": error:" in text), f"exit code {lint.returncode}")
+            return "BUILD", f"the mutant does not build, so the row leaves the table: {first}"
+        runs = test_runs(row, args)
+        if not runs:
+            return "ERROR", f"a test of {row['test']} has no run in {args.list} that is not a known issue"
+        for test in runs:
+            verdict, detail = run_test(row["id"], test, work, args)
+            if verdict != "PASSED":
+                return verdict, detail
         proof = os.path.abspath(os.path.join(args.repo, EQUIV, f"{row['id']}.eqy"))
         if os.path.exists(proof):
             # The proof reads gold/rtl and the mutated rtl of this copy
@@ -216,12 +221,82 @@ def run_one(row, args):
         shutil.rmtree(work, ignore_errors=True)
 
 
-def glob_log(work):
-    logs = os.path.join(work, "logs")
-    if not os.path.isdir(logs):
-        return None
-    names = os.listdir(logs)
-    return os.path.join(logs, names[0]) if names else None
+def test_runs(row, args):
+    """The listed runs of the row's tests in their order, each test's own build first.
+
+    Known issues are left out, because their failure says nothing of the mutant.
+    """
+    listed = run_tests.parse_list(args.list)
+    runs = []
+    for name in row["test"].split(","):
+        found = [test for test in listed if test["name"] == name and not test["known"]]
+        if not found:
+            return []
+        runs += sorted(found, key=lambda test: test["build"] != row["build"])
+    return runs
+
+
+# A simulator error, a fatal stop or a unit testbench's failed check ends the run at once
+SIMULATOR_ERROR = re.compile(r"^(ERROR|FATAL):")
+TESTBENCH_FAILURE = re.compile(r"^(FAIL\b|ERROR at cycle|TEST \S+ FAILED)")
+STARTED = re.compile(r"^(TEST \S+ (PASSED|FAILED)|\d+ passed, \d+ failed|FAIL\b|ERROR at cycle)|Time: \d+",
+                     re.M)
+
+
+def run_test(row_id, test, work, args):
+    """Run one listed test in the mutant's copy, stopping at its first failure."""
+    label = f"{test['name']}[{test['build']},{test['seed']}]"
+    command = run_tests.command_for(test, args)
+    output = []
+    stopped = None
+    expired = threading.Event()
+    process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, errors="replace", start_new_session=True)
+
+    def expire():
+        expired.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(args.timeout, expire)
+    timer.start()
+    try:
+        reported = None
+        for line in process.stdout:
+            if len(output) < LOG_LINES:
+                output.append(line)
+            # A simulator error counts once the next line gives its simulation time
+            if reported and line.lstrip().startswith("Time:"):
+                stopped = reported
+            elif TESTBENCH_FAILURE.match(line):
+                stopped = line.strip()
+            reported = line.strip() if SIMULATOR_ERROR.match(line) else None
+            if stopped:
+                os.killpg(process.pid, signal.SIGKILL)
+                break
+        process.stdout.close()
+        code = process.wait()
+    finally:
+        timer.cancel()
+    timed_out = expired.is_set() and stopped is None
+    text = "".join(output)
+    if args.logs:
+        with open(os.path.join(args.logs, f"{row_id}_{test['name']}_{test['build']}_{test['seed']}.log"), "w") as log:
+            log.write(text)
+    if stopped:
+        return "KILLED", f"by {label}: {stopped}"
+    if timed_out:
+        return "TIMEOUT", f"{label} reached the wall-clock limit of {args.timeout} s, which is no kill"
+    if not STARTED.search(text):
+        return "BUILD", "the mutant does not build, so the row leaves the table"
+    if test["build"] in run_tests.UNIT_BUILDS:
+        summary = re.findall(r"^(\d+) passed, (\d+) failed", text, re.M)
+        passed = code == 0 and bool(summary) and summary[-1][1] == "0" and summary[-1][0] != "0"
+    else:
+        passed = code == 0 and re.search(rf"^TEST {re.escape(test['name'])} PASSED$", text, re.M) \
+            is not None
+    if not passed:
+        return "KILLED", f"by {label}, exit code {code}"
+    return "PASSED", label
 
 
 def read_waivers(path):
@@ -239,6 +314,9 @@ def run(args):
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     args.waivers = read_waivers(os.path.join(args.repo, WAIVERS))
+    args.list = os.path.abspath(args.list)
+    if args.logs:
+        os.makedirs(args.logs, exist_ok=True)
     if len(args.waivers) > MAX_WAIVERS or not all(args.waivers.values()):
         print(f"{WAIVERS}: at most {MAX_WAIVERS} waivers, each with a reason")
         return 1
@@ -278,6 +356,9 @@ def main():
     run_parser.add_argument("--ids", default="", help="regular expression on row ids")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--random-start", default="",
+                            help="simulator options for a random start state, {seed} is replaced")
+    run_parser.add_argument("--logs", default="", help="folder for each run's log")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

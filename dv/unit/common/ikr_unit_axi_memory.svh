@@ -35,7 +35,9 @@
         axi_resp.b.resp <= ($urandom_range(0, 99) < error_percent) ? AxiRespSlverr : AxiRespOkay;
       end
       #0.5;
-      if (axi_req.aw_valid && axi_resp.aw_ready) begin
+      if (axi_req.aw_valid && axi_resp.aw_ready && aw_count >= writes_sent.size()) begin
+        fail($sformatf("AW %0d with only %0d writes sent", aw_count, writes_sent.size()));
+      end else if (axi_req.aw_valid && axi_resp.aw_ready) begin
         automatic write_c write = writes_sent[aw_count];
         if (axi_req.aw.addr != write.hdr.address) begin
           fail($sformatf("AW address %h, expected %h", axi_req.aw.addr, write.hdr.address));
@@ -97,7 +99,9 @@
 
   always @(negedge clk) begin
     #0.5;
-    if (axi_req.ar_valid && axi_resp.ar_ready) begin
+    if (axi_req.ar_valid && axi_resp.ar_ready && ar_count >= reads_sent.size()) begin
+      fail($sformatf("AR %0d with only %0d reads sent", ar_count, reads_sent.size()));
+    end else if (axi_req.ar_valid && axi_resp.ar_ready) begin
       automatic read_c read = reads_sent[ar_count];
       automatic
       bit
