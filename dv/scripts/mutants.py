@@ -209,8 +209,11 @@ def run_one(row, args):
         proof = os.path.abspath(os.path.join(args.repo, EQUIV, f"{row['id']}.eqy"))
         if os.path.exists(proof):
             # The proof reads gold/rtl and the mutated rtl of this copy
-            check = subprocess.run(["eqy", "-f", "-d", "eqy", proof], cwd=work,
-                                   capture_output=True, text=True)
+            try:
+                check = subprocess.run(["eqy", "-f", "-d", "eqy", proof], cwd=work,
+                                       capture_output=True, text=True, timeout=args.timeout)
+            except subprocess.TimeoutExpired:
+                return "SURVIVED", f"{EQUIV}/{row['id']}.eqy did not finish in {args.timeout} s"
             if check.returncode == 0:
                 return "EQUIVALENT", f"proved by {EQUIV}/{row['id']}.eqy"
             return "SURVIVED", f"{EQUIV}/{row['id']}.eqy failed, rc {check.returncode}"
@@ -299,6 +302,10 @@ def run_test(row_id, test, work, args):
     return "PASSED", label
 
 
+def has_proof(row, args):
+    return os.path.exists(os.path.join(args.repo, EQUIV, f"{row['id']}.eqy"))
+
+
 def read_waivers(path):
     waivers = {}
     if os.path.exists(path):
@@ -324,8 +331,13 @@ def run(args):
     selected = [row for row in rows if (enabled is None or row["unit"] in enabled)
                 and re.search(args.ids, row["id"])]
     counts = {}
+    # Rows with a proof start first, because the proof is the longest step of a run
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (verdict, detail) in zip(selected, pool.map(lambda r: run_one(r, args), selected)):
+        proofs = [row for row in selected if has_proof(row, args)]
+        futures = {row["id"]: pool.submit(run_one, row, args)
+                   for row in proofs + [row for row in selected if row not in proofs]}
+        for row in selected:
+            verdict, detail = futures[row["id"]].result()
             counts[verdict] = counts.get(verdict, 0) + 1
             print(f"{verdict} {row['id']} {row['unit']}: {detail}", flush=True)
     # A waived survivor counts neither as a kill nor as a failure
