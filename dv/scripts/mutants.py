@@ -209,10 +209,14 @@ def run_one(row, args):
         proof = os.path.abspath(os.path.join(args.repo, EQUIV, f"{row['id']}.eqy"))
         if os.path.exists(proof):
             # The proof reads gold/rtl and the mutated rtl of this copy
+            check = subprocess.Popen(["eqy", "-f", "-d", "eqy", proof], cwd=work,
+                                     stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                                     start_new_session=True)
             try:
-                check = subprocess.run(["eqy", "-f", "-d", "eqy", proof], cwd=work,
-                                       capture_output=True, text=True, timeout=args.timeout)
+                check.wait(timeout=args.timeout)
             except subprocess.TimeoutExpired:
+                os.killpg(check.pid, signal.SIGKILL)
+                check.wait()
                 return "SURVIVED", f"{EQUIV}/{row['id']}.eqy did not finish in {args.timeout} s"
             if check.returncode == 0:
                 return "EQUIVALENT", f"proved by {EQUIV}/{row['id']}.eqy"
