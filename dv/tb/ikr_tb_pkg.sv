@@ -18,6 +18,7 @@ package ikr_tb_pkg;
   `include "ikr_tests_review.svh"
   `include "ikr_tests_coverage.svh"
   `include "ikr_tests_long.svh"
+  `include "ikr_tests_mutant_checks.svh"
   `include "ikr_tests_meet.svh"
   `include "ikr_coverage.svh"
 endpackage

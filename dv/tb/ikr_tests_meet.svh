@@ -2,7 +2,7 @@
 
 // Port numbers are ints used as indices, so their upper bits go unread.
 // verilator lint_off UNUSEDSIGNAL
-class ikr_tests_meet extends ikr_tests_long;
+class ikr_tests_meet extends ikr_tests_mutant_checks;
   localparam bit [15:0] StarvationMax = 16'hFFFF;
   localparam int unsigned BacklogBytes = 2048;
   localparam int unsigned StallCycles = 300;
