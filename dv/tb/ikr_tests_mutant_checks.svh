@@ -12,45 +12,47 @@ class ikr_tests_mutant_checks extends ikr_tests_long;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Credit starvation counts once for each run-out of the timer
+  // Credit starvation counts once for each run-out of the timer. Port 0 keeps the default
+  // uncorrectable severity and is contained, which drops its writes, so its timer stops. Port 1
+  // is set to non-fatal, so it stays up and its posted class keeps waiting.
   // ---------------------------------------------------------------------------
   task mutant_starvation_once();
     bit ok;
     bit [31:0] severity;
-    bit [31:0] count_before;
+    bit [31:0] count_before[PortCount];
     bit [31:0] count_after;
     bit [31:0] status;
     bit [31:0] link;
     bring_up(ok);
     if (!ok) return;
 
-    // Non-fatal, so that the port stays up and the posted class keeps waiting
-    read_port(0, PortSeverity, severity);
+    read_port(1, PortSeverity, severity);
     severity[2*ErrCreditStarvation+:2] = SeverityNonFatal;
-    env.write_register(port_reg(0, PortSeverity), severity);
-    env.write_register(port_reg(0, PortStarvation), StarvationTimeoutUs);
-    read_port(0, PortErrorCount + 16'(4 * ErrCreditStarvation), count_before);
-
-    env.knobs[0].withhold_credits = 1;
+    env.write_register(port_reg(1, PortSeverity), severity);
+    for (int p = 0; p < PortCount; p++) begin
+      env.write_register(port_reg(p, PortStarvation), StarvationTimeoutUs);
+      read_port(p, PortErrorCount + 16'(4 * ErrCreditStarvation), count_before[p]);
+      env.knobs[p].withhold_credits = 1;
+    end
     for (int i = 0; i < 100; i++)
-    void'(env.host.write(ikr_env::MmioBase[0] + 64'(64 * i), random_bytes(64), 8'd1));
+      for (int p = 0; p < PortCount; p++)
+      void'(env.host.write(ikr_env::MmioBase[p] + 64'(64 * i), random_bytes(64), 8'(p)));
 
     // Four timeouts past the last posted TLP that could leave
     env.wait_cycles(6 * StarvationTimeoutUs * CyclesPerUs);
-    read_port(0, PortErrorCount + 16'(4 * ErrCreditStarvation), count_after);
-    read_port(0, ikr_env::PortErrorStatus, status);
-    read_port(0, ikr_env::PortLinkStatus, link);
-    if (!status[ErrCreditStarvation])
-      error($sformatf("port 0 ERROR_STATUS %04h lacks credit starvation", status[15:0]));
-    if (link[5]) error("port 0 contained by a non-fatal starvation");
-    if (count_after[15:0] - count_before[15:0] != 1)
-      error($sformatf(
-            "port 0 credit starvation counted %0d times for one posted class that kept waiting",
-            count_after[15:0] - count_before[15:0]));
-    read_port(1, ikr_env::PortErrorStatus, status);
-    read_port(1, ikr_env::PortLinkStatus, link);
-    if (status[15:0] != 0 || link[5])
-      error($sformatf("port 1 ERROR_STATUS %04h, LINK_STATUS %08h", status[15:0], link));
+    for (int p = 0; p < PortCount; p++) begin
+      read_port(p, PortErrorCount + 16'(4 * ErrCreditStarvation), count_after);
+      read_port(p, ikr_env::PortErrorStatus, status);
+      read_port(p, ikr_env::PortLinkStatus, link);
+      if (!status[ErrCreditStarvation])
+        error($sformatf("port %0d ERROR_STATUS %04h lacks credit starvation", p, status[15:0]));
+      if (link[5] != (p == 0))
+        error($sformatf("port %0d CONTAINED %0d after a credit starvation of severity %0d", p,
+                        link[5], p == 0 ? SeverityUncorrectable : SeverityNonFatal));
+      if (count_after[15:0] - count_before[p][15:0] != 1)
+        error($sformatf("port %0d credit starvation counted %0d times for one run-out", p,
+                        count_after[15:0] - count_before[p][15:0]));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
