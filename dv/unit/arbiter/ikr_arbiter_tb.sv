@@ -512,6 +512,16 @@ module ikr_arbiter_tb;
     return (current == null) ? 0 : packer_beats(current) - current_beat;
   endfunction
 
+  // Waiting flags are held low while the link is down or the port is contained, one register on
+  logic waiting_held_low = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && waiting_held_low && tx_class_waiting != '0) begin
+      fail($sformatf("tx_class_waiting %b with the link down or the port contained",
+                     tx_class_waiting));
+    end
+    waiting_held_low <= !link_up || contained;
+  end
+
   initial begin
     bit header_draw;
     forever begin
@@ -726,6 +736,12 @@ module ikr_arbiter_tb;
     if (tx_class_waiting[2:1] != 2'b11) begin
       fail("blocked classes not reported as waiting");
     end
+
+    // The flags fall while the link is down, which the waiting monitor checks
+    link_up <= 1'b0;
+    repeat (20) @(negedge clk);
+    link_up <= 1'b1;
+    repeat (20) @(negedge clk);
     posted_before = emitted_count;
     set_traffic(60, 20, 20, 5);
     repeat (3000) @(negedge clk);
