@@ -211,6 +211,17 @@ reached by the construction of its test only.
      - Requirements, targets
      - ``perf_latency``
      - none
+   * - Use case 3: payload share of 512-byte posted writes while a burst of reads per port takes
+       all 256 tags and leaves MRds waiting, partner latency uniform up to 4 us, at 8 and 100 flits
+       of round trip and at 8 flits with one flit in 100 uncorrectable
+     - Requirements, use case 3 and targets
+     - ``perf_stalled_reads_rt8``, ``perf_stalled_reads_rt100``, ``perf_stalled_reads_rt8_noisy``
+     - none
+   * - Use case 3: write latency in both directions with all 256 tags in use and MRds waiting, and
+       with the partner's non-posted credit used up as well
+     - Requirements, use case 3 and targets; Ordering
+     - ``perf_stalled_reads_latency``, ``perf_stalled_reads_latency_np_blocked``
+     - none
    * - Flood of header-only completions with one flit lost in the middle
      - Replay, tags and completions
      - ``review_cpl_flood_lost_flit``
@@ -375,6 +386,23 @@ edge, while the transfer concerned is at the head of its queue.
      - Host reads and writes on many IDs with completions returning out of order. R of a port
        follows AR order one burst at a time, and B of a port's posted writes and of its CfgWr
        follow AW order.
+   * - ``meet_b_turns``
+     - Bursts of one to 32 posted writes of up to 192 bytes to each port at once, while the host
+       holds BREADY low for 20 to 400 cycles at a time. A port's oldest B counts as free to leave
+       from the cycle its last MWr reaches the partner, which is never before the port took the
+       payload. While a port waits, the other port gets at most one B, and in every stretch with
+       both ports waiting each port gets at least half of the B given, rounded down. B of each
+       port follow AW order, and at least 200 B must be given with both ports waiting. Every B
+       handshake and every run of cycles in which a B waited is logged.
+   * - ``meet_rb_turns``
+     - The bursts of ``meet_b_turns`` with half of the requests reads of one to eight whole
+       64-byte chunks in one 512-byte block, and RREADY and BREADY each held low in stretches of
+       their own. B is checked as there. The beats of a port's oldest read count as free to leave
+       400 cycles after the partner sent the read's last completion. The port takes completions
+       whatever R does, because it advertises unlimited completion credit, and the margin is
+       several times the clean link's 32 cycles plus the receive latencies of "Flit format and
+       link layer encoding". R is held to the same turns and share as B, beat by beat, and R of
+       each port follows AR order. The scoreboard checks the data.
    * - ``meet_dma_error_responses``
      - SLVERR and DECERR read beats give one completer abort each, an SLVERR write response
        counts like OKAY for an MSI and a read behind it, and a read above the DMA window gets UR
@@ -421,6 +449,34 @@ time, port 0 and then port 1, with the other port idle.
 
 The error tests print the response time after containment and port 1's rate relative to before
 the error in the same form, and a miss fails those tests too.
+
+The ``perf_stalled_reads`` tests add use case 3's reads to the writes of the ``perf_writes`` and
+``perf_host_writes`` tests. Partner writes run on both ports and host writes on one port at a
+time, and each window of 26,000 cycles opens once a burst of 32 reads per port holds every tag.
+Each read is 964 bytes starting 4 bytes below a 128-byte boundary, with MAX_READ_REQUEST at 128
+bytes, so the burst uses the port's 32 read slots and 512 R beats and splits into 288 MRds for 256
+tags. The partner answers each MRd after a latency drawn uniformly from 0 to 1,600 cycles. Tags in
+use are counted from the partner's side. Because requests return to the host bridge in grant
+order, a request holds its tag at least from its arrival at the partner until its own final
+completion and every older one have been sent and have crossed the channel. Each window must reach
+256 on both ports and have cycles in which all 256 are in use while an accepted read still has an
+MRd that has not reached the partner. The tests print that share of the window and the read load,
+which is about 0.5 reads per microsecond, with MRd headers under 0.3% of the host-to-link rate and
+completions about 2% of the link-to-host rate. While its host writes run, a port sends one MRd per
+MWr as the arbiter rotates between classes, which is too slow to fill the tags within the
+partner's latency. The writing port's host writes therefore pause until both ports hold every tag
+and resume as the window opens. With ``+fill_under_writes`` they keep running and the reads
+alternate on AR, and the writing port then holds at most about 215 tags. At the 100-flit round trip
+the partner advertises 255 non-posted headers, because 32 a round trip cannot keep up with the tags
+coming back.
+
+The two ``perf_stalled_reads_latency`` tests take host and partner write samples on both ports
+only while all 256 tags are in use and MRds wait, with partner latency from 1,000 to 1,600 cycles
+so that this state lasts long enough. In the ``_np_blocked`` test the partner also returns no
+non-posted credit after its 256th MRd of the burst, so the port has none left, while posted
+credit keeps coming back. A sample counts only when the state held on its port throughout, and
+eight must count on each port. These tests find the flit that carries each write by delineating
+the TLPs on both PIPE directions.
 
 Long use case 1 run
 -------------------
@@ -548,9 +604,9 @@ full size, in the simulator. The sizes, contracts and rules of each proof are in
      - replay transmitter, both builds
      - 36 cycles
      - no counterexample
-   * - Header credits of the posted and non-posted class in exactly one place: advertised and unused, freed and unadvertised, or held in the receive checker and queues
+   * - Header and data credits of the posted and non-posted class in exactly one place: advertised and unused, freed and unadvertised, or held in the receive checker and queues, with the initial data credit of the Flow control chapter (the posted buffer less 48 bytes a header)
      - receive checker, ordering queues, credit manager
-     - unbounded
+     - unbounded (k-induction, depth 3)
      - proved
    * - TLP starts and ends conserved through the receive checker, every payload end on its header's route, given a well-formed unpacker stream
      - receive checker, ordering queues
@@ -578,7 +634,8 @@ What is not covered
 
 The top-level tests do not yet cover narrow multi-beat host bursts, the admission timeout racing
 a freed slot, containment in the cycle a tag would be granted, an error during the release reset,
-the share of R between the ports and the bridge's own answers beat by beat, or posted writes
+the turns of R and B between a port and the bridge's own answers (the testbench cannot see when
+such an answer becomes free to leave), or posted writes
 passing non-posted requests that wait for credit. A completion in the cycle after
 its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
 multi-completion read by ``replay_link_down_multi_cpl``.
@@ -647,6 +704,33 @@ alone runs as ``make test ONLY=NAME``.
    * - Partner write, last PIPE beat to AXI AW (worst of 8)
      - 14 cycles
      - 14 cycles
+     - 40 cycles
+   * - Transmit payload share, one port at a time, while reads hold all 256 tags of both ports, 8
+       and 100 flits (seeds 81, 82 and 34000 to 34004)
+     - 88.2 to 88.9%
+     - 88.2 to 88.9%
+     - 85%
+   * - Receive payload share, both ports, while reads hold all 256 tags, 8 and 100 flits
+     - 88.0 to 88.2%
+     - 88.0 to 88.2%
+     - 85%
+   * - Transmit and receive payload share, 8 flits, one flit in 100 uncorrectable, while reads hold
+       all 256 tags (seeds 83 and 34000 to 34004; seed 34003 is a known issue)
+     - 86.5 to 87.8% and 83.0 to 87.4%
+     - 86.5 to 88.0% and 84.5 to 87.5%
+     - 84%
+   * - Share of the window in which all 256 tags are in use and MRds wait for one
+     - 2.9 to 8.4%
+     - 2.9 to 8.4%
+     - above 0
+   * - Host write, AXI accept to first PIPE beat, all 256 tags in use and MRds waiting, with and
+       without the partner's NP credit used up (worst of 8 to 11 samples per port)
+     - 23 cycles
+     - 23 cycles
+     - 48 cycles
+   * - Partner write, last PIPE beat to AXI AW, in the same state
+     - 18 cycles
+     - 18 cycles
      - 40 cycles
    * - Last host response after containment (worst over the error and review containment tests)
      - 485 cycles
