@@ -6,6 +6,7 @@ class ikr_tests_mutant_checks extends ikr_tests_long;
   localparam int unsigned StarvationTimeoutUs = 10;
   localparam int unsigned CyclesPerUs = 400;
   localparam int unsigned WritesPerPort = 64;
+  localparam int unsigned CfgWritesPerPort = 8;
 
   function new(ikr_env env);
     super.new(env);
@@ -111,6 +112,63 @@ class ikr_tests_mutant_checks extends ikr_tests_long;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Posted writes and CfgWr of one port take turns on B once both have B free to leave
+  // ---------------------------------------------------------------------------
+  task mutant_b_member_turns();
+    bit ok;
+    int unsigned left[2];
+    ikr_axi_transfer writes[$];
+    bit config_write[$];
+    int order[$];
+    bring_up(ok);
+    if (!ok) return;
+
+    // B held until every CfgWr has its completion and every MWr is queued
+    env.host.ready_rate = 0;
+    for (int i = 0; i < 2 * CfgWritesPerPort; i++) begin
+      ikr_axi_transfer transfer;
+      if (i % 2 == 0) begin
+        bit [27:0] offset = {8'd1, 5'(i), 3'd0, 10'($urandom_range(1023)), 2'b00};
+        transfer = env.host.write(ikr_env::ConfigBase | AddrWidth'(offset), random_bytes(4), 8'd2);
+        transfer.size = 3'd2;
+      end else begin
+        transfer = env.host.write(ikr_env::MmioBase[0] + WriteRegion + 64'(64 * i),
+                                  random_bytes(64), 8'd1);
+      end
+      writes.push_back(transfer);
+      config_write.push_back(i % 2 == 0);
+      left[i%2 == 0]++;
+    end
+    // B ready then comes one cycle in four, so that the next B of each kind is ready in time
+    env.wait_cycles(6000);
+    env.host.ready_rate = 250;
+    env.wait_host_idle(20000, ok);
+    env.host.ready_rate = 1000;
+    if (!ok) begin
+      error($sformatf("%0d host transfers still open", env.host.outstanding));
+      return;
+    end
+
+    // B order by handshake cycle
+    foreach (writes[i]) order.push_back(i);
+    order.sort() with (writes[item].finished);
+    begin
+      string kinds = "";
+      foreach (order[k]) kinds = {kinds, config_write[order[k]] ? "C" : "P"};
+      $display("mutant_b_member_turns: port 0 B kinds in order %s", kinds);
+    end
+    for (int k = 0; k < order.size(); k++) begin
+      bit kind = config_write[order[k]];
+      if (k > 0 && kind == config_write[order[k-1]] && left[!kind] != 0)
+        error($sformatf("port 0 B %0d is a second %s in a row while %0d %s wait", k,
+                        kind ? "CfgWr" : "MWr", left[!kind], kind ? "MWr" : "CfgWr"));
+      left[kind]--;
+      if (writes[order[k]].resp != AxiRespOkay)
+        error($sformatf("write %0d answered %0d", order[k], writes[order[k]].resp));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   virtual task dispatch(string name, output bit found);
@@ -118,6 +176,7 @@ class ikr_tests_mutant_checks extends ikr_tests_long;
     case (name)
       "mutant_starvation_once": mutant_starvation_once();
       "mutant_write_limit": mutant_write_limit();
+      "mutant_b_member_turns": mutant_b_member_turns();
       default: super.dispatch(name, found);
     endcase
   endtask
