@@ -52,9 +52,9 @@ carry them as well as payload flits.
    * - ack
      - E - 1, the last sequence received in order
    * - NAK kind
-     - none, selective or go-back-N
+     - none, selective, go-back-N or repeat (code 3)
    * - NAK offset
-     - selective: NAKed sequence minus (ack + 1). Go-back-N: zero, the NAK is for E
+     - selective: NAKed sequence minus (ack + 1). Go-back-N and repeat: zero, the NAK is for E
 
 A flit carries at most one NAK. Because the offset is taken from the ack of the
 same flit, the NAKed sequence x is (ack + 1 + offset) mod 256, which always lies
@@ -81,6 +81,8 @@ acked.
      - Set the NAKed flag and the resend request of x.
    * - Selective NAK of x whose NAKed flag is set, or go-back-N NAK of x
      - Go back from x. The resend pointer is set to x, and the NAKed flags and requests of x to S - 1 are cleared.
+   * - Repeat NAK of x
+     - If the NAKed flag of x is clear, as a first selective NAK. Otherwise ignored. A repeat never goes back.
    * - Ack timer expires
      - Go back from A, as above, also when a go-back NAK is taken in the same cycle.
    * - Ack moves A past the resend pointer
@@ -136,6 +138,61 @@ window. The chosen sequence turns from pending to sent. A pending NAK is sent
 once. A sent NAK returns to idle only when its flit arrives, so one loss of a
 flit gives one selective NAK, however many NOPs reveal the hole afterwards.
 
+The NAK itself can be lost, and the receiver cannot tell that from a lost
+resend. So when the NAK of E has been sent and E has not arrived within the NAK
+repeat time, the receiver sends a repeat NAK of E (NAK kind 3, offset zero), once
+for the current E. The receiver keeps two flags for it, repeat pending and
+repeated, which belong to the current E only. Both are cleared when E moves, when
+the receiver enters go-back-N and in recovery. E is the oldest hole, so a pending
+repeat goes ahead of every pending selective NAK. In go-back-N the go-back-N NAK
+is the only NAK that can be selected.
+
+The transmitter takes a repeat of x as a first selective NAK when the NAKed flag
+of x is clear, and ignores it when the flag is set, because the first NAK then
+arrived and its resend is either on the way or lost. A repeat never makes the
+transmitter go back. The go-back stays with the go-back-N NAK of the NAK timer or
+of a full hold buffer, as the requirements ask, so a lost resend still costs a
+go-back. A lost NAK now costs the repeat time and one resend instead.
+
+A go-back that covers x also clears the NAKed flag of x (an ack timer expiry, or
+the go-back from A after recovery). A repeat of x that arrives after such a
+go-back is taken as a first NAK, and x then goes out once more from its request
+beside the copy of the go-back. That costs one flit slot, and the receiver drops
+the extra copy. It also recovers a go-back copy of x that was lost, so we keep it.
+
+Example. Flit 40 is lost, flit 41 reveals the hole, and the NAK of 40 goes out
+in the receiver's next flit, which is lost as well. The transmitter goes on
+sending 42, 43 and so on, which wait in the hold buffer. After the repeat time
+the receiver sends a repeat NAK of 40. The NAKed flag of 40 is clear, so the
+transmitter resends 40 from its request, and E moves past the held flits when it
+arrives. Had the first NAK arrived and only the resend been lost, the flag would
+be set, the repeat would be ignored, and the hold buffer would fill and start
+go-back-N as before.
+
+The repeat time T must let the repeat and its resend arrive before the hold
+buffer fills. Counted in flits from the time E was due, with R the round trip
+from a NAK leaving the receiver to the resend arriving and k the unpacker's lag,
+the NAK leaves by flit 2, the repeat by 3 + T, the resend arrives by 4 + T + R,
+and flit E + 32 - k starts go-back-N at 32 - k. The repeat therefore helps only
+while T <= 27 - R - k, that is NAK_REPEAT <= 4 x (27 - R - k) cycles. For the
+second of two holes d flits apart whose first NAK arrived, E reaches it only when
+the first resend arrives. The timer is therefore not restarted when E moves onto
+a hole whose NAK is already sent, and counts about the age of the oldest
+unanswered NAK. Were it restarted there, the repeat would need 2R + T + 6 < 33 + d,
+which fails at R = 8 for T of 12 flits or more. A repeat
+that goes out too early costs one NAK field when the first NAK has arrived, and
+one flit slot after a go-back as above. We advise 32 cycles (8 flits). That
+leaves 8 flits between the NAK and its repeat, so that one burst on the reverse
+link rarely takes both, and it works up to a round trip of 19 flits.
+
+NAK_REPEAT resets to 0, which turns the repeat off, because the testbench's link
+partner does not take kind 3 yet and the top-level tests run with the reset
+value. The replay unit testbench runs the repeat between two replay engines
+(``make test ONLY='^replay$'``). At the 100-flit round trip of the
+specification's budget neither the repeat nor the resend of a first NAK arrives
+before the 32-flit hold buffer fills, so every loss there ends in go-back-N
+(design review, case 12).
+
 Timers
 ------
 
@@ -151,11 +208,15 @@ Timers
    * - NAK timer (receiver)
      - a NAK is in state sent, or a go-back-N NAK was sent, and E has not moved
      - in normal mode enter go-back-N. In go-back-N repeat the go-back-N NAK.
+   * - NAK repeat timer (receiver)
+     - in L0 and not in go-back-N, NAK_REPEAT is not 0, the NAK of E is in state sent, and the repeat of E is neither pending nor done. E moving onto a hole whose NAK is sent does not restart it.
+     - the repeat of E becomes pending
 
-The second NAK of a sequence comes only from the NAK timer, and it is always a
-go-back-N NAK. The NAK timer must be longer than the NAK round trip, or every
-selective NAK turns into go-back-N. Both timers are correctness-neutral, since
-the models let them expire at any time their condition holds.
+Apart from the repeat, a sequence is NAKed a second time only by the go-back-N
+NAK of the NAK timer or of a full hold buffer. The NAK timer must be longer than
+the NAK round trip, or every selective NAK turns into go-back-N. All three
+timers are correctness-neutral, since the models let them expire at any time
+their condition holds.
 
 Go-back-N fall-back
 -------------------
@@ -173,12 +234,13 @@ forced (case M2). A NOP that was sent before the transmitter went back reveals
 the same holes again after E arrives, and without the table it would NAK them a
 second time.
 
-A lost resend is never NAKed selectively a second time. The receiver finds it
-only when a flit arrives beyond the full hold buffer or the NAK timer expires,
+A lost resend is found only when a flit arrives beyond the full hold buffer or
+the NAK timer expires (or by a repeat after a go-back, as above),
 and with the default NAK timer of 800 cycles the hold buffer fills first. The
 go-back then resends the 32 flits of the window and every flit sent while the
 go-back NAK was on its way, so at a round trip of 8 flits a lost resend costs
-about 45 flit slots, where a lost flit whose resend arrives costs one.
+about 45 flit slots, where a lost flit whose resend arrives costs one. Without
+the repeat NAK a lost NAK costs the same go-back.
 
 A held flit that was dropped by the fall-back and whose resend is then lost is a
 new loss, and it is NAKed selectively once more. The transmitter may still hold
@@ -190,8 +252,8 @@ Recovery and the lite build
 ---------------------------
 
 Recovery keeps A, S, E, U, the replay buffer and the hold buffer contents in
-[U, E). It clears the held flits, the NAK table, both timers and the go-back-N
-state, since the link may have lost anything in flight. A payload flit that
+[U, E). It clears the held flits, the NAK table, the three timers, the repeat
+flags and the go-back-N state, since the link may have lost anything in flight. A payload flit that
 arrives during recovery is dropped, and the partner sends it again when it goes
 back from A after its own recovery. After recovery the transmitter goes back
 from A. To the replay rules a recovery is a loss of every
@@ -229,12 +291,12 @@ Every register below is read at the start of a cycle and written at its end.
      - reads the first half when U differs from E, the second half one cycle later, then clears the valid bit and increments U
    * - boundary - 1
      - NAK select
-     - E, U, NAK table
-     - the selected sequence register
+     - E, U, NAK table, repeat state
+     - the selected sequence register and a repeat flag, E itself when a repeat is pending
    * - boundary
      - NAK sample
-     - E, U, NAK table, selected sequence
-     - ack E - 1 and the NAK into the outgoing link control, NAK state to sent
+     - E, U, NAK table, repeat state, selected sequence
+     - ack E - 1 and the NAK into the outgoing link control, NAK state or repeat state to sent
 
 There is no stall and no bypass. E and U are registered, so the check stage uses
 the U of the previous cycle and may see a window one slot short, which is safe.
@@ -249,7 +311,18 @@ The model forced two rules on the NAK sample. At the boundary the packer drops
 the selected NAK when the selected sequence is no longer in [E, U + 32) or no
 longer pending (case P2). It also drops it when the check stage writes that
 sequence in the same cycle, and the write of the NAK state to idle wins (case
-P1).
+P1). The repeat has the same hazard (case P3): sampled in the cycle in which E
+arrives, it would name E, the flit that has just arrived, and a transmitter that
+never saw the first NAK would resend it for nothing. It is offered only outside
+go-back-N and recovery, while its repeat is pending, the NAK of E is in state
+sent and the slot of E is not written in the boundary cycle, because a repeat
+sampled with the new ack would NAK the flit after the one that just arrived. The
+packer reports ``nak_sent`` a cycle after it samples, and the receiver marks as
+sent whatever it offers in the cycle of the report. So the offer changes between
+a repeat and a selective NAK only through a cycle with neither, and a report in
+the sampling cycle or the next one always marks the kind that went out. A
+pending repeat withdraws the selective NAK on offer, so the repeat keeps its
+priority.
 
 A fall-back in the cycle between the two beats of a held flit clears its valid
 bit. The second beat is then written into a free slot, which is harmless because
@@ -343,20 +416,27 @@ and writes meet in one cycle. The transmit pipeline model has a replay buffer of
      - States
      - Run time, one thread
    * - replay_message.m
-     - transmitter, receiver with unpacker, two channels of two flits each that deliver in order or lose any flit, both timers free to expire
-     - 833,445
-     - 59 to 68 s
+     - transmitter, receiver with unpacker, two channels of two flits each that deliver in order or lose any flit, all three timers free to expire, the repeat NAK of E
+     - 1,511,719
+     - 115 s of processor time (593 s on a loaded machine)
    * - replay_pipeline.m
      - receive pipeline cycle by cycle with hold valid bits and halves, NAK table, go-back-N, unpacker and the packer's NAK select and sample. The partner may start a payload flit 2 behind to 3 ahead of E or a NOP 0 to 4 ahead in any cycle after a burst ends.
-     - 2,171
-     - under 1 s
+     - 3,105, with the NAK repeat timer free to expire
+     - 4 s on a loaded machine
    * - replay_transmit.m
-     - transmit pipeline cycle by cycle with A, S, NAKed flags, requests, the replay buffer's two rows per slot, the capture, NAK, clear and pick registers, the resend pointer and reader and the packer's four-cycle slots. The partner is a receiver at message level. In any cycle after a burst it may send an ack, a go-back-N NAK of E once a hole is known, or a selective NAK of any missing flit it knows of, and every flit may be lost. The ack timer may expire in any cycle with flits unacked.
-     - 162,987
-     - 54 to 65 s
+     - transmit pipeline cycle by cycle with A, S, NAKed flags, requests, the replay buffer's two rows per slot, the capture, NAK, clear and pick registers, the resend pointer and reader and the packer's four-cycle slots. The partner is a receiver at message level. In any cycle after a burst it may send an ack, a go-back-N NAK or a repeat NAK of E once a hole is known, or a selective NAK of any missing flit it knows of, and every flit may be lost. The ack timer may expire in any cycle with flits unacked.
+     - 204,746
+     - 286 s on a loaded machine
 
 The run times are those of two runs of ``make model`` on a shared machine, with
-the verifier built for one thread (``THREADS`` in the model Makefile).
+the verifier built for one thread (``THREADS`` in the model Makefile). The
+models were last run with the repeat NAK one at a time, on a machine with a load
+of about 50 on 8 cores. The message model took 593 s of wall time there, past the
+five-minute limit of ``make model``, and 115 s of processor time. The limit is
+not shown to hold on an idle machine until the models are rerun there. Without
+the repeat the three models had 833,445, 2,171 and 162,987 states and took 59 to
+68 s, under 1 s and 54 to 65 s. The in-flight variant of the transmit model was
+not rerun with the repeat.
 
 All models check that nothing is lost, duplicated or delivered out of order.
 For that check each flit carries its number modulo 16, which the receiver
@@ -455,6 +535,10 @@ instead.
      - pipeline
      - The packer selects x, then E passes x before the boundary. The NAK offset x - E is negative.
      - recheck at the boundary
+   * - P3
+     - pipeline
+     - Flit 0 is lost and NAKed, and the repeat of E = 0 is selected. In the boundary cycle flit 0 arrives and is written, and E moves to 4 past the held flits at the end of the cycle. Sampled then, the repeat would name flit 0, which has just arrived (a variant without the recheck fails with a repeat of a held flit).
+     - arrival wins, the repeat is dropped
    * - T1
      - transmit
      - Flit 0 is lost and the ack timer goes back from 0, whose resend starts. A selective NAK of 0, sent before the resend arrived, is then checked and sets the request of 0, and in the same cycle the ack timer goes back from 0 again. The clear lands a cycle later, after the pick register has found the request. In the next cycle the pick resends 0 although the go-back has cleared its request, and the pointer sends 0 as well.
@@ -513,6 +597,19 @@ allowed order.
    * - replay_lite_gap
      - lite build, lose one payload flit in back-to-back traffic
      - a go-back-N NAK for E, the two-flit FIFO is never written while unread
+
+The repeat NAK is tested in the replay unit testbench, between two replay engines.
+``repeat_lost_nak_32`` loses flit 40 and the flit that carries its selective
+NAK, and expects one repeat, one resend of 40 and no go-back-N.
+``repeat_lost_nak_32_burst`` loses 40 and 41 together and only the NAK of 41, at
+a round trip of about 8 flits, and expects one resend of each, no go-back-N, and
+a repeat of 41 (with perhaps an early repeat of 40, which is dropped).
+``repeat_lost_nak_0`` does the same as the first with the repeat off and expects
+go-back-N. There is no directed test yet of a lost resend with the repeat on, a
+lost repeat, case P3, a repeat after an ack timer go-back, or a repeat across
+recovery.
+Three noisy runs set NAK_REPEAT to 32 or 4 cycles, and the testbench's own copy
+of the transmitter rules takes the repeat as section Transmitter gives it.
 
 Cases T1 and T2 are directed tests of the replay unit testbench instead, in both builds, because
 they need the ack timer to expire in a chosen cycle. Side 0 sends flits up to x = 126 and drains

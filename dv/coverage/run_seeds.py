@@ -55,22 +55,16 @@ def main():
           flush=True)
 
     # One build of the default top level, on the jobs given
-    key, ok, warnings, errors, seconds, log_path = coverage.build("default", runs[0], args)
+    ok, lines = coverage.build("default", runs[0], args, args.jobs)
+    print("\n".join(lines), flush=True)
     if not ok:
-        print(f"BUILD FAILED {seconds:.0f} s ({log_path})")
-        for error in errors:
-            print(f"  {error}")
         return 1
-    print(f"BUILT default {seconds:.0f} s, {warnings} warnings ({log_path})", flush=True)
 
     failed = 0
     with open(os.path.join(args.build, "results.txt"), "w") as results, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for result in pool.map(lambda test: coverage.run(test, args), runs):
-            test, label, passed, _, seconds, log_path, _ = result
+        for test, passed, _, line in pool.map(lambda test: coverage.run(test, args), runs):
             failed += not passed
-            line = f"{'PASS' if passed else 'FAIL'} {test['name']} default {test['seed']} " \
-                   f"{seconds:.0f} {log_path}"
             results.write(line + "\n")
             print(line, flush=True)
     print(f"verilator seeds: {len(runs)} runs, {len(runs) - failed} passed, {failed} failed")
