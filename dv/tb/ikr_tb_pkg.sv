@@ -19,6 +19,7 @@ package ikr_tb_pkg;
   `include "ikr_tests_review.svh"
   `include "ikr_tests_coverage.svh"
   `include "ikr_tests_long.svh"
+  `include "ikr_tests_mutant_checks.svh"
   `include "ikr_tests_meet.svh"
   `include "ikr_tests_uc3.svh"
   `include "ikr_coverage.svh"

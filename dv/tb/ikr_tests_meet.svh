@@ -177,7 +177,7 @@ class ikr_sent_log extends ikr_partner_observer;
   endfunction
 endclass
 
-class ikr_tests_meet extends ikr_tests_long;
+class ikr_tests_meet extends ikr_tests_mutant_checks;
   localparam bit [15:0] StarvationMax = 16'hFFFF;
   localparam int unsigned BacklogBytes = 2048;
   localparam int unsigned StallCycles = 300;
