@@ -710,8 +710,9 @@ What is not covered
 The top-level tests do not yet cover narrow multi-beat host bursts, the admission timeout racing
 a freed slot, containment in the cycle a tag would be granted, an error during the release reset,
 the turns of R and B between a port and the bridge's own answers (the testbench cannot see when
-such an answer becomes free to leave), or posted writes
-passing non-posted requests that wait for credit. A completion in the cycle after
+such an answer becomes free to leave), or the repeat NAK's cases that have no directed test yet
+(Replay chapter, section Directed tests). Posted writes passing non-posted requests that wait for
+credit are covered by ``perf_stalled_reads_latency_np_blocked``. A completion in the cycle after
 its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
 multi-completion read by ``replay_link_down_multi_cpl``.
 
@@ -741,36 +742,37 @@ alone runs as ``make test ONLY=NAME``.
      - 49.5 to 49.7%
      - 85%
    * - Transmit payload share, 8 and 100 flits, one port at a time
-     - 88.2 to 88.3%
-     - 87.8 to 88.2%
+     - 89.2%
+     - 89.1 to 89.2%
      - 85%
-   * - Receive payload share, 8 flits, one flit in 100 uncorrectable (known issue on seed 32003)
-     - 84.9 to 88.3%
-     - 83.7 to 88.0%
+   * - Receive payload share, 8 flits, one flit in 100 uncorrectable (listed seeds and 37000 to
+       37019)
+     - 87.0 to 88.8%
+     - 87.0 to 88.8%
      - 84%
    * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, both ports busy (known
        issue)
      - 49.5%
      - 49.7%
      - 84%
-   * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, one port at a time (known
-       issue on seeds 9100, 9310, 32002 and 32006)
-     - 83.2 to 87.8%
-     - 84.3 to 87.6%
+   * - Transmit payload share, 8 flits, one flit in 100 uncorrectable, one port at a time (listed
+       seeds and 37000 to 37019)
+     - 84.8 to 88.5%
+     - 84.0 to 88.7%
      - 84%
    * - Receive payload share, 100 flits, one flit in 100 uncorrectable (known issue)
-     - 39.7%
-     - 37.0%
+     - 43.3%
+     - 36.7%
      - 84%
    * - Transmit payload share, 100 flits, one flit in 100 uncorrectable, both ports busy (known
        issue)
-     - 30.5%
-     - 30.9%
+     - 30.4%
+     - 32.2%
      - 84%
    * - Transmit payload share, 100 flits, one flit in 100 uncorrectable, one port at a time
        (known issue)
-     - 42.0%
-     - 49.4%
+     - 38.7 to 44.0%
+     - 33.2 to 43.6%
      - 84%
    * - Host write, AXI accept to first PIPE beat (worst of 8)
      - 21 cycles
@@ -782,17 +784,17 @@ alone runs as ``make test ONLY=NAME``.
      - 40 cycles
    * - Transmit payload share, one port at a time, while reads hold all 256 tags of both ports, 8
        and 100 flits (seeds 81, 82 and 34000 to 34004)
-     - 88.2 to 88.9%
-     - 88.2 to 88.9%
+     - 88.5 to 89.2%
+     - 88.5 to 89.2%
      - 85%
    * - Receive payload share, both ports, while reads hold all 256 tags, 8 and 100 flits
-     - 88.0 to 88.2%
-     - 88.0 to 88.2%
+     - 88.0%
+     - 88.0%
      - 85%
    * - Transmit and receive payload share, 8 flits, one flit in 100 uncorrectable, while reads hold
-       all 256 tags (seeds 83 and 34000 to 34004; seed 34003 is a known issue)
-     - 86.5 to 87.8% and 83.0 to 87.4%
-     - 86.5 to 88.0% and 84.5 to 87.5%
+       all 256 tags (seeds 83 and 34003)
+     - 87.5 to 87.8% and 86.4 to 87.3%
+     - 87.1 to 88.3% and 85.4 to 87.1%
      - 84%
    * - Share of the window in which all 256 tags are in use and MRds wait for one
      - 2.9 to 8.4%
@@ -804,20 +806,20 @@ alone runs as ``make test ONLY=NAME``.
      - 23 cycles
      - 48 cycles
    * - Partner write, last PIPE beat to AXI AW, in the same state
-     - 18 cycles
-     - 18 cycles
+     - 14 to 18 cycles
+     - 14 to 18 cycles
      - 40 cycles
    * - Last host response after containment (worst over the error and review containment tests)
      - 485 cycles
      -
      - 2,000 cycles
    * - Healthy port rate from the containment and from the release, relative to before (lowest
-       over the listed seeds and seeds 9101 to 9110)
+       over the listed seeds of the error tests, and of the review containment tests)
      -
-     - 98.6% and 99.1%
+     - 98.9% and 99.3%, 96.7%
      - 95%
    * - Last host response after containment with 32 reads and 512 beats outstanding
-     - 880 to 959 cycles
+     - 917 to 994 cycles
      -
      - 2,000 cycles
    * - Go-back-N fall-backs in the host read stream, one flit in 100 lost (hold buffer full)
@@ -829,18 +831,18 @@ alone runs as ``make test ONLY=NAME``.
      -
      - 1 to 4
    * - Release held after containment with a 3,000 to 4,000-cycle memory
-     - 3,819 cycles
+     - 3,834 to 3,942 cycles
      -
      - until quiesced
 
 The transmit share is bounded near 50% because both ports share the host slave's one W channel,
 the limit recorded in the design review. At 100 flits with errors the 32-flit hold buffer overruns,
 also as the design review expects. With one port busy the ordering queues hand
-each header over with the final beat of the TLP before it, and the transmit share is 87.6 to 88.3%
-without errors (seeds 9100 to 9105 of ``perf_host_writes_rt8`` and ``perf_host_writes_rt100``).
-With errors it is 83.4 to 87.6% on seeds 72 and 9100 to 9105, and port 0 of seed 9100 is the one
-figure under 84%. The arbiter unit test's ``back_to_back`` case checks that twelve queued 512-byte
-writes leave in 96 cycles.
+each header over with the final beat of the TLP before it, and the arbiter's two-entry output queue
+picks the next TLP while the packer still holds the last, so the transmit share is 89.1 to 89.2%
+without errors. The arbiter unit test's ``back_to_back`` case checks that twelve queued 512-byte
+writes leave in 96 cycles, and its ``short_back_to_back`` case that 128-byte writes leave one beat
+a cycle.
 
 The slot breakdown of the two noisy 8-flit tests on seeds 35000 to 35019 shows where the share
 goes (``make regress ONLY='^(perf_host_writes_rt8_noisy|perf_writes_rt8_noisy)$' SEEDS=20
@@ -883,6 +885,17 @@ cycle, about half of them in cycles in which the port refuses W. The error-free
 ``perf_host_writes_rt8`` (seed 70) sends 44 and 50 of them. The misses of 84% in these runs were
 port 1 of ``perf_host_writes_rt8_noisy`` seed 35019 in the simulator (83.3%) and port 1 of
 ``perf_writes_rt8_noisy`` seed 35019 under Verilator (83.0%).
+
+These runs came before the transmit changes of this revision. With the two-entry output queue,
+RECOVERY_RUN at 8 and the repeat NAK at 32 cycles, the same tests on seeds 37000 to 37019 give
+84.0 to 88.7% host to link and 87.0 to 88.8% link to host in the simulator, and 86.2 to 88.6% and
+86.9 to 88.9% under Verilator, with no recovery in any window. Per window of 5,000 slots the host
+to link side now spends 45.2 slots on selective resends, 30.1 on go-back resends and 3.3 on NOPs,
+and the link to host side 47.1 and 10.9. Over the 80 windows 35 NAKs and 44 resends were lost, and
+37 go-backs followed. Seed 35019 of both tests passes in the simulator. That sweep ran before the
+slot monitor took repeat NAKs by the transmitter's rule, so 17 resends that followed a lost NAK
+were counted as owed by nothing. Each was a repeat taken as a first NAK, and the monitor now
+counts such a resend as selective (checked on seeds 37000 and 37001).
 
 With random traffic on both ports, two error-free windows of 12,000 cycles of port 1 differed by up
 to 8.7%, about as much as the 5% the rate check allows, so every containment test gives port 1 the
