@@ -31,17 +31,11 @@ def main():
     # lines after it, so every run goes on to its end
     args.plusargs = ["+verilator+error+limit+1000"]
 
-    # The same seeds as the simulator's regression: every listed seed is skipped
+    # The same seeds as the simulator's regression
     listed = []
     for path in args.lists:
         listed += tests_module.parse_list(path)
-    used = {t["seed"] for t in listed}
-    seeds = []
-    seed = args.seed_base
-    while len(seeds) < args.seeds:
-        if seed not in used:
-            seeds.append(seed)
-        seed += 1
+    seeds = tests_module.new_seeds(listed, args.seed_base, args.seeds)
     names = sorted({t["name"] for t in listed if t["build"] == "default" and
                     re.search(args.only, t["name"])})
     if not names:

@@ -33,14 +33,7 @@ def main():
     for path in args.lists:
         listed += run_tests.parse_list(path)
 
-    # New seeds skip every listed one, so a run never repeats a listed case
-    used = {t["seed"] for t in listed}
-    seeds = []
-    seed = args.seed_base
-    while len(seeds) < args.seeds:
-        if seed not in used:
-            seeds.append(seed)
-        seed += 1
+    seeds = run_tests.new_seeds(listed, args.seed_base, args.seeds)
 
     pairs = []
     for test in listed:

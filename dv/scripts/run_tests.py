@@ -42,6 +42,18 @@ def compile_key(test):
     return (test["build"],)
 
 
+def new_seeds(listed, base, count):
+    """Count seeds from base that no listed run uses, so a new run never repeats a listed case."""
+    used = {t["seed"] for t in listed}
+    seeds = []
+    seed = base
+    while len(seeds) < count:
+        if seed not in used:
+            seeds.append(seed)
+        seed += 1
+    return seeds
+
+
 def command_for(test, args):
     sim = shlex.split(args.sim)
     if test["build"] in UNIT_BUILDS:
