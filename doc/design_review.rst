@@ -88,25 +88,29 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Target not reachable with the fixed interfaces
      - None possible in these units. W is shared evenly between busy ports and the limit is in the
        known-issues list.
-     - Tests ``perf_writes_rt8_tx`` and ``perf_writes_rt100_tx`` measure 49.5 to 49.7% on each port (listed as known issues). Tests ``perf_host_writes_rt8`` and ``perf_host_writes_rt100`` measure 85.5 to 86.0% with one port busy (pass). Tests ``perf_stalled_reads_rt8`` and
-       ``perf_stalled_reads_rt100`` measure 88.9% and 88.2% with one port's host writes busy while reads
-       hold all 256 tags of both ports (pass)
+     - Tests ``perf_writes_rt8_tx`` and ``perf_writes_rt100_tx`` measure 49.6 to 49.7% on each
+       port (listed as known issues). Tests ``perf_host_writes_rt8`` and ``perf_host_writes_rt100``
+       measure 89.1 to 89.2% with one port busy (pass). Tests ``perf_stalled_reads_rt8`` and
+       ``perf_stalled_reads_rt100`` measure 89.2% and 88.5% with one port's host writes busy while
+       reads hold all 256 tags of both ports (pass)
    * - 11
      - A 16 KB receive posted buffer over a 110-flit credit loop gives about 58% of the raw rate.
      - Target missed at the budget round trip
      - Receive posted payload of 32 KB, 29 KB of it advertised.
      - Test ``perf_writes_rt100``, 89.4% receive payload share (passes). Test
-       ``perf_stalled_reads_rt100`` measures 88.0 to 88.2% receive share while reads hold all 256 tags (passes)
+       ``perf_stalled_reads_rt100`` measures 88.0% receive share while reads hold all 256 tags
+       (passes)
    * - 12
      - At a 100-flit round trip every error overruns the 32-flit hold buffer and the sender stalls at
        128 unacked, which bounds throughput near 50%.
      - Target not reachable at that round trip with the customer's buffer sizes
      - None without changing the customer's sizes. The 84% target is measured at the nominal round
        trip and the figure at 100 flits is reported.
-     - Tests ``perf_writes_rt8_noisy`` (84.9 to 88.0% receive, passes) and ``perf_writes_rt100_noisy`` (37.0 to 39.7% receive), ``perf_writes_rt100_noisy_tx`` and ``perf_host_writes_rt100_noisy`` (listed as known issues). Test
-       ``perf_stalled_reads_rt8_noisy`` measures 84.5 to 87.5% receive and 86.5 to 88.0% transmit
-       at the nominal round trip while reads hold all 256 tags, and 83.0% on one port of seed
-       34003 after three go-back-N replays (listed as a known issue)
+     - Tests ``perf_writes_rt8_noisy`` (88.4 to 88.7% receive, passes) and
+       ``perf_writes_rt100_noisy`` (36.7 to 43.3% receive), ``perf_writes_rt100_noisy_tx`` and
+       ``perf_host_writes_rt100_noisy`` (listed as known issues). Test
+       ``perf_stalled_reads_rt8_noisy`` measures 85.4 to 87.3% receive and 87.1 to 88.3% transmit
+       at the nominal round trip while reads hold all 256 tags (passes)
    * - 13
      - With 1,024 read beats for one port and R shared beat by beat, the containment flush takes
        2,048 cycles.
