@@ -619,12 +619,11 @@ way and runs the chosen tests on the seeds that ``make regress`` would pick, out
 
 The last full run of ``make coverage`` was the coverage step of ``make ci`` on a clean clone, with
 eight jobs on an otherwise idle machine. It built both top levels and the ten unit testbenches,
-ran the 205 listed runs that were not known issues, and took 422 s of wall clock. The run before
-it failed on one run, ``perf_host_writes_rt8_noisy`` seed 72, whose port 0 share came to 81.9%
-under Verilator's own stimulus (87.2% in the simulator), and which is now listed as a known issue.
-``err_cpl_timeout`` seed 47 and ``reset_presetn`` seed 3002, which failed there before, now pass.
-The use case 1 cover point misses its two MSI bins with RO and IDO, which no CI test sends and
-which are waived in ``dv/coverage/exclusions.txt``. Its figures over the 205 passing runs:
+ran the 220 listed runs that were not known issues, and took 424 s of wall clock.
+``perf_host_writes_rt8_noisy`` seed 72, which gave port 0 81.9% under Verilator's own stimulus on
+an earlier revision, now gives 87.9 and 87.0% there and is no longer a known issue. The use case 1
+cover point misses its two MSI bins with RO and IDO, which no CI test sends and which are waived in
+``dv/coverage/exclusions.txt``. Its figures over the 220 passing runs:
 
 .. list-table:: Coverage, ``make coverage``
    :header-rows: 1
@@ -634,19 +633,19 @@ which are waived in ``dv/coverage/exclusions.txt``. Its figures over the 205 pas
      - Result
      - Target
    * - RTL lines
-     - 3,356 of 3,397 (98.8%)
+     - 3,339 of 3,380 (98.8%)
      - 90%
    * - RTL branches
-     - 1,870 of 1,894 (98.7%)
+     - 1,865 of 1,888 (98.8%)
      - 90%
    * - Test plan cover points
-     - 31 hit by their bins, 8 without a bin whose tests passed, 1 with two bins waived
+     - 31 hit by their bins, 10 without a bin whose tests passed, 1 with two bins waived
      - all
    * - Covergroup bins
      - 168 of 177 hit
      - reported only
    * - Wall clock, eight jobs
-     - 446 s
+     - 424 s
      - 15 minutes on 8 cores
 
 The replay stall bin of ``error_cg`` is missed because no test reads ERROR_COUNT15 after an ack
@@ -720,7 +719,7 @@ Results
 -------
 
 The last run of ``make ci`` on a clean clone, as CI runs it, passed every listed test, unit and
-top level, in both builds and from a random start state (206 passed, the eight listed performance
+top level, in both builds and from a random start state (223 passed, the eight listed performance
 misses failing as listed). The figures below come from the performance, error and review
 containment tests on their listed seeds and, for the tests that pass, two to four more. Each test
 alone runs as ``make test ONLY=NAME``.
