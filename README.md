@@ -57,7 +57,7 @@ at once (`make test`).
 | Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host, both ports | 88.4 to 88.7% on the listed seeds, 87.0 to 88.8% in the simulator and 86.9 to 88.9% under Verilator on seeds 37000 to 37019 | 84% | `make test ONLY='^perf_writes_rt8_noisy$'`, `make regress ONLY='^perf_writes_rt8_noisy$' SEEDS=20 SEED_BASE=37000`, `make verilator-seeds` with the same arguments |
 | The same, host to link, one port at a time | 85.7 to 88.5% on the listed seeds (72, 9100, 9310, 32002 and 32006 among them), 84.0 to 88.7% in the simulator and 86.2 to 88.6% under Verilator on seeds 37000 to 37019 | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'`, `make regress ONLY='^perf_host_writes_rt8_noisy$' SEEDS=20 SEED_BASE=37000`, `make verilator-seeds` with the same arguments |
 | The same, host to link, both ports | 49.5 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
-| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 30.4 to 44.0% in its four tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
+| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 30.4 to 44.0% in its three tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
 | Posted write payload share with all 256 tags in use and reads waiting for a tag, partner latency up to 4 us, host to link one port at a time and link to host both ports, 8-flit and 100-flit round trip | 88.0 to 89.2% | 85% | `make test ONLY='^perf_stalled_reads_rt(8\|100)$'` |
 | The same with 1 flit in 100 uncorrectable, 8-flit round trip | 87.1 to 88.3% host to link, 85.4 to 87.3% link to host | 84% | `make test ONLY='^perf_stalled_reads_rt8_noisy$'` |
 | Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'` |
@@ -83,6 +83,7 @@ at once (`make test`).
 | Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, with 825 data output bits still unknown | every one known | `make gate-reset` |
 | Synthesized netlist, top-level test `traffic_host`, seed 21 | passes | passes | `make gate-traffic` |
 | Layout sign-off of each of the twelve units at full size, WC and BC corners, on earlier RTL (see known issues) | every net routed, no router violation, no negative setup or hold slack, routed netlist equivalent to its RTL; worst setup +203.9 ps and hold +5.0 ps (replay engine) | all pass | `make pnr-NAME` per unit |
+
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
 misses its target fails the test. The synthesis and gate-level figures are for the RTL of this
 revision. `syn/README.rst` gives the sizes by unit and the layout figures of every unit.
@@ -175,7 +176,7 @@ test of both builds passed on seeds 8500 and 8501 but for the listed performance
 ### This revision
 
 Each change of this revision was run on new seeds of the tests it touches before it was merged, and
-the merged revision ran the runs of the last three rows.
+the merged revision ran the runs of the last four rows.
 
 | Change | New seeds run | Result |
 | --- | --- | --- |
@@ -183,12 +184,13 @@ the merged revision ran the runs of the last three rows.
 | Host bridge: a read queue per port that holds every read slot | seven host-read, containment and reset tests on 42000 | 12 of 12 passed |
 | Transmit arbiter with a two-entry output queue, RECOVERY_RUN of 8 | both noisy 8-flit share tests on 33000 to 33009 | 40 of 40 port windows reach 84% (86.5 to 88.8%), where 2 missed before |
 | Slot breakdown of the share tests (testbench) | both noisy 8-flit share tests on 35000 to 35019, simulator and Verilator, before the transmit changes | 39 of 40 runs passed in each; the two misses, both on seed 35019 (83.3% and, under Verilator, 83.0%), pass in the simulator on this revision and were not run again under Verilator |
-| Use case 3 tests | the five `perf_stalled_reads` tests on 34000 to 34004 | 24 of 25 passed; the failure, seed 34003, is listed and passes since the transmit changes |
+| Use case 3 tests | the five `perf_stalled_reads` tests on 34000 to 34004 | 24 of 25 passed; the failure, seed 34003, was listed and passes since the transmit changes |
 | B and R turn tests | `meet_b_turns` and `meet_rb_turns` on 36000 to 36009 | 30 of 30 passed |
 | Repeat NAK in the link partner model (testbench) | `model_loopback` on 41000 to 41005, `uc1_noisy_traffic`, `host_posted_write_noisy` and `replay_resend_back_to_back` on 41400 and 41401 | 20 of 20 passed |
 | Checks added for surviving mutants (testbench) | the three `mutant_` tests and the arbiter unit on 9101 to 9103, the master bridge and receive path units on 9101 and 9102 | all passed |
 | Repeat NAK in the RTL, at its reset value of 32 cycles | both noisy 8-flit share tests on 37000 to 37019, simulator and Verilator | 80 of 80 runs passed, 84.0 to 88.8% in the simulator and 86.2 to 88.9% under Verilator |
 | The whole revision | `uc1_long` on 38000 and 38001, both builds | 4 of 4 passed |
+| The whole revision | host, error, containment, reset, meet, traffic and DMA tests and the arbiter and receive path units on 43000, all builds | 82 of 82 passed |
 | The whole revision | every listed test (`make test`) and every CI step on a clean clone | see the results table |
 
 ## Known issues
