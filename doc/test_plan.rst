@@ -619,11 +619,11 @@ way and runs the chosen tests on the seeds that ``make regress`` would pick, out
 
 The last full run of ``make coverage`` was the coverage step of ``make ci`` on a clean clone, with
 eight jobs on an otherwise idle machine. It built both top levels and the ten unit testbenches,
-ran the 220 listed runs that were not known issues, and took 424 s of wall clock.
+ran the 223 listed runs that were not known issues, and took 473 s of wall clock.
 ``perf_host_writes_rt8_noisy`` seed 72, which gave port 0 81.9% under Verilator's own stimulus on
 an earlier revision, now gives 87.9 and 87.0% there and is no longer a known issue. The use case 1
 cover point misses its two MSI bins with RO and IDO, which no CI test sends and which are waived in
-``dv/coverage/exclusions.txt``. Its figures over the 220 passing runs:
+``dv/coverage/exclusions.txt``. Its figures over the 223 passing runs:
 
 .. list-table:: Coverage, ``make coverage``
    :header-rows: 1
@@ -645,7 +645,7 @@ cover point misses its two MSI bins with RO and IDO, which no CI test sends and 
      - 168 of 177 hit
      - reported only
    * - Wall clock, eight jobs
-     - 424 s
+     - 473 s
      - 15 minutes on 8 cores
 
 The replay stall bin of ``error_cg`` is missed because no test reads ERROR_COUNT15 after an ack

@@ -68,9 +68,9 @@ at once (`make test`).
 | The same with 32 reads and 512 beats outstanding on the port | 917 to 994 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'` |
 | Other port's throughput over 12,000 cycles from the containment, and from the release, relative to the 12,000 cycles before the error, contained port under a paced load | 98.9 to 100.8% and 99.3 to 100.6% in the error tests on their listed seeds, 96.7 to 100.1% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'` |
 | Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | passes on seeds 38000 and 38001 in both builds, with 101,234 to 112,587 payload flits per port and direction, 89 to 113 s a run | 100,000 flits | `make regress ONLY='^uc1_long$' SEEDS=2 SEED_BASE=38000` |
-| RTL line and branch coverage under Verilator, all passing runs of both builds | 98.8% (3,339 of 3,380) and 98.8% (1,865 of 1,888) over 220 runs | 90% | `make coverage` |
+| RTL line and branch coverage under Verilator, all passing runs of both builds | 98.8% (3,339 of 3,380) and 98.8% (1,865 of 1,888) over 223 runs | 90% | `make coverage` |
 | Test plan cover points | 31 hit by their bins, 10 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
-| `make ci` on a clean clone with an empty HOME, 8 cores, nothing else running | 22.3 minutes and 101.6 CPU-minutes (user and system), of which coverage 7.1 minutes | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
+| `make ci` on a clean clone with an empty HOME, 8 cores, nothing else running | 23.0 minutes and 107.5 CPU-minutes (user and system), of which coverage 7.9 minutes | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
 | Mutants (deliberate test bugs) killed, of 80 | 74 killed, five proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
 | Ack timer resend bound | no counterexample in 36 cycles | | `make formal` |
