@@ -207,6 +207,12 @@ module ikr_credit_place_checker
       + count_t'(non_posted_count)
       + count_t'(non_posted_release_count);
 
+  // Storage index of the item offset places after a FIFO's read pointer
+  function automatic int unsigned ring_position(int unsigned read_pointer, int unsigned offset,
+                                                int unsigned depth);
+    return (read_pointer + offset >= depth) ? read_pointer + offset - depth : read_pointer + offset;
+  endfunction
+
   // Data units of every TLP in the posted queue, read from its FIFOs: the lengths of TLPs whose
   // slots are not all read, and the units waiting for release. The stored items of a FIFO follow
   // its head from the read pointer on, one fewer than its count.
@@ -219,10 +225,7 @@ module ikr_credit_place_checker
       posted_queued_data += data_count_t'(units_of_length(posted_length_head));
     end
     for (int unsigned offset = 0; offset < PostedLengthStorage; offset++) begin
-      position = 32'(posted_length_read_pointer) + offset;
-      if (position >= PostedLengthStorage) begin
-        position -= PostedLengthStorage;
-      end
+      position = ring_position(32'(posted_length_read_pointer), offset, PostedLengthStorage);
       if (offset + 1 < 32'(posted_length_count)) begin
         posted_queued_data += data_count_t'(units_of_length(posted_length_storage[position]));
       end
@@ -231,10 +234,7 @@ module ikr_credit_place_checker
       posted_queued_data += data_count_t'(posted_release_head);
     end
     for (int unsigned offset = 0; offset < PostedReleaseStorage; offset++) begin
-      position = 32'(posted_release_read_pointer) + offset;
-      if (position >= PostedReleaseStorage) begin
-        position -= PostedReleaseStorage;
-      end
+      position = ring_position(32'(posted_release_read_pointer), offset, PostedReleaseStorage);
       if (offset + 1 < 32'(posted_release_count)) begin
         posted_queued_data += data_count_t'(posted_release_storage[position]);
       end
@@ -266,10 +266,7 @@ module ikr_credit_place_checker
       non_posted_queued_data += data_count_t'(units_of_entry(non_posted_read_data));
     end
     for (int unsigned offset = 0; offset < NonPostedDepth; offset++) begin
-      position = 32'(non_posted_ram_read_pointer) + offset;
-      if (position >= NonPostedDepth) begin
-        position -= NonPostedDepth;
-      end
+      position = ring_position(32'(non_posted_ram_read_pointer), offset, NonPostedDepth);
       if (offset < 32'(non_posted_ram_count)) begin
         non_posted_queued_data += data_count_t'(units_of_entry(non_posted_ram[position]));
       end
@@ -278,10 +275,8 @@ module ikr_credit_place_checker
       non_posted_queued_data += data_count_t'(non_posted_release_head);
     end
     for (int unsigned offset = 0; offset < NonPostedReleaseStorage; offset++) begin
-      position = 32'(non_posted_release_read_pointer) + offset;
-      if (position >= NonPostedReleaseStorage) begin
-        position -= NonPostedReleaseStorage;
-      end
+      position = ring_position(32'(non_posted_release_read_pointer), offset,
+                               NonPostedReleaseStorage);
       if (offset + 1 < 32'(non_posted_release_count)) begin
         non_posted_queued_data += data_count_t'(non_posted_release_storage[position]);
       end
