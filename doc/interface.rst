@@ -38,6 +38,69 @@ the top level takes as type parameters (``host_req_t``, ``host_resp_t``, ``dma_r
      - Asynchronous active-low reset of both ports and the host bridge, released synchronously
        inside.
    * - ``presetn``
+     - in
+     - 1
+     - Asynchronous active-low reset of the APB interface and the register file.
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 1, 1, 1, 16, 32, 4, 3
+     - APB4 requester signals.
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 completer signals.
+   * - ``host_req``
+     - in
+     - struct
+     - Host AXI4 slave: AW, W, AR and the B and R ready signals.
+   * - ``host_resp``
+     - out
+     - struct
+     - Host AXI4 slave: AW, W and AR ready, B and R.
+   * - ``dma_req[1:0]``
+     - out
+     - struct
+     - DMA AXI4 master of each port.
+   * - ``dma_resp[1:0]``
+     - in
+     - struct
+     - DMA AXI4 master responses of each port.
+   * - ``pipe_tx[1:0]``
+     - out
+     - ``ikr_pipe_tx_t``
+     - PIPE transmit side of each port: 512-bit data (eight lanes of 64 bits), data valid, start of
+       flit, electrical idle, power down, PHY reset.
+   * - ``pipe_rx[1:0]``
+     - in
+     - ``ikr_pipe_rx_t``
+     - PIPE receive side of each port: 512-bit data, data valid, start of flit, per-lane valid (lock)
+       and electrical idle, PHY status.
+   * - ``irq[1:0]``
+     - out
+     - 1
+     - Level error interrupt of each port.
+
+The lite build has the same ports under the top ``ikr_top_lite``.
+
+Resets
+------
+
+Each reset acts alone, and no interface accepts a transfer while the logic behind it is in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reset
+     - Effect
+   * - ``rst_n``
+     - Resets both ports' datapaths, the host bridge and the error units. Every ready and valid
+       output of the AXI interfaces and the PIPE data valid are low while it is asserted. Outstanding
+       AXI transactions are lost, so the host must not hold any across it. The register file keeps
+       its contents, so a port whose enable bit is set starts training from detect as soon as the
+       reset is released. The first AXI access in the cycle after release is accepted (subject to
+       the port being trained, see "Host AXI4 slave").
+   * - ``presetn``
      - Resets the register file to its reset values and the APB interface. The ports keep running
        on the control fields' reset values. A link in L0 or recovery stays trained, but each port's
        enable bit is now clear, so new host requests to it get SLVERR until software sets the bit
