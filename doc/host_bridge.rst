@@ -205,8 +205,9 @@ Reads
 
 An MMIO read becomes MRds of at most the maximum read request size ``128 << MAX_READ_REQUEST``
 bytes on boundaries of that size. The register holds at most 2 (512 bytes, see "Registers"), so
-an MRd asks for at most 128 DW. The bridge would also take any value above 4 as 4 (2,048 bytes). The first MRd starts at ``addr & ~3`` and its first DW byte enables start at
-``addr[1:0]``. The last MRd ends with the DW holding the burst's last byte and its last DW byte
+an MRd asks for at most 128 DW. The bridge has its own limit of 4 (2,048 bytes), which the
+register never reaches. The first MRd starts at ``addr & ~3`` and its first DW byte enables start
+at ``addr[1:0]``. The last MRd ends with the DW holding the burst's last byte and its last DW byte
 enables end at that byte. Each MRd asks the port's tag tracker for a tag with kind WaitMemRead, its
 length in DW, its byte count (the bytes from its first to its last enabled byte) and the lower
 seven bits of its first enabled byte's address. The MRd is queued on ``host_np`` with the granted

@@ -167,8 +167,9 @@ The admission timeout of 3,200 cycles (8 us) is longer than the wait for a read 
 port, which is bounded by the partner's read latency (up to 4 us), the 1 us round trip and the
 reads queued ahead. An admission timeout is uncorrectable by default, so the first one contains
 the stuck port and every later request to it gets SLVERR at once. The other port therefore loses
-the AR channel for at most one admission timeout per containment, which is under 5% of any
-measurement window of 160 us or more.
+the AR channel for at most one admission timeout per containment and then shares R with the flush,
+about 3,700 cycles in all. That is under 5% of any measurement window of 185 us or more (Host AXI4
+slave, section Admission timeout).
 
 Port block
 ----------
