@@ -168,9 +168,10 @@ contained, so no result of a contained port reaches the link.
 completion header, and no completion beat or header waits in the master. The error unit uses it
 for QUIESCED, and the release reset of the port comes only after it.
 
-``rst_n`` is the port reset. While it is low the master drives every AXI valid and ready low and
-its counts to zero. It must never be asserted while a transaction is outstanding on AXI, which the
-quiesce rule guarantees for the release; a soft reset of a busy port leaves the fabric with
+The master is reset by the port reset (``rst_n`` of the top level, the port's soft reset or the
+containment release). While it is low the master drives every AXI valid and ready low and its
+counts to zero. It must never be asserted while a transaction is outstanding on AXI. The quiesce
+rule guarantees this for the release, but a soft reset of a busy port leaves the fabric with
 transactions nobody answers. A request in the first cycle after reset is accepted normally.
 
 Latency
