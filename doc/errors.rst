@@ -212,7 +212,8 @@ QUIESCED reads as 0 whenever the port is not contained.
 Release
 ~~~~~~~
 
-Software normally clears ERROR_STATUS and the header log and then writes RELEASE.
+Software normally reads POSTED_DROPPED, clears ERROR_STATUS and the header log and then writes
+RELEASE. POSTED_DROPPED is kept in the ordering queues, so the port reset of the release clears it.
 
 1. A RELEASE written while the port is not contained is ignored.
 2. A RELEASE written while the port is contained but not quiesced is held, and acts when

@@ -62,7 +62,8 @@ visible.
   partner fall outside the DMA window.
 * Timeouts, masks and severities return to their reset values and take effect at once.
 * Error status, counters, the header log, containment and quiesced live in the error unit, which
-  is on ``rst_n``, so they keep their values. No release or clear pulse is generated.
+  is on ``rst_n``, so they keep their values. POSTED_DROPPED, the sequence numbers and the partner
+  credits belong to the port and keep their values too. No release or clear pulse is generated.
 
 When ``rst_n`` alone is asserted, the register file keeps every value. The ports and bridges are
 reset, error status, counters and the header log are cleared, and a port with ENABLE still set
@@ -505,8 +506,9 @@ So HEADER_LOG0 reads DW0 of the failing TLP exactly as it was on the wire. The p
 are the values received in training, and they are the counts the transmitter started from, not
 the credits available now.
 
-POSTED_DROPPED includes a dropped write from the third clock edge after the cycle in which it was
-dropped. The count is kept in two 16-bit halves, and the upper half takes the carry one cycle
+POSTED_DROPPED is kept in the port datapath, not in the error unit, so every port reset clears
+it (``rst_n``, SOFT_RESET and the containment release). It includes a dropped write from the third
+clock edge after the cycle in which it was dropped. The count is kept in two 16-bit halves, and the upper half takes the carry one cycle
 after the lower half wraps. The register keeps its old value during that cycle, so a drop that
 carries the count into bit 16 shows one edge later (the fourth), and software never reads a count
 with half of a carry in it.
