@@ -114,7 +114,9 @@ uncorrectable, so the port goes into containment.
 ===== ==================================================================================
 Rule  Malformed when
 ===== ==================================================================================
-M1    the type byte is none of the eight TLP types in the table above (a NOP included)
+M1    the type byte is none of the eight TLP types in the table above (NOP is not one
+      of them). The unpacker finds this case first and drops the rest of the region
+      (Flit format and link layer encoding, section TLP packing).
 M2    a reserved field is nonzero (DW0 23:19 and 15:10, address bits 1:0 of a memory
       request, DW2 15:12 and 1:0 of a configuration request, DW1 bit 12 and DW2 bit 7 of
       a completion)
