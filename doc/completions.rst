@@ -67,8 +67,8 @@ with the tag's state. A presetn that returns REQUESTER_ID to zero therefore does
 completions of requests already sent into unexpected ones, and they complete as usual.
 
 A successful Cpl ends a CfgWr, and the byte count and lower address of a CfgWr's completion are
-not checked. A completion that ends a request with success is the one whose
-payload reaches the end of the remaining byte count. The receive checker has already rejected a
+not checked. A completion that ends a request with success is the one whose payload reaches the
+end of the remaining byte count. The receive checker has already rejected a
 CplD whose length disagrees with its own byte count and lower address (rule M9 of the TLP
 header chapter), so a completion that passes these checks always fits the chunks of its request.
 
@@ -130,7 +130,7 @@ Release to the host bridge
 
 Finished requests leave on host_return in grant order. A read returns ceil(4 x length / 64)
 beats packed from its first DW, and a CfgWr returns one beat with a byte count of zero. A
-request that ended with an error returns the same number of beats with `error` set on every beat
+request that ended with an error returns the same number of beats with ``error`` set on every beat
 and its data zero.
 
 A successful request is released only when the posted writes that arrived before its final
