@@ -555,7 +555,8 @@ ignores the lanes. The syndromes of the three codewords accumulate as beats
 arrive. One cycle after beat 3, every byte position compares S0 alpha^d with S1
 and the matching byte is corrected. The next cycle checks the CRC over the
 corrected flit, and the flit then goes to the replay engine, the credit manager
-and the link state machine as the two-cycle burst. A correction in a flit that
+and the link state machine as a burst of two cycles, one 1024-bit half of the flit
+in each. A correction in a flit that
 passes the CRC reports a corrected FEC error, and a CRC failure reports an
 uncorrectable flit.
 
