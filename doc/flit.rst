@@ -85,10 +85,11 @@ Bytes 236 to 241 hold a 48-bit value, byte 236 bits 47:40 down to byte 241 bits
      - Last sequence number received in order
    * - 29:28
      - NAK kind
-     - 0 none, 1 selective, 2 go-back-N, 3 reserved
+     - 0 none, 1 selective, 2 go-back-N, 3 repeat (see Replay)
    * - 27:23
      - NAK offset
-     - Selective: NAKed sequence minus (ack + 1), modulo 256
+     - Selective: NAKed sequence minus (ack + 1), modulo 256. Zero for the other
+       kinds
    * - 22:21
      - Credit class
      - 0 posted, 1 non-posted, 2 completion, 3 no update
