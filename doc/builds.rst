@@ -56,8 +56,9 @@ depth, serves the layout of one port.
 Limits
 ------
 
-The limits below hold in every build. A request beyond one is refused or split as the chapter named
-in the last column says.
+The limits below hold in every build, except the replay and hold depths, which the table above
+gives per build. A request beyond one is refused or split as the chapter named in the last column
+says.
 
 .. list-table::
    :header-rows: 1
@@ -74,7 +75,7 @@ in the last column says.
    * - Read completion boundary
      - 64 bytes
      - DMA AXI4 master
-   * - Unacked flits, held flits
+   * - Unacked flits, held flits (default build)
      - 128, 32
      - Replay
    * - Sequence space
