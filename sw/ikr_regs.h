@@ -22,7 +22,12 @@
 #define IKR_BUILD_REPLAY_DEPTH_SHIFT     16
 #define IKR_BUILD_REPLAY_DEPTH_MASK      0xFFFF0000u
 #define IKR_CONFIG_BASE_LO_MASK          0xE0000000u
+#define IKR_ADMISSION_TIMEOUT_MASK       0x0000FFFFu
 #define IKR_ADMISSION_RESET              3200u
+
+/* Window halves after reset, so every window is empty */
+#define IKR_WINDOW_BASE_RESET            0xFFFFFFFFu
+#define IKR_WINDOW_LIMIT_RESET           0x00000000u
 
 /* Port blocks */
 #define IKR_PORT_COUNT                   2u
@@ -65,8 +70,9 @@
 #define IKR_PORT_CONTROL_WRITE_FENCE     (1u << 3)
 #define IKR_PORT_CONTROL_MAX_PAYLOAD_SHIFT 4
 #define IKR_PORT_CONTROL_MAX_PAYLOAD_MASK  0x00000070u
-#define IKR_PORT_CONTROL_MAX_READ_SHIFT    8
-#define IKR_PORT_CONTROL_MAX_READ_MASK     0x00000700u
+#define IKR_PORT_CONTROL_MAX_READ_REQUEST_SHIFT 8
+#define IKR_PORT_CONTROL_MAX_READ_REQUEST_MASK  0x00000700u
+#define IKR_PORT_CONTROL_SIZE_CODE_MAX     2u
 #define IKR_PORT_CONTROL_RESET           0x00000220u
 
 /* PORT_COMMAND */
@@ -92,6 +98,14 @@
 #define IKR_RECOVERY_TIMEOUT_RESET       4000u
 #define IKR_RECOVERY_RUN_RESET           8u
 #define IKR_FLOOD_LIMIT_RESET            16u
+
+/* Registers of one field from bit 0 */
+#define IKR_CPL_TIMEOUT_US_MASK          0x0000FFFFu
+#define IKR_STARVATION_TIMEOUT_US_MASK   0x0000FFFFu
+#define IKR_ACK_TIMEOUT_MASK             0x0000FFFFu
+#define IKR_RECOVERY_TIMEOUT_MASK        0x0000FFFFu
+#define IKR_RECOVERY_RUN_MASK            0x000000FFu
+#define IKR_FLOOD_LIMIT_MASK             0x0000FFFFu
 
 /* Error numbers: bit in mask and status, counter index */
 #define IKR_ERR_MALFORMED                0u
