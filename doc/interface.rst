@@ -102,9 +102,10 @@ Each reset acts alone, and no interface accepts a transfer while the logic behin
        the port being trained, see "Host AXI4 slave").
    * - ``presetn``
      - Resets the register file to its reset values and the APB interface. The ports keep running
-       on the control fields' reset values. A link in L0 or recovery stays trained, but each port's
-       enable bit is now clear, so new host requests to it get SLVERR until software sets the bit
-       again, while requests already accepted complete normally. A port in detect stops training.
+       on the control fields' reset values. A link past the quiet step of detect goes on training or
+       stays trained, but each port's enable bit is now clear, so new host requests to it get
+       SLVERR until software sets the bit again, while requests already accepted complete
+       normally. A port in the quiet step stays there.
        The "Registers" chapter lists every effect. An APB access in the first cycle after release
        completes normally.
    * - Per-port soft reset

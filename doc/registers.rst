@@ -52,9 +52,10 @@ While ``presetn`` is low, ``pready`` is low and every control field drives its r
 ``presetn`` alone is asserted, the port datapaths keep running and the following effects are
 visible.
 
-* Each port's ENABLE drops to 0. A link that is in L0 or recovery stays trained, because ENABLE is
-  only looked at in detect, but the port is no longer available to the host (new host requests to
-  it get SLVERR) until software sets ENABLE again. A port that is in detect stops training.
+* Each port's ENABLE drops to 0. ENABLE is only looked at in the quiet step of detect, so a port
+  waiting there stays in detect, while a link past that step goes on training or stays trained.
+  Either way the port is no longer available to the host (new host requests to it get SLVERR)
+  until software sets ENABLE again.
 * DISABLE_LINK drops to 0 and SOFT_RESET drops to 0. A port that was disabled goes to detect and
   waits there for ENABLE. A port held in soft reset leaves reset.
 * The MMIO, DMA and MSI windows become empty and the configuration window moves to address 0.
