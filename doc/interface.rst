@@ -104,7 +104,7 @@ Each reset acts alone, and no interface accepts a transfer while the logic behin
      - Resets the register file to its reset values and the APB interface. The ports keep running
        on the control fields' reset values. A link past the quiet step of detect goes on training or
        stays trained, but each port's enable bit is now clear, so new host requests to it get
-       SLVERR until software sets the bit again, while requests already accepted complete
+       SLVERR until software sets the bit again, while requests already admitted complete
        normally. A port in the quiet step stays there.
        The "Registers" chapter lists every effect. An APB access in the first cycle after release
        completes normally.
