@@ -156,8 +156,8 @@ loss).
 Recovery
 --------
 
-The link enters recovery from L0 on either trigger below, and ERROR_STATUS bit 14 (Recovery) is
-reported once per entry.
+The link enters recovery from L0 on either trigger below, and error 14 (Recovery) is reported once
+per entry. It is masked by default, so it shows in ERROR_COUNT14 and not in ERROR_STATUS.
 
 * RECOVERY_RUN consecutive flits fail CRC. A good flit of any type ends the run. RECOVERY_RUN of 0
   turns this trigger off.
