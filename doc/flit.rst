@@ -85,10 +85,11 @@ Bytes 236 to 241 hold a 48-bit value, byte 236 bits 47:40 down to byte 241 bits
      - Last sequence number received in order
    * - 29:28
      - NAK kind
-     - 0 none, 1 selective, 2 go-back-N, 3 reserved
+     - 0 none, 1 selective, 2 go-back-N, 3 repeat (see Replay)
    * - 27:23
      - NAK offset
-     - Selective: NAKed sequence minus (ack + 1), modulo 256
+     - Selective: NAKed sequence minus (ack + 1), modulo 256. Zero for the other
+       kinds
    * - 22:21
      - Credit class
      - 0 posted, 1 non-posted, 2 completion, 3 no update
@@ -555,7 +556,8 @@ ignores the lanes. The syndromes of the three codewords accumulate as beats
 arrive. One cycle after beat 3, every byte position compares S0 alpha^d with S1
 and the matching byte is corrected. The next cycle checks the CRC over the
 corrected flit, and the flit then goes to the replay engine, the credit manager
-and the link state machine as the two-cycle burst. A correction in a flit that
+and the link state machine as a burst of two cycles, one 1024-bit half of the flit
+in each. A correction in a flit that
 passes the CRC reports a corrected FEC error, and a CRC failure reports an
 uncorrectable flit.
 

@@ -52,9 +52,10 @@ While ``presetn`` is low, ``pready`` is low and every control field drives its r
 ``presetn`` alone is asserted, the port datapaths keep running and the following effects are
 visible.
 
-* Each port's ENABLE drops to 0. A link that is in L0 or recovery stays trained, because ENABLE is
-  only looked at in detect, but the port is no longer available to the host (new host requests to
-  it get SLVERR) until software sets ENABLE again. A port that is in detect stops training.
+* Each port's ENABLE drops to 0. ENABLE is only looked at in the quiet step of detect, so a port
+  waiting there stays in detect, while a link past that step goes on training or stays trained.
+  Either way the port is no longer available to the host (new host requests to it get SLVERR)
+  until software sets ENABLE again.
 * DISABLE_LINK drops to 0 and SOFT_RESET drops to 0. A port that was disabled goes to detect and
   waits there for ENABLE. A port held in soft reset leaves reset.
 * The MMIO, DMA and MSI windows become empty and the configuration window moves to address 0.
@@ -62,7 +63,8 @@ visible.
   partner fall outside the DMA window.
 * Timeouts, masks and severities return to their reset values and take effect at once.
 * Error status, counters, the header log, containment and quiesced live in the error unit, which
-  is on ``rst_n``, so they keep their values. No release or clear pulse is generated.
+  is on ``rst_n``, so they keep their values. POSTED_DROPPED, the sequence numbers and the partner
+  credits belong to the port and keep their values too. No release or clear pulse is generated.
 
 When ``rst_n`` alone is asserted, the register file keeps every value. The ports and bridges are
 reset, error status, counters and the header log are cleared, and a port with ENABLE still set
@@ -167,8 +169,9 @@ The admission timeout of 3,200 cycles (8 us) is longer than the wait for a read 
 port, which is bounded by the partner's read latency (up to 4 us), the 1 us round trip and the
 reads queued ahead. An admission timeout is uncorrectable by default, so the first one contains
 the stuck port and every later request to it gets SLVERR at once. The other port therefore loses
-the AR channel for at most one admission timeout per containment, which is under 5% of any
-measurement window of 160 us or more.
+the AR channel for at most one admission timeout per containment and then shares R with the flush,
+about 3,700 cycles in all. That is under 5% of any measurement window of 185 us or more (Host AXI4
+slave, section Admission timeout).
 
 Port block
 ----------
@@ -504,8 +507,9 @@ So HEADER_LOG0 reads DW0 of the failing TLP exactly as it was on the wire. The p
 are the values received in training, and they are the counts the transmitter started from, not
 the credits available now.
 
-POSTED_DROPPED includes a dropped write from the third clock edge after the cycle in which it was
-dropped. The count is kept in two 16-bit halves, and the upper half takes the carry one cycle
+POSTED_DROPPED is kept in the port datapath, not in the error unit, so every port reset clears
+it (``rst_n``, SOFT_RESET and the containment release). It includes a dropped write from the third
+clock edge after the cycle in which it was dropped. The count is kept in two 16-bit halves, and the upper half takes the carry one cycle
 after the lower half wraps. The register keeps its old value during that cycle, so a drop that
 carries the count into bit 16 shows one edge later (the fourth), and software never reads a count
 with half of a carry in it.
