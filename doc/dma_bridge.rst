@@ -40,14 +40,15 @@ AXI fields
      - 0b0010, normal non-cacheable, non-bufferable
      - 0b0010
    * - PROT
-     - bit 1 = NS of the TLP, bits 0 and 2 zero
-     - same as write
+     - 0
+     - 0
    * - LOCK, QOS, REGION
      - 0
      - 0
 
 CACHE is non-bufferable so that a B response comes from the final destination, which the B
-counts rely on.
+counts rely on. The TLP's NS (no snoop) bit has no effect on the AXI request. PROT[1] would mark
+the access non-secure, which is a different attribute, so PROT stays zero.
 
 Writes
 ------

@@ -137,7 +137,7 @@ module ikr_dma_read
     incoming.ar.size = 3'($clog2(BeatBytes));
     incoming.ar.burst = AxiBurstIncr;
     incoming.ar.cache = CacheNonBufferable;
-    incoming.ar.prot = {1'b0, dma_np_hdr.ns, 1'b0};
+    incoming.ar.prot = '0;
   end
 
   // ---------------------------------------------------------------------------

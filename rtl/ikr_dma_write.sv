@@ -99,7 +99,7 @@ module ikr_dma_write
     incoming.aw.size = 3'($clog2(BeatBytes));
     incoming.aw.burst = AxiBurstIncr;
     incoming.aw.cache = CacheNonBufferable;
-    incoming.aw.prot = {1'b0, dma_p_hdr.ns, 1'b0};
+    incoming.aw.prot = '0;
     incoming.job.length = dma_p_hdr.length;
     incoming.job.shift = dma_p_hdr.address[2+:ShiftWidth];
     incoming.job.burst_beats = BurstBeatsWidth'(burst_end >> 6) + 1'b1;
