@@ -174,7 +174,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Accepted and stated in the chapter: a repeat after a go-back costs one flit slot, and the
        receiver drops the copy. The requirements' second NAK is a NAK the transmitter takes, so a
        repeat that is ignored or taken as a first NAK never counts as one.
-     - No directed test of a repeat after an ack timer go-back yet; the noisy top-level tests and
+     - Replay unit test ``repeat_after_ack_go_back`` (passes); the noisy top-level tests and
        ``uc1_noisy_traffic`` run the repeat at its reset value under the scoreboard (pass)
    * - N2
      - A repeat pending when recovery starts is sent in L0 for a NAK the table no longer holds, and a
@@ -182,7 +182,8 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Throughput
      - The repeat's pending and repeated flags belong to the current E. They clear when E moves, on
        entry to go-back-N and in recovery, and only the go-back-N NAK can be selected in go-back-N.
-     - Replay chapter and receive pipeline model; no directed test of a repeat across recovery yet
+     - Replay chapter and receive pipeline model; replay unit tests
+       ``repeat_pending_across_recovery_0`` to ``_7`` and ``repeat_flag_across_recovery`` (pass)
    * - N3
      - At a round trip of 12 flits or more with a 64-cycle repeat time, the repeat's resend arrives
        after the 32-flit hold buffer fills, so the repeat saves nothing.
@@ -197,7 +198,8 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Documentation
      - Case P3 rewritten. The repeat is sent only if E is unchanged, the repeat still pending and its
        slot not written in that cycle.
-     - Receive pipeline model with the repeat; no directed test of P3 yet
+     - Receive pipeline model with the repeat; replay unit tests ``repeat_p3_delay_0`` to ``_7``
+       check the rule at the engine's ports (pass)
    * - N5
      - The message model with the repeat ran 593 s on a loaded machine, past the five-minute limit.
      - Documentation

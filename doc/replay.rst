@@ -603,9 +603,9 @@ NAK, and expects one repeat, one resend of 40 and no go-back-N.
 a round trip of about 8 flits, and expects one resend of each, no go-back-N, and
 a repeat of 41 (with perhaps an early repeat of 40, which is dropped).
 ``repeat_lost_nak_0`` does the same as the first with the repeat off and expects
-go-back-N. There is no directed test yet of a lost resend with the repeat on, a
-lost repeat, case P3, a repeat after an ack timer go-back, or a repeat across
-recovery.
+go-back-N. The directed tests of a lost resend with the repeat on, a lost repeat,
+case P3, a repeat after an ack timer go-back (design review, case N1) and a repeat
+across recovery (case N2) are described in the test plan, section Repeat NAK tests.
 Three noisy runs set NAK_REPEAT to 32 or 4 cycles, and the testbench's own copy
 of the transmitter rules takes the repeat as section Transmitter gives it.
 

@@ -338,6 +338,68 @@ that window holds the flush, the release and the retraining.
 port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
 that it moved in the 12,000 cycles before, and port 1's reads must all return their data.
 
+Repeat NAK tests
+----------------
+
+These directed tests run in the replay unit testbench, between two replay engines, in both
+builds (``make test ONLY='^replay$'``). Side 0 sends 120 payload flits back to back (60 in the
+case P3 runs) and the channel loses flit 40 once or more. Every run sets the repeat time to 32
+cycles, the NAK timeout to 800 cycles and the ack timeout to 1,000 cycles unless the table says
+otherwise. Each checks the NAKs the receiver's packer took, the resends of 40 from requests and
+from the resend pointer, and that side 1's unpacker reads every flit once and in order. A monitor
+in the same runs fails any cycle in which a repeat is offered with a nonzero offset, for a
+sequence other than E, or in a cycle at whose end E moves. The lite build sends no repeat, and
+its runs check that none is sent and that every flit is delivered in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 34 30
+
+   * - Test
+     - Case
+     - Stimulus
+     - Expected
+   * - ``repeat_lost_resend``
+     - Replay, Receiver
+     - 40 and its first resend are lost
+     - one selective NAK and one repeat, which is ignored, so 40 is resent once from its request
+       and once by go-back-N
+   * - ``repeat_lost_repeat``
+     - Replay, Receiver
+     - 40, its selective NAK and its repeat are lost
+     - no second repeat, go-back-N, 40 resent once from the resend pointer
+   * - ``repeat_p3_delay_0`` to ``repeat_p3_delay_7``, ``repeat_p3_reached``
+     - P3, review N4
+     - the resend of 40 is delayed by 0 to 7 slots at a 2-slot channel delay, so that in some run it
+       arrives while the repeat of 40 is pending
+     - no repeat offered in the cycle E moves, 40 resent once, no go-back-N, and at least one run
+       in which E arrives with its repeat pending
+   * - ``repeat_after_ack_go_back``
+     - review N1
+     - 40 and its first resend are lost at a 4-slot channel delay, and the ack timer expires once,
+       aimed half way between the checks of the NAK and of the repeat
+     - the repeat is taken as a first NAK, so 40 is resent twice from requests and once from the
+       resend pointer, no go-back-N
+   * - ``repeat_pending_across_recovery_0`` to ``_7``, ``repeat_pending_across_recovery_reached``
+     - review N2
+     - 40 and its selective NAK are lost, and both links go down for 100 cycles 32 to 39 cycles
+       after that NAK left
+     - no repeat after recovery without a selective NAK sent after recovery, 40 resent once from
+       the resend pointer, and at least one run in which the link goes down with the repeat
+       pending
+   * - ``repeat_flag_across_recovery``
+     - review N2
+     - 40, its NAK and its repeat are lost and the links go down. After recovery the go-back copy
+       of 40 and its new NAK are lost as well
+     - a second repeat of 40 after recovery, 40 resent once from the repeat's request, no
+       go-back-N
+
+The testbench's packer takes the link control at the start of its boundary cycle, before it drives
+the flit that arrives in that cycle. In the P3 runs it may therefore still put the dropped repeat on
+the wire, where side 0 ignores it because the NAKed flag of 40 is set. Case P3 is checked at the
+engine's ports for that reason. Around recovery the testbench loses every flit in flight and sends
+no new flit until the go-back from A has started, as a port in training does.
+
 Response rule tests
 -------------------
 
@@ -709,8 +771,7 @@ What is not covered
 The top-level tests do not yet cover narrow multi-beat host bursts, the admission timeout racing
 a freed slot, containment in the cycle a tag would be granted, an error during the release reset,
 the turns of R and B between a port and the bridge's own answers (the testbench cannot see when
-such an answer becomes free to leave), or the repeat NAK's cases that have no directed test yet
-(Replay chapter, section Directed tests). Posted writes passing non-posted requests that wait for
+such an answer becomes free to leave). Posted writes passing non-posted requests that wait for
 credit are covered by ``perf_stalled_reads_latency_np_blocked``. A completion in the cycle after
 its timeout is covered by the tag tracker's unit testbench only, and link down in the middle of a
 multi-completion read by ``replay_link_down_multi_cpl``.

@@ -1438,6 +1438,8 @@ module ikr_replay_tb
     finish_test();
   endtask
 
+  `include "ikr_replay_repeat_tests.svh"
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1467,6 +1469,12 @@ module ikr_replay_tb
     test_repeat_lost_nak(32);
     test_repeat_lost_nak(32, 1'b1);
     test_repeat_lost_nak(0);
+    test_repeat_lost_resend();
+    test_repeat_lost_repeat();
+    test_repeat_p3();
+    test_repeat_after_ack_go_back();
+    test_repeat_pending_across_recovery();
+    test_repeat_flag_across_recovery();
     test_transmit_t2();
     test_transmit_t1();
     $display("%0d passed, %0d failed", passed, failed);
