@@ -46,6 +46,7 @@ module ikr_replay_transmit_formal
   logic [SequenceWidth-1:0] acked_sequence;
   logic nak_accepted;
   logic ack_timer_expired;
+  logic [15:0] round_trip;
 
   // Start in reset
   logic first_cycle = 1'b1;
@@ -120,7 +121,8 @@ module ikr_replay_transmit_formal
       .flit_good            (flit_good),
       .acked_sequence       (acked_sequence),
       .nak_accepted         (nak_accepted),
-      .ack_timer_expired    (ack_timer_expired)
+      .ack_timer_expired    (ack_timer_expired),
+      .round_trip           (round_trip)
   );
 
 endmodule

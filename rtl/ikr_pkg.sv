@@ -491,6 +491,7 @@ package ikr_pkg;
     logic [SeqWidth-1:0]         replay_acked;        // A
     logic [SeqWidth-1:0]         replay_next;         // S
     logic [SeqWidth-1:0]         receive_expected;    // E
+    logic [15:0]                 round_trip;          // cycles, largest since entering L0
   } ikr_port_status_t;
 
   // Global decode for the host slave

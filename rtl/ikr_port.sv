@@ -564,6 +564,7 @@ module ikr_port
       .hold_release         (hold_release),
       .acked_sequence       (status.replay_acked),
       .expected_sequence    (status.receive_expected),
+      .round_trip           (status.round_trip),
       .report               (reports[ReportReplay])
   );
 

@@ -46,6 +46,7 @@ module ikr_replay_engine
     input logic hold_release,
     output logic [SeqWidth-1:0] acked_sequence,
     output logic [SeqWidth-1:0] expected_sequence,
+    output logic [15:0] round_trip,
     output ikr_error_report_t report
 );
 
@@ -81,7 +82,8 @@ module ikr_replay_engine
       .flit_good            (flit_good),
       .acked_sequence       (acked_sequence),
       .nak_accepted         (nak_accepted),
-      .ack_timer_expired    (ack_timer_expired)
+      .ack_timer_expired    (ack_timer_expired),
+      .round_trip           (round_trip)
   );
 
   ikr_replay_receive #(
@@ -91,6 +93,7 @@ module ikr_replay_engine
       .rst_n             (rst_n),
       .nak_timeout       (control.nak_timeout),
       .nak_repeat        (control.nak_repeat),
+      .round_trip        (round_trip),
       .link_up           (link_up),
       .recovery_exit     (recovery_exit),
       .flit_valid        (flit_valid),

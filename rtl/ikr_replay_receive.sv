@@ -4,7 +4,8 @@
 // that a held flit or a NOP reveals are NAKed selectively once, and E's NAK is repeated once if
 // E has not come after the repeat time. A NAK that times out, or a flit beyond the window, drops
 // the held flits and falls back to go-back-N for E. The check runs on the first beat of the
-// burst, which is written at once, and the second beat follows.
+// burst, which is written at once, and the second beat follows. A NAK_TIMEOUT of zero lets the
+// NAK timeout follow the round trip that the transmit half measures.
 module ikr_replay_receive
   import ikr_pkg::*;
 #(
@@ -15,6 +16,7 @@ module ikr_replay_receive
     input logic rst_n,
     input logic [15:0] nak_timeout,
     input logic [7:0] nak_repeat,
+    input logic [15:0] round_trip,
     input logic link_up,
     input logic recovery_exit,
 
@@ -195,6 +197,32 @@ module ikr_replay_receive
     end
   end
 
+  // Automatic NAK timeout: the round trip, the resends of one burst queued ahead of ours and a
+  // margin. The sum is registered for timing, which delays a larger timeout by one cycle.
+  localparam logic [16:0] ResendWait = 17'(HoldDepth * FlitBeats);
+  localparam logic [16:0] TimeoutMargin = 17'd64;
+  localparam logic [15:0] FirstNakTimeout = 16'd800;
+
+  logic [16:0] automatic_sum;
+  logic [15:0] automatic_timeout;
+  logic [15:0] timeout_limit;
+
+  assign automatic_sum = {1'b0, round_trip} + ResendWait + TimeoutMargin;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      automatic_timeout <= FirstNakTimeout;
+    end else if (round_trip == '0) begin
+      automatic_timeout <= FirstNakTimeout;
+    end else if (automatic_sum[16]) begin
+      automatic_timeout <= '1;
+    end else begin
+      automatic_timeout <= automatic_sum[15:0];
+    end
+  end
+
+  assign timeout_limit = (nak_timeout != '0) ? nak_timeout : automatic_timeout;
+
   // NAK timer
   logic nak_outstanding;
   logic [15:0] nak_timer;
@@ -203,8 +231,7 @@ module ikr_replay_receive
   logic timer_renak;
 
   assign nak_outstanding = (|nak_waiting) || go_back_nak_waiting;
-  assign nak_timer_due = link_up && nak_outstanding && (nak_timeout != '0) &&
-      (nak_timer >= nak_timeout);
+  assign nak_timer_due = link_up && nak_outstanding && (nak_timer >= timeout_limit);
   assign timer_renak = nak_timer_due && go_back && !recovery_request;
   assign timer_go_back = nak_timer_due && !go_back && !arrival && !recovery_request;
 
@@ -475,6 +502,10 @@ module ikr_replay_receive
   repeat_only_for_missing_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       repeat_pending || repeat_done |-> !go_back && expected_waiting && !filled[expected[SlotWidth-1:0]]);
+  automatic_timeout_covers_round_trip :
+  assert property (@(posedge clk) disable iff (!rst_n) automatic_timeout >= $past(round_trip));
+  timeout_never_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_limit != '0);
   repeat_never_in_go_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       control_nak_kind == NakRepeat |-> !go_back && (control_nak_offset == '0));

@@ -3,6 +3,8 @@
 // Acks and NAKs from good received flits pass a live-window check one stage apart, so the NAK
 // check sees the updated A. Resends come from the oldest selectively NAKed slot first, then from
 // the go-back-N pointer, and are read a row ahead so the packer gets four beats back to back.
+// The round trip is measured on one new flit at a time, from its first beat to the ack that
+// covers it, and the largest sample since the link entered L0 goes to the receiver's NAK timer.
 module ikr_replay_transmit
   import ikr_pkg::*;
 #(
@@ -40,7 +42,8 @@ module ikr_replay_transmit
 
     output logic [SequenceWidth-1:0] acked_sequence,
     output logic nak_accepted,
-    output logic ack_timer_expired
+    output logic ack_timer_expired,
+    output logic [15:0] round_trip
 );
 
   localparam int unsigned ReplayDepth = Cfg.replay_depth;
@@ -211,6 +214,58 @@ module ikr_replay_transmit
       end
     end
   end
+
+  // Round-trip measurement
+  // A NAK or a go-back while a sample runs drops it, because the ack of the sampled flit may then
+  // wait for a resend, and only a clean round trip may set the NAK timeout.
+  logic link_up_previous;
+  logic link_entry;
+  logic sample_running;
+  seq_t sample_sequence;
+  logic [15:0] sample_cycles;
+  logic sample_abandon;
+  logic sample_start;
+  logic sample_done;
+  logic [15:0] round_trip_max;
+
+  assign link_entry = link_up && !link_up_previous;
+  assign sample_abandon = !link_up || nak_accepted || ack_timer_expired;
+  assign sample_start = !sample_running && new_flit_sent && !sample_abandon;
+  assign sample_done = sample_running && !sample_abandon && ack_take &&
+      ((sample_sequence - oldest) < ack_step);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_previous <= 1'b0;
+      sample_running <= 1'b0;
+      sample_sequence <= '0;
+      sample_cycles <= '0;
+    end else begin
+      link_up_previous <= link_up;
+      if (sample_start) begin
+        sample_running  <= 1'b1;
+        sample_sequence <= next;
+        sample_cycles   <= 16'd1;
+      end else if (sample_abandon || sample_done) begin
+        sample_running <= 1'b0;
+      end else if (sample_running && (sample_cycles != '1)) begin
+        sample_cycles <= sample_cycles + 1'b1;
+      end
+    end
+  end
+
+  // Largest sample since the last entry to L0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_trip_max <= '0;
+    end else if (link_entry) begin
+      round_trip_max <= '0;
+    end else if (sample_done && (sample_cycles > round_trip_max)) begin
+      round_trip_max <= sample_cycles;
+    end
+  end
+
+  assign round_trip = round_trip_max;
 
   // Replay buffer writes, two beats to a row
   logic [BeatWidth-1:0] write_stage;
@@ -449,6 +504,20 @@ module ikr_replay_transmit
   pick_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       resend_from_request |-> !clear_valid && requested[pick[SlotWidth-1:0]]);
+  round_trip_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {sample_running, sample_cycles, round_trip_max}
+  ));
+  round_trip_rises_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_up && $past(link_up && !link_entry) |-> round_trip_max >= $past(round_trip_max));
+  round_trip_cleared_on_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) link_entry |=> round_trip_max == '0);
+  sample_only_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up |=> !sample_running);
+  sample_of_unacked_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sample_running |-> (sample_sequence - oldest) < unacked);
 `endif
 
 endmodule
