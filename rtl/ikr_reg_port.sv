@@ -46,6 +46,7 @@ module ikr_reg_port
   localparam int unsigned RegPartnerPosted = 'h18;
   localparam int unsigned RegPartnerNonPosted = 'h19;
   localparam int unsigned RegPartnerCompletion = 'h1A;
+  localparam int unsigned RegRoundTrip = 'h1B;
   localparam int unsigned RegHeaderLog = 'h1C;
   localparam int unsigned HeaderLogWords = HeaderWidth / ApbDataWidth;
   localparam int unsigned RegErrorCount = 'h20;
@@ -73,7 +74,7 @@ module ikr_reg_port
       cpl_timeout_us: 16'd50000,
       starvation_timeout_us: 16'd10,
       ack_timeout: 16'd1000,
-      nak_timeout: 16'd800,
+      nak_timeout: 16'd0,
       nak_repeat: 8'd32,
       recovery_timeout: 16'd4000,
       recovery_run: 8'd8,
@@ -170,6 +171,7 @@ module ikr_reg_port
       RegPartnerPosted: value = credit_word(stat.partner_posted);
       RegPartnerNonPosted: value = credit_word(stat.partner_non_posted);
       RegPartnerCompletion: value = credit_word(stat.partner_completion);
+      RegRoundTrip: value[15:0] = stat.round_trip;
       default: begin
         // Header log words in wire order, then the error counters
         if (int'(word) >= RegErrorCount && int'(word) < RegErrorCount + ErrorCount) begin
@@ -188,7 +190,7 @@ module ikr_reg_port
   endfunction
 
   function automatic logic register_mapped(input logic [OffsetWidth-1:0] word);
-    return (int'(word) <= RegPartnerCompletion)
+    return (int'(word) <= RegRoundTrip)
         || (int'(word) >= RegHeaderLog && int'(word) < RegErrorCount + ErrorCount);
   endfunction
 
