@@ -117,7 +117,7 @@ module ikr_registers_tb;
       '{16'h00C, 50000},
       '{16'h010, 10},
       '{16'h014, 1000},
-      '{16'h018, (32 << 16) | 800},
+      '{16'h018, 32 << 16},
       '{16'h01C, 4000},
       '{16'h020, 8},
       '{16'h024, 16},
@@ -167,7 +167,8 @@ module ikr_registers_tb;
     // holes and out of map
     check_read(16'h008, 0, 1);
     check_read(16'h03C, 0, 1);
-    check_read(16'h16C, 0, 1);
+    check_read(16'h16C, 0);
+    check_read(16'h26C, 0);
     check_read(16'h1C0, 0, 1);
     check_read(16'h1FC, 0, 1);
     check_read(16'h300, 0, 1);
@@ -235,6 +236,17 @@ module ikr_registers_tb;
     write(16'h10C, 32'd1234);
     check_read(16'h10C, 1234);
 
+    // NAK_TIMEOUT zero is automatic, not off, and stays writable
+    write(16'h218, 32'h0020_0190);
+    check_read(16'h218, 32'h0020_0190);
+    write(16'h218, 32'h0000_0000, 4'b0011);
+    check_read(16'h218, 32'h0020_0000);
+    if (port_control[1].nak_timeout !== 16'd0 || port_control[1].nak_repeat !== 8'd32) begin
+      $error("NAK timeout %0d repeat %0d", port_control[1].nak_timeout,
+             port_control[1].nak_repeat);
+      errors++;
+    end
+
     // pulses
     write(16'h104, 32'h1);
     write(16'h204, 32'h2);
@@ -270,6 +282,7 @@ module ikr_registers_tb;
     port_status[1].replay_acked = 8'h11;
     port_status[1].replay_next = 8'h22;
     port_status[1].receive_expected = 8'h33;
+    port_status[1].round_trip = 16'hA5C3;
     check_read(16'h234, 32'h0000_00E4);
     check_read(16'h230, 32'h0000_8421);
     check_read(16'h238, 32'hDEAD_BEEF);
@@ -277,6 +290,10 @@ module ikr_registers_tb;
     check_read(16'h260, 32'h0040_07C0);
     check_read(16'h264, 32'h0020_0001);
     check_read(16'h268, 32'h0);
+    check_read(16'h26C, 32'h0000_A5C3);
+    check_read(16'h16C, 32'h0);
+    write(16'h26C, 32'hFFFF_FFFF);
+    check_read(16'h26C, 32'h0000_A5C3);
     check_read(16'h270, 32'h0011_2233);
     check_read(16'h274, 32'h4455_6677);
     check_read(16'h278, 32'h8899_AABB);

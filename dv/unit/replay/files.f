@@ -1,3 +1,4 @@
++incdir+dv/unit/replay
 rtl/ikr_pkg.sv
 rtl/common/ikr_ram_1r1w.sv
 rtl/ikr_replay_transmit.sv

@@ -1438,6 +1438,8 @@ module ikr_replay_tb
     finish_test();
   endtask
 
+  `include "ikr_replay_round_trip.svh"
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1469,6 +1471,7 @@ module ikr_replay_tb
     test_repeat_lost_nak(0);
     test_transmit_t2();
     test_transmit_t1();
+    test_round_trip();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "replay unit tests failed");
