@@ -173,7 +173,7 @@ measurement window of 160 us or more.
 Port block
 ----------
 
-Port p's block starts at 0x100 × (p + 1). Offsets 0x06C and 0x0C0 to 0x0FC are holes.
+Port p's block starts at 0x100 × (p + 1). Offsets 0x0C0 to 0x0FC are holes.
 
 Control registers
 ~~~~~~~~~~~~~~~~~
@@ -285,8 +285,9 @@ Control registers
      - 15:0
      - NAK_TIMEOUT
      - RW
-     - 800
-     - Cycles after a NAK before the same sequence is NAKed again
+     - 0
+     - Cycles after a NAK before the receiver falls back to go-back-N. 0 selects the automatic
+       timeout of Replay, section Timers, and does not turn the timer off.
    * -
      -
      - 23:16
@@ -374,7 +375,7 @@ gives every error the default severity of that table.
 
 The timeouts are sized for the 1 us (400 cycle) round trip. The ack timeout of 1,000 cycles covers
 a round trip, the partner's ack scheduling and a full go-back-N resend ahead of the acked flit. The
-NAK timeout of 800 cycles covers a round trip and the resends queued before the NAKed one. The
+automatic NAK timeout follows the measured round trip (Replay, section Timers). The
 recovery timeout of 4,000 cycles is 10 us.
 
 Status registers
@@ -469,6 +470,13 @@ Every status register is read-only.
      - as above
      - 0
      - Partner's initial completion credits
+   * - 0x06C
+     - ROUND_TRIP
+     - 15:0
+     - ROUND_TRIP
+     - 0
+     - Largest round trip measured since the link last entered L0, in cycles, saturating at
+       0xFFFF. 0 until the first sample. See Replay, section Timers.
    * - 0x070
      - HEADER_LOG0
      - 31:0

@@ -216,6 +216,60 @@ the NAK round trip, or every selective NAK turns into go-back-N. All three
 timers are correctness-neutral, since the models let them expire at any time
 their condition holds.
 
+NAK timeout
+~~~~~~~~~~~
+
+A nonzero NAK_TIMEOUT is the NAK timeout in cycles. At 0, its reset value, the
+receiver takes an automatic timeout from the round trip that the transmit half
+of the same port measures. Zero no longer turns the timer off. We made the
+timeout follow the link because a fixed value has to cover the 1 us budget, and
+on a short link it then waits far longer than a NAK and its resend can take.
+
+The transmit half times one new payload flit at a time. While no sample runs, a
+new flit (never a resend) with sequence s starts one in the cycle it is counted,
+and the sample ends when an ack that covers s is taken. The cycles in between
+are the sample. A sample is dropped when a NAK or an ack timer go-back is taken
+while it runs, or when the link leaves L0, because the ack of s may then wait
+for a resend. ROUND_TRIP holds the largest sample since the link last entered
+L0, from training or from recovery, reads 0 until the first one and saturates at
+0xFFFF. The value therefore only grows while the link stays in L0, and it never
+falls below the true round trip of flit out, receipt by the partner and ack
+back. A lost ack makes a sample a flit longer, which only lengthens the timeout.
+
+The automatic timeout is ROUND_TRIP + ResendWait + 64 cycles. ResendWait is the
+longest a resend can wait at the sender behind the other resends of one burst,
+the hold depth at four cycles a flit (128 cycles in the default build, 8 in the
+lite build). The 64 cycles cover the stages by which the NAK path is longer than
+the ack path, such as the NAK check two cycles after capture, the resend pick
+and the wait for the partner's next flit slot. Until the first sample after an
+entry to L0 the automatic timeout is 800 cycles, which covers the 1 us budget. A
+receiver whose own transmitter has sent no payload flit since then keeps that
+value. The sum saturates at 0xFFFF and is registered for timing, so a larger
+round trip takes effect one cycle after ROUND_TRIP grows.
+
+.. list-table:: Automatic NAK timeout, default build
+   :header-rows: 1
+
+   * - Link
+     - ROUND_TRIP
+     - Timeout
+   * - replay unit testbench, channel delay of 4 flit slots each way
+     - 37
+     - 229
+   * - replay unit testbench, channel delay of 8 flit slots each way
+     - 69
+     - 261
+   * - 1 us budget
+     - 400
+     - 592
+
+An early expiry costs only throughput. The receiver falls back to go-back-N and
+NAKs E, the sender resends from E, and every flit that then arrives twice is
+dropped by its sequence number, either as older than E or as a copy of a held
+flit. This is why the timeout may be short while the round trip is still being
+learned, and why a lost ack that stretches a sample does no harm. The models
+already let the NAK timer expire in any cycle in which it runs.
+
 Go-back-N fall-back
 -------------------
 
@@ -233,8 +287,9 @@ the same holes again after E arrives, and without the table it would NAK them a
 second time.
 
 A lost resend is found only when a flit arrives beyond the full hold buffer or
-the NAK timer expires (or by a repeat after a go-back, as above),
-and with the default NAK timer of 800 cycles the hold buffer fills first. The
+the NAK timer expires (or by a repeat after a go-back, as above). The automatic
+NAK timeout is at least 192 cycles, or 48 flits, longer than the round trip, so
+under back-to-back traffic the hold buffer fills first. The
 go-back then resends the 32 flits of the window and every flit sent while the
 go-back NAK was on its way, so at a round trip of 8 flits a lost resend costs
 about 45 flit slots, where a lost flit whose resend arrives costs one. Without
@@ -477,7 +532,12 @@ control flit in a one-flit channel for any number of cycles, so that acks and
 NAKs arrive late and out of step with the resends, passed every check with
 1,340,344 states in 689 s on one thread. It is kept out of ``make model`` because
 it runs past five minutes. Recovery, the ack timer's counter
-and the packer's choice between TLP regions are not modeled. The lite build is
+and the packer's choice between TLP regions are not modeled. No timer length is
+modeled either. The message and receive pipeline models let the NAK timer
+expire in any state in which it runs, and the transmit model's partner may send
+a go-back-N NAK once a hole is known, so the round-trip measurement and the
+automatic NAK timeout needed no change to the models, and they were not rerun
+for it. The lite build is
 not modeled.
 
 Counterexamples
@@ -608,6 +668,38 @@ lost repeat, case P3, a repeat after an ack timer go-back, or a repeat across
 recovery.
 Three noisy runs set NAK_REPEAT to 32 or 4 cycles, and the testbench's own copy
 of the transmitter rules takes the repeat as section Transmitter gives it.
+
+The round trip and the automatic NAK timeout are tested in the replay unit
+testbench, in both builds, with NAK_TIMEOUT at 0 on both engines. Beside the RTL
+the testbench keeps the measurement rule of section Timers, with the ack taken
+one cycle and the NAK two cycles after capture, and the engine's ROUND_TRIP must
+equal it in every cycle. In the testbench a flit leaves in cycle 4k, reaches the
+partner d flit slots later, and its ack leaves in the partner's next slot and is
+taken one cycle after it arrives, so a clean round trip is 4 (2d + 1) + 1 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``round_trip_clean_delay_4``, ``_8``
+     - clean traffic both ways, d = 4 or 8
+     - ROUND_TRIP of 37 or 69, the automatic timeout by the rule
+   * - ``round_trip_noisy_delay_4``, ``_8``
+     - 1,500 flits each way, 2% corrupt flits and bursts
+     - ROUND_TRIP follows the rule, is not below the clean value, and some samples are dropped
+   * - ``round_trip_nak_timer_delay_4``, ``_8``
+     - flit 50 and its first resend lost
+     - the go-back-N NAK of side 1 goes out between the automatic timeout and two flit slots
+       after it, counted from its first NAK of 50
+   * - ``round_trip_entry``
+     - the link leaves L0 for 20 cycles and returns
+     - ROUND_TRIP is kept outside L0, reads 0 and the timeout 800 after the entry, then the
+       clean value
+
+With the NAK left out of the drop rule, both noisy runs fail on the per-cycle
+comparison.
 
 Cases T1 and T2 are directed tests of the replay unit testbench instead, in both builds, because
 they need the ack timer to expire in a chosen cycle. Side 0 sends flits up to x = 126 and drains

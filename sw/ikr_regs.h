@@ -55,6 +55,7 @@
 #define IKR_PARTNER_POSTED               0x060u
 #define IKR_PARTNER_NON_POSTED           0x064u
 #define IKR_PARTNER_COMPLETION           0x068u
+#define IKR_ROUND_TRIP                   0x06Cu
 #define IKR_HEADER_LOG(word)             (0x070u + 4u * (word))
 #define IKR_ERROR_COUNT(error)           (0x080u + 4u * (error))
 
@@ -84,8 +85,9 @@
 #define IKR_CPL_TIMEOUT_MAX              50000u
 #define IKR_STARVATION_TIMEOUT_RESET     10u
 #define IKR_ACK_TIMEOUT_RESET            1000u
-#define IKR_NAK_TIMEOUT_RESET            800u
+#define IKR_NAK_TIMEOUT_RESET            0u
 #define IKR_NAK_TIMEOUT_MASK             0x0000FFFFu
+#define IKR_NAK_TIMEOUT_AUTOMATIC        0u
 #define IKR_NAK_REPEAT_SHIFT             16
 #define IKR_NAK_REPEAT_MASK              0x00FF0000u
 #define IKR_NAK_REPEAT_RESET             32u
@@ -142,6 +144,10 @@
 #define IKR_SEQUENCE_NEXT_MASK           0x0000FF00u
 #define IKR_SEQUENCE_EXPECTED_SHIFT      16
 #define IKR_SEQUENCE_EXPECTED_MASK       0x00FF0000u
+
+/* ROUND_TRIP */
+#define IKR_ROUND_TRIP_MASK              0x0000FFFFu
+#define IKR_ROUND_TRIP_MAX               0xFFFFu
 
 /* PARTNER_* credits */
 #define IKR_CREDIT_DATA_MASK             0x00000FFFu
