@@ -287,9 +287,9 @@ the same holes again after E arrives, and without the table it would NAK them a
 second time.
 
 A lost resend is found only when a flit arrives beyond the full hold buffer or
-the NAK timer expires (or by a repeat after a go-back, as above). The automatic
-NAK timeout is at least 192 cycles, or 48 flits, longer than the round trip, so
-under back-to-back traffic the hold buffer fills first. The
+the NAK timer expires (or by a repeat after a go-back, as above). In the default
+build the automatic NAK timeout is 192 cycles, or 48 flits, longer than the
+round trip, so under back-to-back traffic the hold buffer fills first. The
 go-back then resends the 32 flits of the window and every flit sent while the
 go-back NAK was on its way, so at a round trip of 8 flits a lost resend costs
 about 45 flit slots, where a lost flit whose resend arrives costs one. Without
