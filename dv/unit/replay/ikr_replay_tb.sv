@@ -1439,6 +1439,7 @@ module ikr_replay_tb
   endtask
 
   `include "ikr_replay_repeat_tests.svh"
+  `include "ikr_replay_round_trip.svh"
 
   initial begin
     passed = 0;
@@ -1477,6 +1478,7 @@ module ikr_replay_tb
     test_repeat_flag_across_recovery();
     test_transmit_t2();
     test_transmit_t1();
+    test_round_trip();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "replay unit tests failed");
