@@ -211,6 +211,17 @@ reached by the construction of its test only.
      - Requirements, targets
      - ``perf_latency``
      - none
+   * - ROUND_TRIP at 8 and 100 flits of round trip under posted writes both ways, 0 at reset,
+       in training and in L0 before the first payload flit, 0 again after a forced recovery and
+       then the new round trip; NAK_TIMEOUT reads 0 at reset and after traffic
+     - Registers; Replay
+     - ``round_trip_rt8``, ``round_trip_rt100``
+     - ``link_cg.wire_state.recovery``
+   * - Fixed NAK_TIMEOUT written and read back, ROUND_TRIP still measured and not writable, 0
+       written back
+     - Registers; Replay
+     - ``round_trip_fixed_nak``
+     - none
    * - Use case 3: payload share of 512-byte posted writes while a burst of reads per port takes
        all 256 tags and leaves MRds waiting, partner latency uniform up to 4 us, at 8 and 100 flits
        of round trip and at 8 flits with one flit in 100 uncorrectable
@@ -449,6 +460,20 @@ time, port 0 and then port 1, with the other port idle.
 
 The error tests print the response time after containment and port 1's rate relative to before
 the error in the same form, and a miss fails those tests too.
+
+The ``round_trip`` tests run 512-byte posted writes both ways on both ports over clean channels for
+8,000 cycles and read ROUND_TRIP under traffic and after the drain. The value must not fall within
+one stay in L0 and must lie between the channel's round trip (the two directions' latencies, four
+cycles a flit) plus one flit time, and the channel's round trip plus 22 cycles. The 22 cycles are 6
+from the slot start to the first PIPE beat (the latency of a header-only TLP in "Flit format and
+link layer encoding", section Latency, which is accepted before that slot starts), 4 until the
+channel takes the flit with its last beat, 3 for the partner's next flit, 3 more beats to the last
+one of that flit, which carries the ack, 4 from that beat to its burst (same section), 1 from
+capture to the ack check ("Replay", section Transmit pipeline) and 1 for a count that includes both
+ends. A monitor on PIPE checks the testbench's part of this, 7 to 10 cycles beyond the channel from
+a payload flit's first beat to the last beat of the partner flit that acks it. After the first
+window the partner forces a recovery with the design-to-partner latency cut to 4 flits, so at the
+100-flit round trip a value kept from before the recovery lies above the new bound.
 
 The ``perf_stalled_reads`` tests add use case 3's reads to the writes of the ``perf_writes`` and
 ``perf_host_writes`` tests. Partner writes run on both ports and host writes on one port at a
