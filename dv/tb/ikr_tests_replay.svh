@@ -107,6 +107,7 @@ class ikr_tests_replay extends ikr_tests_perf;
   localparam bit Downstream = ikr_fault_rule::Downstream;
   localparam bit [15:0] PortAckTimeout = 16'h014;
   localparam bit [15:0] PortNakTimeout = 16'h018;
+  localparam bit [31:0] NakTimeoutReset = 32'h0020_0000;  // repeat 32, automatic timeout
   localparam bit [15:0] PortSequence = 16'h03C;
   localparam int unsigned CountFec = 11;
   localparam int unsigned CountUncorrectable = 12;
@@ -1005,7 +1006,7 @@ class ikr_tests_replay extends ikr_tests_perf;
         error($sformatf("port %0d round %0d: the NAK timer did not fall back", port, round));
       env.wait_cycles(50);
     end
-    set_port(port, PortNakTimeout, 800);
+    set_port(port, PortNakTimeout, NakTimeoutReset);
   endtask
 
   // A flood of header-only completions makes the unpacker lag; more flood until flit E

@@ -8,7 +8,8 @@ class ikr_tests_review extends ikr_tests_replay;
   localparam int unsigned SeverityAdvisory = 1;
   localparam int unsigned FloodWindowCycles = 400;  // one microsecond
   localparam int unsigned FloodLimit = 16;  // FLOOD_LIMIT reset value
-  localparam int unsigned NakTimeoutCycles = 800;  // NAK_TIMEOUT reset value
+  // The automatic NAK timeout is the measured round trip plus the resend wait plus this margin
+  localparam int unsigned NakMarginCycles = 64;
   localparam int unsigned CauseWindow = 1000;  // under one sequence wrap at full rate
   localparam int unsigned PostedHeaders = 64;
   localparam int unsigned PostedUnits = 1856;
@@ -161,6 +162,10 @@ class ikr_tests_review extends ikr_tests_replay;
                       output int unsigned overflow);
     bit active;
     bit [SeqWidth-1:0] active_e;
+
+    // Shortest automatic timeout, for a resend wait of zero
+    int unsigned nak_floor = FlitBeats * (env.upstream[port].latency_flits +
+        env.downstream[port].latency_flits) + NakMarginCycles;
     events = 0;
     repeats = 0;
     timer = 0;
@@ -197,7 +202,7 @@ class ikr_tests_review extends ikr_tests_replay;
         if (earlier.control.nak_kind != NakSelective || naked_sequence(earlier.control) != e)
           continue;
         if (earlier.lost) nak_lost = 1;
-        if (earlier.pushed + NakTimeoutCycles <= at) nak_old = 1;
+        if (earlier.pushed + nak_floor <= at) nak_old = 1;
       end
 
       // Copies of E the partner sent, and how far ahead the newest arrival was
