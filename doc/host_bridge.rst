@@ -220,8 +220,8 @@ of the transfer and a tag request of kind WaitCfgRead, length 1, byte count 4, l
 While the port is contained or in reset the bridge requests no tag. The MRds of a read that were
 not issued when containment started are not issued at all, and their R beats carry SLVERR.
 
-Read limits
-~~~~~~~~~~~
+Limits
+~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -239,11 +239,30 @@ Read limits
    * - R beats (LEN + 1 summed) outstanding per port
      - ``host_beats_per_port``
      - 512
-   * - Writes outstanding per port (AW admitted, B not yet sent)
+   * - Writes outstanding per port, from the AW handshake to the B handshake
      - ``host_writes_per_port``
      - 64
 
 A read counts from its admission until its last R beat has been accepted.
+
+A write counts from its AW handshake until its B handshake (BVALID and BREADY both high). With
+BREADY held low, exactly 64 writes of a port are accepted on AW and the 65th waits there until a B
+handshake of that port. The bridge learns a write's port only when decode is done, so from the
+handshake until admission a write counts toward both ports, and from admission only toward its
+own. A write to a port's window that the bridge answers itself because the port is not available
+counts toward that port, while DECERR and unsupported forms count toward no port once admitted.
+AWREADY therefore stays low for writes to either port while one port has 64 writes counted,
+in the same way as a write waiting at admission holds AW for both ports. Near the limit AW takes
+a write only every few cycles, because room freed at admission shows one cycle later.
+
+A write whose B is held in per-ID order keeps its count. This covers a write that waits at
+admission for its ID to finish at the other port (it was accepted on AW, so it counts toward both
+ports until admitted), and a B that is ready but waits for an earlier write of its ID. For
+example, with BREADY low, one port 0 write on ID 7, 63 port 1 writes on ID 1 and then a port 1
+write on ID 7, the last of these is the 64th write of port 1 and the next port 1 write waits on
+AW. The other write limits, the CfgWr of a port (section Configuration writes) and eight writes
+answered by the bridge, are counted from admission. A write beyond them waits at admission and
+holds AW behind it.
 
 An admitted read waits for its tags and for room in its port's non-posted queue in a read queue
 of its own port. That queue holds every read slot and error entry of the port, so a read never

@@ -421,6 +421,15 @@ edge, while the transfer concerned is at the head of its queue.
    * - ``meet_release_held_twice``
      - Two RELEASE writes while port 0 waits for a slow AXI memory release it once. A second
        containment then stays after QUIESCED until its own RELEASE.
+   * - ``mutant_write_limit``
+     - With BREADY low, 192 one-beat writes to port 0. Exactly 64 are accepted on AW, the 65th
+       only after the first B handshake, and no more than 64 are ever between AW and B handshake
+       (Host AXI4 slave, section Limits). Every write gets OKAY.
+   * - ``meet_write_limit_b_held``
+     - With BREADY low, a port 0 write on ID 7, 63 port 1 writes on ID 1, a port 1 write on ID 7
+       held in per-ID order (design review, case 9) and four more port 1 writes. The held write is
+       the 64th accepted on AW for port 1, the next waits on AW until a port 1 B handshake, and
+       its B follows the port 0 B of its ID.
 
 Measurements
 ------------

@@ -54,6 +54,8 @@ module ikr_axi_slave_bridge
   ikr_host_ax_t aw;
   ikr_host_ax_t ar;
   logic aw_ready;
+  logic aw_room;
+  logic aw_accepted;
   logic w_ready;
   logic ar_ready;
 
@@ -75,6 +77,8 @@ module ikr_axi_slave_bridge
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
+  assign aw_accepted = axi_req.aw_valid && aw_ready;
+
   logic aw_request_valid;
   logic aw_request_ready;
   ikr_host_request_t aw_request;
@@ -89,6 +93,7 @@ module ikr_axi_slave_bridge
       .mmio_limit    (host_control.mmio_limit),
       .config_base   (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
       .port_available(port_available),
+      .ax_room       (aw_room),
       .ax_valid      (axi_req.aw_valid),
       .ax_ready      (aw_ready),
       .ax            (aw),
@@ -104,6 +109,7 @@ module ikr_axi_slave_bridge
       .mmio_limit    (host_control.mmio_limit),
       .config_base   (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
       .port_available(port_available),
+      .ax_room       (1'b1),
       .ax_valid      (axi_req.ar_valid),
       .ax_ready      (ar_ready),
       .ax            (ar),
@@ -128,6 +134,8 @@ module ikr_axi_slave_bridge
   logic b_done_valid;
   ikr_host_target_e b_done_target;
   logic b_done_config;
+  logic b_done_owned;
+  logic b_done_port;
   logic b_valid;
   logic [AxiIdWidth-1:0] b_id;
   logic [1:0] b_resp;
@@ -183,6 +191,8 @@ module ikr_axi_slave_bridge
       .clk           (clk),
       .rst_n         (rst_n),
       .port_available(port_available),
+      .aw_accepted   (aw_accepted),
+      .aw_room       (aw_room),
       .request_valid (aw_request_valid),
       .request_ready (aw_request_ready),
       .request       (aw_request),
@@ -195,6 +205,8 @@ module ikr_axi_slave_bridge
       .b_done_valid  (b_done_valid),
       .b_done_target (b_done_target),
       .b_done_config (b_done_config),
+      .b_done_owned  (b_done_owned),
+      .b_done_port   (b_done_port),
       .write_valid   (write_valid),
       .write_ready   (write_ready),
       .write         (write)
@@ -277,6 +289,8 @@ module ikr_axi_slave_bridge
       .b_done_valid (b_done_valid),
       .b_done_target(b_done_target),
       .b_done_config(b_done_config),
+      .b_done_owned (b_done_owned),
+      .b_done_port  (b_done_port),
       .b_valid      (b_valid),
       .b_ready      (axi_req.b_ready),
       .b_id         (b_id),

@@ -32,6 +32,8 @@ module ikr_host_b_order
     output logic             b_done_valid,
     output ikr_host_target_e b_done_target,
     output logic             b_done_config,
+    output logic             b_done_owned,
+    output logic             b_done_port,
 
     output logic                  b_valid,
     input  logic                  b_ready,
@@ -127,6 +129,10 @@ module ikr_host_b_order
   logic [OwnerWidth-1:0] chosen_owner;
   logic [SourceWidth-1:0] chosen;
   logic [SourceWidth-1:0] b_source;
+  logic b_owned;
+  logic b_port;
+  logic chosen_owned;
+  logic chosen_port;
 
   assign load = !b_valid || b_ready;
 
@@ -182,14 +188,29 @@ module ikr_host_b_order
     end
   end
 
+  // Port whose write the B ends, for the per-port write count
+  always_comb begin
+    if (chosen == SourceWidth'(LocalSource)) begin
+      chosen_owned = local_head.owned;
+      chosen_port  = local_head.port;
+    end else begin
+      chosen_owned = 1'b1;
+      chosen_port  = chosen[1];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid  <= 1'b0;
       b_source <= '0;
+      b_owned  <= 1'b0;
+      b_port   <= 1'b0;
     end else if (load) begin
       b_valid <= chosen_valid;
       if (chosen_valid) begin
         b_source <= chosen;
+        b_owned  <= chosen_owned;
+        b_port   <= chosen_port;
       end
     end
   end
@@ -208,6 +229,8 @@ module ikr_host_b_order
   assign b_done_target = (b_source == SourceWidth'(LocalSource)) ? TargetLocal
       : ikr_host_target_e'({1'b0, b_source[1]});
   assign b_done_config = b_source[0] && b_source != SourceWidth'(LocalSource);
+  assign b_done_owned = b_owned;
+  assign b_done_port = b_port;
 
 `ifndef SYNTHESIS
   b_stable :

@@ -1,7 +1,8 @@
 // Address decode of one host request channel (AW or AR).
 // The request is registered at the handshake, its byte range is computed in the next stage and
 // the window compares in the stage after that. The decoded request waits in the last stage until
-// the admission logic takes it. Port availability is sampled at the handshake and travels with the
+// the admission logic takes it. The caller can hold the handshake off (ax_room low) for a limit
+// counted from the handshake. Port availability is sampled at the handshake and travels with the
 // request, so a port that was not available then refuses the request however long it waits.
 module ikr_host_decode
   import ikr_pkg::*;
@@ -14,6 +15,7 @@ module ikr_host_decode
     input logic [AddrWidth-1:ConfigWindowBits] config_base,
     input logic [PortCount-1:0] port_available,
 
+    input  logic         ax_room,
     input  logic         ax_valid,
     output logic         ax_ready,
     input  ikr_host_ax_t ax,
@@ -50,7 +52,7 @@ module ikr_host_decode
   assign decode_ready = !request_valid || request_ready;
   assign range_ready = !range_valid || decode_ready;
   assign input_ready = !input_valid || range_ready;
-  assign ax_ready = running && input_ready;
+  assign ax_ready = running && input_ready && ax_room;
 
   // Running flag keeps ready low in reset
   always_ff @(posedge clk or negedge rst_n) begin

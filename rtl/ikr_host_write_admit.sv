@@ -1,9 +1,10 @@
 // Admission of decoded host writes.
-// A write is admitted once its ID is not outstanding at another target and its target has room.
-// It goes to the bridge's error responder when its port was not available at the AW handshake or
+// A write is admitted once its ID is not outstanding at another target and its target has room,
+// and goes to the bridge's error responder when its port was not available at the AW handshake or
 // is not available at admission, because back-pressure can hold it in decode for a long time.
 // The admitted count of the ID becomes the write's ticket, which orders its B against earlier
-// writes of the same ID.
+// writes of the same ID. The per-port write count runs from the AW handshake, before the port is
+// known, so a write counts toward every port until admission names its port.
 module ikr_host_write_admit
   import ikr_pkg::*;
   import ikr_host_pkg::*;
@@ -13,6 +14,10 @@ module ikr_host_write_admit
     input logic clk,
     input logic rst_n,
     input logic [PortCount-1:0] port_available,
+
+    // AW handshake
+    input  logic aw_accepted,
+    output logic aw_room,
 
     input  logic              request_valid,
     output logic              request_ready,
@@ -32,6 +37,8 @@ module ikr_host_write_admit
     input logic             b_done_valid,
     input ikr_host_target_e b_done_target,
     input logic             b_done_config,
+    input logic             b_done_owned,
+    input logic             b_done_port,
 
     output logic            write_valid,
     input  logic            write_ready,
@@ -44,6 +51,7 @@ module ikr_host_write_admit
   localparam int unsigned QueueDepth = 4;
 
   logic [PortCount-1:0][CountWidth-1:0] port_writes;
+  logic [PortCount-1:0] port_room;
   logic [PortCount-1:0][CfgCountWidth-1:0] cfg_writes;
   logic [LocalCountWidth-1:0] local_writes;
 
@@ -86,9 +94,7 @@ module ikr_host_write_admit
     if (target == TargetLocal) begin
       room = local_writes != LocalCountWidth'(LocalRequests);
     end else begin
-      room = (port_writes[request.port] != CountWidth'(Cfg.host_writes_per_port))
-          && (!request.configuration
-          || cfg_writes[request.port] != CfgCountWidth'(CfgWritesPerPort));
+      room = !request.configuration || cfg_writes[request.port] != CfgCountWidth'(CfgWritesPerPort);
     end
   end
 
@@ -97,23 +103,61 @@ module ikr_host_write_admit
   assign issue_valid = accept;
   assign issue_target = target;
 
-  // Outstanding writes per target
+  // Writes per port, from the AW handshake to the B handshake
+  // A write in decode counts toward both ports. Admission takes it off every port but its own,
+  // and a write the port owns stays counted until its B handshake, also while a B of its ID at
+  // another target holds it in decode.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_writes  <= '0;
+      port_writes <= '0;
+    end else begin
+      for (int port = 0; port < PortCount; port++) begin
+        logic release_other;
+        logic done;
+        release_other = accept && !(admitted.owned && request.port == 1'(port));
+        done = b_done_valid && b_done_owned && b_done_port == 1'(port);
+        port_writes[port] <= port_writes[port] + CountWidth'(aw_accepted)
+            - CountWidth'(release_other) - CountWidth'(done);
+      end
+    end
+  end
+
+  // Room for one more AW next cycle, from registers and the handshakes only
+  // Admission's release is left out, so the late accept stays off this path; the room it frees
+  // shows one cycle later.
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      logic done;
+      done = b_done_valid && b_done_owned && b_done_port == 1'(port);
+      case ({
+        aw_accepted, done
+      })
+        2'b10:   port_room[port] = port_writes[port] < CountWidth'(Cfg.host_writes_per_port - 1);
+        2'b01:   port_room[port] = 1'b1;
+        default: port_room[port] = port_writes[port] < CountWidth'(Cfg.host_writes_per_port);
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_room <= 1'b0;
+    end else begin
+      aw_room <= &port_room;
+    end
+  end
+
+  // Configuration and bridge-answered writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       cfg_writes   <= '0;
       local_writes <= '0;
     end else begin
       for (int port = 0; port < PortCount; port++) begin
-        logic add;
-        logic remove;
         logic add_config;
         logic remove_config;
-        add = accept && target == ikr_host_target_e'(port);
-        remove = b_done_valid && b_done_target == ikr_host_target_e'(port);
-        add_config = add && request.configuration;
-        remove_config = remove && b_done_config;
-        port_writes[port] <= port_writes[port] + CountWidth'(add) - CountWidth'(remove);
+        add_config = accept && target == ikr_host_target_e'(port) && request.configuration;
+        remove_config = b_done_valid && b_done_target == ikr_host_target_e'(port) && b_done_config;
         cfg_writes[port] <= cfg_writes[port] + CfgCountWidth'(add_config)
             - CfgCountWidth'(remove_config);
       end
@@ -140,10 +184,39 @@ module ikr_host_write_admit
   );
 
 `ifndef SYNTHESIS
+  // Handshake totals, so the count is checked against its definition
+  logic [31:0] aw_total;
+  logic [31:0] admitted_total;
+  logic [PortCount-1:0][31:0] owned_admitted;
+  logic [PortCount-1:0][31:0] owned_answered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_total <= '0;
+      admitted_total <= '0;
+      owned_admitted <= '0;
+      owned_answered <= '0;
+    end else begin
+      aw_total <= aw_total + 32'(aw_accepted);
+      admitted_total <= admitted_total + 32'(accept);
+      for (int port = 0; port < PortCount; port++) begin
+        owned_admitted[port] <= owned_admitted[port]
+            + 32'(accept && admitted.owned && request.port == 1'(port));
+        owned_answered[port] <= owned_answered[port]
+            + 32'(b_done_valid && b_done_owned && b_done_port == 1'(port));
+      end
+    end
+  end
+
   for (genvar port = 0; port < PortCount; port++) begin : g_check
     port_writes_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         port_writes[port] <= CountWidth'(Cfg.host_writes_per_port));
+    // Accepted on AW for the port, or not yet decoded, less the port's B handshakes
+    port_writes_match_handshakes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(port_writes[port]) == owned_admitted[port] - owned_answered[port]
+        + aw_total - admitted_total);
     cfg_writes_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         cfg_writes[port] <= CfgCountWidth'(CfgWritesPerPort));
@@ -151,6 +224,8 @@ module ikr_host_write_admit
   unavailable_port_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && !request.handshake_available[request.port] |-> target == TargetLocal);
+  no_aw_without_room :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_accepted |-> aw_room);
   local_writes_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       local_writes <= LocalCountWidth'(LocalRequests));

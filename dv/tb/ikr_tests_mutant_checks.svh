@@ -57,30 +57,15 @@ class ikr_tests_mutant_checks extends ikr_tests_long;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Writes piled up to host_writes_per_port while the host refuses B, each answered once
+  // Writes per port, counted from the AW handshake to the B handshake (Host AXI4 slave, Read
+  // limits). The largest count over the run, from the host's own handshake cycles.
   // ---------------------------------------------------------------------------
-  task mutant_write_limit();
-    bit ok;
+  function int unsigned most_open(ikr_axi_transfer writes[$]);
     int unsigned most;
     int unsigned open;
-    ikr_axi_transfer writes[$];
     longint unsigned edges[$];
     int steps[$];
-    bring_up(ok);
-    if (!ok) return;
-
-    // The host takes no B for a while, so that writes pile up between AW and B
-    env.host.ready_rate = 0;
-    for (int i = 0; i < 3 * WritesPerPort; i++)
-    writes.push_back(env.host.write(
-        ikr_env::MmioBase[0] + WriteRegion + 64'(64 * i), random_bytes(64), 8'd1
-    ));
-    env.wait_cycles(10000);
-    env.host.ready_rate = 1000;
-    env.wait_host_idle(40000, ok);
-    if (!ok) error($sformatf("%0d host transfers still open", env.host.outstanding));
-
-    // Largest count of writes between AW and B
+    // A B in the cycle of an AW ends its write first
     foreach (writes[i]) begin
       if (writes[i].issued == 0) continue;
       edges.push_back(2 * writes[i].issued + 1);
@@ -98,17 +83,110 @@ class ikr_tests_mutant_checks extends ikr_tests_long;
       edges.delete(first);
       steps.delete(first);
     end
-    // While the host refuses B it counts a few more open writes than host_writes_per_port (67 in
-    // this revision). Whether a B that waits for the host counts as sent is open, so the peak is
-    // only printed.
-    $display("MEASURE mutant_write_limit_port0_open_writes %0d limit %0d", most, WritesPerPort);
-    if (most < WritesPerPort / 2)
-      error($sformatf("port 0 held at most %0d writes, too few to reach the limit of %0d", most,
+    return most;
+  endfunction
+
+  // Writes of one port accepted on AW while B is held, and the first AW after the limit
+  function void check_write_limit(string port_name, ikr_axi_transfer writes[$],
+                                  int unsigned accepted, longint unsigned released);
+    longint unsigned first_b = 0;
+    int unsigned most;
+    if (accepted != WritesPerPort)
+      error($sformatf("%s: %0d writes accepted on AW with B held, expected %0d", port_name,
+                      accepted, WritesPerPort));
+    foreach (writes[i])
+    if (writes[i].done && (first_b == 0 || writes[i].finished < first_b))
+      first_b = writes[i].finished;
+    if (writes.size() > WritesPerPort && writes[WritesPerPort].issued != 0) begin
+      if (writes[WritesPerPort].issued < released || writes[WritesPerPort].issued <= first_b)
+        error($sformatf(
+              "%s: write %0d accepted on AW in cycle %0d, first B handshake of the port in %0d",
+              port_name, WritesPerPort + 1, writes[WritesPerPort].issued, first_b));
+    end
+    most = most_open(writes);
+    $display("MEASURE %s_open_writes %0d limit %0d", port_name, most, WritesPerPort);
+    if (most != WritesPerPort)
+      error($sformatf("%s: at most %0d writes between AW and B, expected %0d", port_name, most,
                       WritesPerPort));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // With BREADY low, exactly host_writes_per_port writes of one port are accepted on AW, and the
+  // next waits on AW until a B handshake of the port
+  // ---------------------------------------------------------------------------
+  task mutant_write_limit();
+    bit ok;
+    int unsigned accepted;
+    longint unsigned released;
+    ikr_axi_transfer writes[$];
+    bring_up(ok);
+    if (!ok) return;
+
+    env.host.b_hold = 1;
+    for (int i = 0; i < 3 * WritesPerPort; i++)
+    writes.push_back(env.host.write(
+        ikr_env::MmioBase[0] + WriteRegion + 64'(64 * i), random_bytes(64), 8'd1
+    ));
+    env.wait_cycles(10000);
+    foreach (writes[i]) if (writes[i].issued != 0) accepted++;
+    released = env.host.cycle;
+    env.host.b_hold = 0;
+    env.wait_host_idle(40000, ok);
+    if (!ok) error($sformatf("%0d host transfers still open", env.host.outstanding));
+
+    check_write_limit("mutant_write_limit_port0", writes, accepted, released);
     foreach (writes[i])
     if (!writes[i].done) error($sformatf("write %0d has no B", i));
     else if (writes[i].resp != AxiRespOkay)
       error($sformatf("write %0d answered %0d", i, writes[i].resp));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A port 1 write whose ID has a port 0 write outstanding waits in per-ID order (design review,
+  // case 9) and still counts toward port 1's limit. Port 1 has 63 writes on another ID first, so
+  // the held write is its 64th and the next one waits on AW.
+  // ---------------------------------------------------------------------------
+  task meet_write_limit_b_held();
+    localparam bit [AxiIdWidth-1:0] SharedId = 8'd7;
+    localparam bit [AxiIdWidth-1:0] OwnId = 8'd1;
+    bit ok;
+    int unsigned accepted;
+    longint unsigned released;
+    ikr_axi_transfer first;
+    ikr_axi_transfer held;
+    ikr_axi_transfer writes[$];
+    bring_up(ok);
+    if (!ok) return;
+
+    env.host.b_hold = 1;
+    first = env.host.write(ikr_env::MmioBase[0] + WriteRegion, random_bytes(64), SharedId);
+    for (int i = 0; i < WritesPerPort + 4; i++) begin
+      bit [AxiIdWidth-1:0] id = (i == WritesPerPort - 1) ? SharedId : OwnId;
+      writes.push_back(env.host.write(
+          ikr_env::MmioBase[1] + WriteRegion + 64'(64 * i), random_bytes(64), id
+      ));
+    end
+    held = writes[WritesPerPort-1];
+    env.wait_cycles(10000);
+    foreach (writes[i]) if (writes[i].issued != 0) accepted++;
+    if (first.issued == 0) error("port 0 write not accepted on AW");
+    if (held.issued == 0) error("port 1 write on the shared ID not accepted on AW");
+    released = env.host.cycle;
+    env.host.b_hold = 0;
+    env.wait_host_idle(40000, ok);
+    if (!ok) begin
+      error($sformatf("%0d host transfers still open", env.host.outstanding));
+      return;
+    end
+
+    check_write_limit("meet_write_limit_b_held_port1", writes, accepted, released);
+    if (held.finished <= first.finished)
+      error($sformatf("port 1 B on ID %02h in cycle %0d, before the port 0 B of that ID in %0d",
+                      SharedId, held.finished, first.finished));
+    if (first.resp != AxiRespOkay) error($sformatf("port 0 write answered %0d", first.resp));
+    foreach (writes[i])
+    if (writes[i].resp != AxiRespOkay)
+      error($sformatf("port 1 write %0d answered %0d", i, writes[i].resp));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -176,6 +254,7 @@ class ikr_tests_mutant_checks extends ikr_tests_long;
     case (name)
       "mutant_starvation_once": mutant_starvation_once();
       "mutant_write_limit": mutant_write_limit();
+      "meet_write_limit_b_held": meet_write_limit_b_held();
       "mutant_b_member_turns": mutant_b_member_turns();
       default: super.dispatch(name, found);
     endcase
