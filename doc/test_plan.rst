@@ -202,6 +202,12 @@ reached by the construction of its test only.
      - ``perf_host_writes_rt8``, ``perf_host_writes_rt100``, ``perf_host_writes_rt8_noisy``,
        ``perf_host_writes_rt100_noisy``
      - ``host_request_cg.write_size.bytes_512``
+   * - Lost go-back resend under steady posted writes, ended by the automatic NAK timer, at 8 and
+       100 flits of round trip, the port's resend to the partner and the partner's to the port
+     - Replay, timers
+     - ``nak_timer_lost_resend_rt8_to_partner``, ``nak_timer_lost_resend_rt8_to_port``,
+       ``nak_timer_lost_resend_rt100_to_partner``, ``nak_timer_lost_resend_rt100_to_port``
+     - ``flit_cg.nak.go_back_n``
    * - Use case 1 acceptance: mixed traffic on both ports through the noisy channel, at least
        100,000 payload flits per port and direction, both builds
      - Requirements, use case 1
@@ -446,6 +452,16 @@ transmit share is bounded near 50% by the host slave's one W channel (design rev
 and at the 100-flit round trip with errors the hold buffer overruns (case 12). Those tests are
 listed as known issues. The ``perf_host_writes`` tests measure the transmit share of one port at a
 time, port 0 and then port 1, with the other port idle.
+
+The ``nak_timer_lost_resend`` tests run steady 512-byte posted writes on port 0 over a clean
+channel, the host's toward the partner or the partner's toward the port, and the channel loses one
+flit, then its selective resend and then its go-back resend. The lost selective resend is found by
+the full hold buffer and the lost go-back resend only by the receiver's NAK timer. Each test prints
+the wait from the first NAK to the repeated go-back-N NAK against the automatic timeout, and the
+flit slots the loss cost against the bound R + T (round trip and NAK timeout in slots, plus 16),
+with one more round trip where that passes the 1,000-cycle ack timeout, because the ack timer then
+goes back once more. The cost is the window's slots without a new payload flit, less those of the
+same window before the loss, and R is the partner's own round trip sample.
 
 The error tests print the response time after containment and port 1's rate relative to before
 the error in the same form, and a miss fails those tests too.

@@ -33,6 +33,15 @@ class ikr_channel;
   entry_t pipeline[$];
   int unsigned burst_left;
 
+  // Deliberate loss of one payload flit: its first copy and then its resends, as a test asks
+  int unsigned lose_copies;
+  bit losing;
+  bit [SeqWidth-1:0] lose_sequence;
+  int unsigned deliberate_losses;
+  longint unsigned deliberate_loss_cycles[$];
+  bit [SeqWidth-1:0] newest;  // newest payload sequence the sender has put on the wire
+  bit newest_valid;
+
   // Kept only while a monitor drains them
   bit keep_records = 1'b0;
   record_t records[$];
@@ -54,6 +63,62 @@ class ikr_channel;
     uncorrectable_rate = 0;
     burst_rate = 0;
     burst_left = 0;
+  endfunction
+
+  // Lose the next new payload flit and the next copies - 1 resends of it. Under steady traffic
+  // the second copy is its selective resend and the third the go-back resend that follows the
+  // full hold buffer.
+  function void lose_flit(int unsigned copies);
+    lose_copies = copies;
+    losing = 0;
+  endfunction
+
+  // A payload flit not ahead of the newest one is a resend. A NOP carries the next sequence, so it
+  // also shows a new flit that was lost before the tracking saw it.
+  function bit resend(const ref ikr_flit_t flit);
+    ikr_link_control_t control = ikr_flit_codec::get_control(flit);
+    bit [SeqWidth-1:0] step;
+    if (control.flit_type == FlitTraining) begin
+      if (flit[3][7]) newest_valid = 0;  // training from detect starts the sequence again
+      return 0;
+    end
+    if (control.flit_type == FlitNop) begin
+      step = control.sequence_number - 1 - newest;
+      if (newest_valid && step != 0 && step < 128) newest = control.sequence_number - 1;
+      return 0;
+    end
+    if (control.flit_type != FlitPayload) return 0;
+    step = control.sequence_number - newest;
+    if (!newest_valid || (step != 0 && step < 128)) begin
+      newest = control.sequence_number;
+      newest_valid = 1;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit deliberate_loss(const ref ikr_flit_t flit, input bit resent);
+    ikr_link_control_t control = ikr_flit_codec::get_control(flit);
+    if (lose_copies == 0 || control.flit_type != FlitPayload) return 0;
+    if (!losing && !resent) begin
+      losing = 1;
+      lose_sequence = control.sequence_number;
+    end else if (!(losing && resent && control.sequence_number == lose_sequence)) return 0;
+    lose_copies--;
+    if (lose_copies == 0) losing = 0;
+    return 1;
+  endfunction
+
+  // Corrupt until the FEC and CRC cannot save the flit
+  function void corrupt_whole(ref ikr_flit_t flit);
+    ikr_flit_t copy;
+    ikr_codeword_status_e status[FecCodewords];
+    do begin
+      corrupt_run(flit, $urandom_range(FlitBytes - 17), 16);
+      copy = flit;
+    end while (ikr_flit_codec::decode(
+        copy, fec_enable, status
+    ));
   endfunction
 
   function void corrupt_run(ref ikr_flit_t flit, input int unsigned first,
@@ -93,7 +158,12 @@ class ikr_channel;
     end
     entry.flit  = flit;
     lost_before = uncorrectable_flits;
-    inject(entry.flit);
+    if (deliberate_loss(flit, resend(flit))) begin
+      corrupt_whole(entry.flit);
+      uncorrectable_flits++;
+      deliberate_losses++;
+      deliberate_loss_cycles.push_back(now);
+    end else inject(entry.flit);
     if (keep_records)
       records.push_back('{control: ikr_flit_codec::get_control(flit),
                         uncorrectable: uncorrectable_flits != lost_before, cause: cause});

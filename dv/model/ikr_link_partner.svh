@@ -39,6 +39,8 @@ class ikr_link_partner;
   localparam int unsigned ClassCount = 3;
   localparam int unsigned SeqSpace = 256;
   localparam int unsigned TrainingBytes = 12;
+  localparam int unsigned NakTimeoutUnmeasured = 800;
+  localparam int unsigned NakTimeoutMargin = 64;
 
   string name;
   int unsigned port;
@@ -115,6 +117,15 @@ class ikr_link_partner;
   int unsigned credit_violations;
   int unsigned protocol_errors;
   ikr_slot_cause_e built_cause;  // of the last flit build_flit made
+
+  // NAKs sent and NAKs taken from the design, with their cycles, kept while a test asks
+  typedef struct {
+    longint unsigned cycle;
+    ikr_nak_kind_e   kind;
+  } nak_record_t;
+  bit keep_naks;
+  nak_record_t naks_sent_log[$];
+  nak_record_t naks_taken_log[$];
 
   function new(string name, int unsigned port, ikr_partner_knobs knobs, ikr_channel rx_channel,
                ikr_completer completer, ikr_requester requester);
@@ -289,6 +300,8 @@ class ikr_link_partner;
     replay_rx.select_nak(control.nak_kind, control.nak_offset, now);
     // Repeats apart, so that selective and go-back-N NAKs still match the design's replays
     if (control.nak_kind inside {NakSelective, NakGoBackN}) naks_sent++;
+    if (control.nak_kind != NakNone && keep_naks)
+      naks_sent_log.push_back('{cycle: now, kind: control.nak_kind});
     if (control.nak_kind == ikr_flit_codec::NakRepeat)
       $display("%0t %s: repeat NAK of %0d", $time, name, replay_rx.expected);
 
@@ -376,6 +389,19 @@ class ikr_link_partner;
     return flit;
   endfunction
 
+  // A fixed timeout from the knob, else the round trip, the longest resend wait and 64 cycles.
+  // Until the first sample after an entry to L0 the automatic timeout is 800 cycles.
+  function int unsigned nak_timeout();
+    if (knobs.nak_timeout != 0) return knobs.nak_timeout;
+    if (replay_tx.round_trip == 0) return NakTimeoutUnmeasured;
+    return replay_tx.round_trip + resend_wait() + NakTimeoutMargin;
+  endfunction
+
+  // The resends of one burst queued ahead of a resend, one hold buffer of flits
+  function int unsigned resend_wait();
+    return replay_rx.window * FlitBeats;
+  endfunction
+
   // Timers and completions that fell due
   function void poll(longint unsigned now);
     ikr_tlp tlp;
@@ -388,7 +414,7 @@ class ikr_link_partner;
     if (state != PartnerL0) return;
 
     replay_tx.check_timer(now, knobs.ack_timeout);
-    replay_rx.check_timer(now, knobs.nak_timeout);
+    replay_rx.check_timer(now, nak_timeout());
     replay_rx.check_repeat(now, knobs.nak_repeat);
   endfunction
 
@@ -429,6 +455,8 @@ class ikr_link_partner;
     replay_tx.take_control(control, now);
     check_repeat_nak(control);
     naks_received += control.nak_kind != NakNone;
+    if (control.nak_kind != NakNone && keep_naks)
+      naks_taken_log.push_back('{cycle: now, kind: control.nak_kind});
     take_credit_update(control);
     if (control.flit_type == FlitPayload) begin
       ikr_flit_t deliver[$];
@@ -629,6 +657,7 @@ class ikr_link_partner;
 
   function void start_recovery();
     recovery_entries++;
+    replay_tx.abandon_sample();
     state = PartnerRecoveryLock;
     reset_training();
   endfunction
@@ -654,6 +683,7 @@ class ikr_link_partner;
       end
     end
     // Recovery keeps A, S and E, drops what was held and resends from A
+    replay_tx.restart_round_trip();
     replay_rx.recovery_clear();
     clear_design_repeat();
     if (replay_tx.unacked() != 0) replay_tx.go_back_from(replay_tx.acked);

@@ -6,7 +6,8 @@ class ikr_partner_knobs;
   int unsigned replay_window = 128;
   int unsigned hold_flits = 32;
   int unsigned ack_timeout = 1000;  // cycles without ack progress before a resend from A
-  int unsigned nak_timeout = 800;  // cycles a NAK may stay unanswered before go-back-N
+  // Cycles a NAK may stay unanswered before go-back-N, 0 is automatic from the measured round trip
+  int unsigned nak_timeout = 0;
   // Cycles the NAK of E may stay unanswered before its repeat, 0 is off. Off until the port
   // takes the repeat NAK; the chapter proposes 64.
   int unsigned nak_repeat = 32;
@@ -28,5 +29,6 @@ class ikr_partner_knobs;
   function new();
     foreach (own_credit[c]) own_credit[c] = '0;
     void'($value$plusargs("partner_nak_repeat=%d", nak_repeat));
+    void'($value$plusargs("partner_nak_timeout=%d", nak_timeout));
   endfunction
 endclass

@@ -59,11 +59,11 @@ class ikr_replay_rx;
     return hold.exists(int'(sequence_number));
   endfunction
 
-  function void enter_go_back(longint unsigned now);
+  // A NAK timer already running goes on, since E has not moved
+  function void enter_go_back();
     go_back = 1;
     go_back_pending = 1;
     hold.delete();
-    timer_start = now;
     clear_repeat();
   endfunction
 
@@ -90,13 +90,13 @@ class ikr_replay_rx;
         accept(flit, now, deliver);
       end else if (!go_back) begin
         beyond_window++;
-        enter_go_back(now);
+        enter_go_back();
       end
       return;
     end
     if (int'(distance) >= int'(window)) begin
       beyond_window++;
-      enter_go_back(now);
+      enter_go_back();
       return;
     end
     if (held(sequence_number)) begin
@@ -146,7 +146,7 @@ class ikr_replay_rx;
     if (go_back_pending) begin
       kind = NakGoBackN;
       go_back_pending = 0;
-      if (!go_back_sent) timer_start = now;
+      if (!timer_running()) timer_start = now;
       go_back_sent = 1;
       go_back_naks++;
       return;
@@ -185,7 +185,7 @@ class ikr_replay_rx;
     timer_expiries++;
     timer_start = now;
     if (go_back) go_back_pending = 1;
-    else enter_go_back(now);
+    else enter_go_back();
   endfunction
 
   // Repeat timer: not in go-back-N, NAK of E sent and not repeated, E unchanged; 0 is off

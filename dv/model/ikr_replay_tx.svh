@@ -13,6 +13,14 @@ class ikr_replay_tx;
   bit last_selective;  // the last resend came from a request, not the pointer
   longint unsigned ack_progress;
 
+  // Round trip: a new flit out to the ack that covers it, the largest sample since L0 was entered
+  bit sampling;
+  bit [SeqWidth-1:0] sample_sequence;
+  longint unsigned sample_start;
+  int unsigned round_trip;
+  int unsigned round_trip_samples;
+  int unsigned abandoned_samples;
+
   int unsigned resent_flits;
   int unsigned selective_resends;
   int unsigned go_backs;
@@ -31,6 +39,18 @@ class ikr_replay_tx;
     end
     going_back = 0;
     pointer = 0;
+    restart_round_trip();
+  endfunction
+
+  // On every entry to L0; no sample runs outside L0
+  function void restart_round_trip();
+    sampling   = 0;
+    round_trip = 0;
+  endfunction
+
+  function void abandon_sample();
+    if (sampling) abandoned_samples++;
+    sampling = 0;
   endfunction
 
   function int unsigned unacked();
@@ -43,6 +63,7 @@ class ikr_replay_tx;
 
   function void go_back_from(bit [SeqWidth-1:0] first);
     go_backs++;
+    abandon_sample();
     pointer = first;
     going_back = first != next;
     for (bit [SeqWidth-1:0] s = first; s != next; s++) begin
@@ -64,6 +85,7 @@ class ikr_replay_tx;
         naked[s] = 0;
         requested[s] = 0;
       end
+      if (sampling && SeqWidth'(sample_sequence - acked) < step) end_sample(now);
       acked = control.ack + 1;
       ack_progress = now;
       if (pointer_passed) begin
@@ -78,6 +100,7 @@ class ikr_replay_tx;
       stale_naks++;
       return;
     end
+    abandon_sample();
     // A repeat is a first NAK or nothing, never a go-back
     if (control.nak_kind == ikr_flit_codec::NakRepeat) begin
       if (naked[naked_sequence]) repeats_ignored++;
@@ -124,9 +147,22 @@ class ikr_replay_tx;
     return 0;
   endfunction
 
+  function void end_sample(longint unsigned now);
+    longint unsigned cycles = now - sample_start;
+    sampling = 0;
+    round_trip_samples++;
+    if (cycles > 64'hFFFF) cycles = 64'hFFFF;
+    if (int'(cycles) > round_trip) round_trip = int'(cycles);
+  endfunction
+
   function bit [SeqWidth-1:0] store(const ref ikr_flit_t flit, input longint unsigned now);
     bit [SeqWidth-1:0] sequence_number;
     if (next == acked) ack_progress = now;
+    if (!sampling) begin
+      sampling = 1;
+      sample_sequence = next;
+      sample_start = now;
+    end
     sequence_number = next;
     replay[int'(next)] = flit;
     next++;

@@ -15,6 +15,7 @@ package ikr_tb_pkg;
   `include "ikr_tests_traffic.svh"
   `include "ikr_tests_errors.svh"
   `include "ikr_tests_perf.svh"
+  `include "ikr_tests_nak_timer.svh"
   `include "ikr_tests_replay.svh"
   `include "ikr_tests_review.svh"
   `include "ikr_tests_coverage.svh"

@@ -1,5 +1,7 @@
 // Throughput and latency measurements
 
+typedef class ikr_tests_nak_timer;
+
 // PIPE and link control snapshots are read only in part.
 // verilator lint_off UNUSEDSIGNAL
 class ikr_tests_perf extends ikr_tests_errors;
@@ -341,8 +343,21 @@ class ikr_tests_perf extends ikr_tests_errors;
       "perf_host_writes_rt100": perf_host_writes(100, 0);
       "perf_host_writes_rt8_noisy": perf_host_writes(8, 1);
       "perf_host_writes_rt100_noisy": perf_host_writes(100, 1);
-      default: super.dispatch(name, found);
+      default: begin
+        super.dispatch(name, found);
+        if (!found && name.substr(0, 9) == "nak_timer_") run_nak_timer(name, found);
+      end
     endcase
+  endtask
+
+  // The NAK timer tests are a class of their own, which takes over the test's thread. Its new
+  // object would draw from the test's random stream, so the stream is put back.
+  task run_nak_timer(string name, output bit found);
+    ikr_tests_nak_timer tests;
+    string random_state = process::self().get_randstate();
+    tests = new(env);
+    process::self().set_randstate(random_state);
+    tests.run_test(name, found);
   endtask
 endclass
 // verilator lint_on UNUSEDSIGNAL
