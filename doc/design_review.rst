@@ -123,6 +123,18 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Resource conflict
      - The replay buffer is a 1R1W RAM with one flit per access.
      - RAM wrapper assertions; test ``replay_resend_back_to_back`` (passes)
+   * - 15
+     - At the 8-flit round trip a go-back resend is lost again. The receiver waits for the NAK
+       timer, 800 cycles at reset, while the resend is due within about 60, and the sender runs
+       out of posted credit meanwhile (83.9% of 84% on seed 52005).
+     - Throughput
+     - NAK_TIMEOUT resets to 0, which sets the timeout to the port's measured round trip plus the
+       resend wait of one hold buffer plus 64 cycles (Replay, section NAK timeout). The link
+       partner model follows the same rule.
+     - Tests ``nak_timer_lost_resend_rt8_to_port``, ``_to_partner`` and the ``rt100`` pair check
+       the wait and the slots lost, ``round_trip_rt8``, ``round_trip_rt100`` and
+       ``round_trip_fixed_nak`` the ROUND_TRIP register; seed 52005 of
+       ``perf_host_writes_rt8_noisy`` gives 86.9% (pass)
    * - R1
      - The link enters recovery while the host streams writes. Answering every new request with
        SLVERR until L0 returns loses host writes on a merely noisy link.
@@ -203,8 +215,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
    * - N5
      - The message model with the repeat ran 593 s on a loaded machine, past the five-minute limit.
      - Documentation
-     - The chapter gives the state counts and the processor time (115 s) and says that no run on an
-       idle machine was made.
+     - Rerun on a less loaded machine, where it took 143 s. The chapter gives its states and times.
      - ``make model``
    * - N6
      - 40 and 41 are lost together and only the NAK of 41 is lost. The repeat timer restarts when E

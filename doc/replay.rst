@@ -471,25 +471,23 @@ and writes meet in one cycle. The transmit pipeline model has a replay buffer of
    * - replay_message.m
      - transmitter, receiver with unpacker, two channels of two flits each that deliver in order or lose any flit, all three timers free to expire, the repeat NAK of E
      - 1,511,719
-     - 115 s of processor time (593 s on a loaded machine)
+     - 143 s
    * - replay_pipeline.m
      - receive pipeline cycle by cycle with hold valid bits and halves, NAK table, go-back-N, unpacker and the packer's NAK select and sample. The partner may start a payload flit 2 behind to 3 ahead of E or a NOP 0 to 4 ahead in any cycle after a burst ends.
      - 3,105, with the NAK repeat timer free to expire
-     - 4 s on a loaded machine
+     - 1 s
    * - replay_transmit.m
      - transmit pipeline cycle by cycle with A, S, NAKed flags, requests, the replay buffer's two rows per slot, the capture, NAK, clear and pick registers, the resend pointer and reader and the packer's four-cycle slots. The partner is a receiver at message level. In any cycle after a burst it may send an ack, a go-back-N NAK or a repeat NAK of E once a hole is known, or a selective NAK of any missing flit it knows of, and every flit may be lost. The ack timer may expire in any cycle with flits unacked.
      - 204,746
-     - 286 s on a loaded machine
+     - 107 s
 
-The run times are those of two runs of ``make model`` on a shared machine, with
-the verifier built for one thread (``THREADS`` in the model Makefile). The
-models were last run with the repeat NAK one at a time, on a machine with a load
-of about 50 on 8 cores. The message model took 593 s of wall time there, past the
-five-minute limit of ``make model``, and 115 s of processor time. The limit is
-not shown to hold on an idle machine until the models are rerun there. Without
-the repeat the three models had 833,445, 2,171 and 162,987 states and took 59 to
-68 s, under 1 s and 54 to 65 s. The in-flight variant of the transmit model was
-not rerun with the repeat.
+The run times are those of one run of ``make model`` on this revision, with the
+verifier built for one thread (``THREADS`` in the model Makefile), on an 8-core
+machine whose one-minute load average fell from 23 to 9 during the run (270 s of
+wall time and 249 s of processor time for all three). Each model is within the
+five-minute limit there. Without the repeat the three models had 833,445, 2,171
+and 162,987 states. The in-flight variant of the transmit model was not rerun
+with the repeat.
 
 All models check that nothing is lost, duplicated or delivered out of order.
 For that check each flit carries its number modulo 16, which the receiver
