@@ -40,15 +40,16 @@ AXI fields
      - 0b0010, normal non-cacheable, non-bufferable
      - 0b0010
    * - PROT
-     - 0
-     - 0
+     - 0b010, unprivileged, non-secure, data
+     - 0b010
    * - LOCK, QOS, REGION
      - 0
      - 0
 
 CACHE is non-bufferable so that a B response comes from the final destination, which the B
-counts rely on. The TLP's NS (no snoop) bit has no effect on the AXI request. PROT[1] would mark
-the access non-secure, which is a different attribute, so PROT stays zero.
+counts rely on. Every DMA request comes from a device outside the SoC, so PROT marks it
+non-secure and unprivileged, and a TrustZone filter can refuse it. The TLP's NS (no snoop) bit is
+a different attribute and has no effect on the AXI request.
 
 Writes
 ------

@@ -47,6 +47,7 @@ module ikr_dma_read
   localparam int unsigned OutstandingWidth = $clog2(Cfg.dma_reads + 1);
   localparam logic [AxiIdWidth-1:0] ReadId = '0;
   localparam logic [3:0] CacheNonBufferable = 4'b0010;
+  localparam logic [2:0] DmaProt = 3'b010;  // unprivileged, non-secure, data
   localparam logic [2:0] LargestPayloadCode = 3'd2;
 
   typedef struct packed {
@@ -137,7 +138,7 @@ module ikr_dma_read
     incoming.ar.size = 3'($clog2(BeatBytes));
     incoming.ar.burst = AxiBurstIncr;
     incoming.ar.cache = CacheNonBufferable;
-    incoming.ar.prot = '0;
+    incoming.ar.prot = DmaProt;
   end
 
   // ---------------------------------------------------------------------------

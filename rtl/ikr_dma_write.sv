@@ -49,6 +49,7 @@ module ikr_dma_write
   localparam int unsigned InFlightWidth = $clog2(Cfg.dma_writes + 1);
   localparam logic [AxiIdWidth-1:0] WriteId = '0;
   localparam logic [3:0] CacheNonBufferable = 4'b0010;
+  localparam logic [2:0] DmaProt = 3'b010;  // unprivileged, non-secure, data
 
   typedef struct packed {
     logic [LengthWidth-1:0]     length;
@@ -99,7 +100,7 @@ module ikr_dma_write
     incoming.aw.size = 3'($clog2(BeatBytes));
     incoming.aw.burst = AxiBurstIncr;
     incoming.aw.cache = CacheNonBufferable;
-    incoming.aw.prot = '0;
+    incoming.aw.prot = DmaProt;
     incoming.job.length = dma_p_hdr.length;
     incoming.job.shift = dma_p_hdr.address[2+:ShiftWidth];
     incoming.job.burst_beats = BurstBeatsWidth'(burst_end >> 6) + 1'b1;

@@ -53,7 +53,7 @@ module ikr_axi_checker
     if (int'(ax.len) > MasterMaxLen)
       fail($sformatf("%s LEN %0d above %0d", channel, ax.len, MasterMaxLen));
     if (ax.cache != MasterCache) fail($sformatf("%s CACHE %b", channel, ax.cache));
-    if (ax.lock != 1'b0 || ax.qos != '0 || ax.region != '0 || ax.prot != '0)
+    if (ax.lock != 1'b0 || ax.qos != '0 || ax.region != '0 || ax.prot != 3'b010)
       fail($sformatf("%s LOCK, QOS, REGION or PROT bits set", channel));
     first = longint'(ax.addr) & ~longint'(63);
     last  = first + 64 * (longint'(ax.len) + 1) - 1;

@@ -324,7 +324,7 @@ class ikr_scoreboard;
                 ));
         if (int'(req.aw.len) != ((int'(write.address[5:0]) + 4 * int'(write.length) - 1) >> 6))
           error($sformatf("port %0d AW LEN %0d for %s", port, req.aw.len, write.describe()));
-        if (req.aw.prot != '0) error($sformatf("port %0d AW PROT not zero", port));
+        if (req.aw.prot != 3'b010) error($sformatf("port %0d AW PROT not non-secure data", port));
         if ((in_msi_window(
                 write.address
             ) || (write_fence[port] && !write.ro)) && b_count[port] != aw_count[port])

@@ -110,7 +110,7 @@
       if (!covered) begin
         fail($sformatf("read %0d issued before the writes ahead of it", ar_count));
       end
-      if (axi_req.ar.addr != read.hdr.address || axi_req.ar.prot != '0) begin
+      if (axi_req.ar.addr != read.hdr.address || axi_req.ar.prot != 3'b010) begin
         fail("AR fields");
       end
       ar_queue.push_back(axi_req.ar);
