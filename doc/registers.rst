@@ -290,7 +290,7 @@ Control registers
      - RW
      - 0
      - Cycles after a NAK before the receiver falls back to go-back-N. 0 selects the automatic
-       timeout of Replay, section Timers, and does not turn the timer off.
+       timeout of Replay, section NAK timeout, and does not turn the timer off.
    * -
      -
      - 23:16
@@ -378,7 +378,7 @@ gives every error the default severity of that table.
 
 The timeouts are sized for the 1 us (400 cycle) round trip. The ack timeout of 1,000 cycles covers
 a round trip, the partner's ack scheduling and a full go-back-N resend ahead of the acked flit. The
-automatic NAK timeout follows the measured round trip (Replay, section Timers). The
+automatic NAK timeout follows the measured round trip (Replay, section NAK timeout). The
 recovery timeout of 4,000 cycles is 10 us.
 
 Status registers
@@ -479,7 +479,7 @@ Every status register is read-only.
      - ROUND_TRIP
      - 0
      - Largest round trip measured since the link last entered L0, in cycles, saturating at
-       0xFFFF. 0 until the first sample. See Replay, section Timers.
+       0xFFFF. 0 until the first sample. See Replay, section NAK timeout.
    * - 0x070
      - HEADER_LOG0
      - 31:0

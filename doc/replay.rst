@@ -221,7 +221,7 @@ NAK timeout
 
 A nonzero NAK_TIMEOUT is the NAK timeout in cycles. At 0, its reset value, the
 receiver takes an automatic timeout from the round trip that the transmit half
-of the same port measures. Zero no longer turns the timer off. We made the
+of the same port measures. We made the
 timeout follow the link because a fixed value has to cover the 1 us budget, and
 on a short link it then waits far longer than a NAK and its resend can take.
 
@@ -288,8 +288,7 @@ second time.
 
 A lost resend is found only when a flit arrives beyond the full hold buffer or
 the NAK timer expires (or by a repeat after a go-back, as above). In the default
-build the automatic NAK timeout is 192 cycles, or 48 flits, longer than the
-round trip, so under back-to-back traffic the hold buffer fills first. The
+build the automatic NAK timeout exceeds the round trip by 192 cycles (48 flits), so under back-to-back traffic the hold buffer fills first. The
 go-back then resends the 32 flits of the window and every flit sent while the
 go-back NAK was on its way, so at a round trip of 8 flits a lost resend costs
 about 45 flit slots, where a lost flit whose resend arrives costs one. Without
@@ -669,7 +668,7 @@ of the transmitter rules takes the repeat as section Transmitter gives it.
 
 The round trip and the automatic NAK timeout are tested in the replay unit
 testbench, in both builds, with NAK_TIMEOUT at 0 on both engines. Beside the RTL
-the testbench keeps the measurement rule of section Timers, with the ack taken
+the testbench keeps the measurement rule of section NAK timeout, with the ack taken
 one cycle and the NAK two cycles after capture, and the engine's ROUND_TRIP must
 equal it in every cycle. In the testbench a flit leaves in cycle 4k, reaches the
 partner d flit slots later, and its ack leaves in the partner's next slot and is

@@ -122,9 +122,9 @@ module ikr_host_write_admit
     end
   end
 
-  // Room for one more AW next cycle, from registers and the handshakes only
-  // Admission's release is left out, so the late accept stays off this path; the room it frees
-  // shows one cycle later.
+  // Room for one more AW next cycle
+  // Admission's release is left out of the select to keep it small. The room it frees shows one
+  // cycle later.
   always_comb begin
     for (int port = 0; port < PortCount; port++) begin
       logic done;

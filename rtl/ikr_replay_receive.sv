@@ -4,8 +4,7 @@
 // that a held flit or a NOP reveals are NAKed selectively once, and E's NAK is repeated once if
 // E has not come after the repeat time. A NAK that times out, or a flit beyond the window, drops
 // the held flits and falls back to go-back-N for E. The check runs on the first beat of the
-// burst, which is written at once, and the second beat follows. A NAK_TIMEOUT of zero lets the
-// NAK timeout follow the round trip that the transmit half measures.
+// burst, which is written at once, and the second beat follows.
 module ikr_replay_receive
   import ikr_pkg::*;
 #(
@@ -502,8 +501,17 @@ module ikr_replay_receive
   repeat_only_for_missing_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       repeat_pending || repeat_done |-> !go_back && expected_waiting && !filled[expected[SlotWidth-1:0]]);
-  automatic_timeout_covers_round_trip :
-  assert property (@(posedge clk) disable iff (!rst_n) automatic_timeout >= $past(round_trip));
+  // Rule of the Replay chapter, written apart from the sum above
+  function automatic int unsigned expected_timeout(logic [15:0] trip);
+    int unsigned sum;
+    sum = int'(trip) + HoldDepth * FlitBeats + 64;
+    if (trip == '0) return 800;
+    return (sum > 65535) ? 65535 : sum;
+  endfunction
+
+  automatic_timeout_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(automatic_timeout) == expected_timeout($past(round_trip)));
   timeout_never_zero :
   assert property (@(posedge clk) disable iff (!rst_n) timeout_limit != '0);
   repeat_never_in_go_back :

@@ -1,10 +1,7 @@
-// Transmit half of the replay engine: replay buffer, ack and NAK processing, resend scheduling.
 // Every new payload flit is kept in a 1R1W RAM as two 1024-bit rows until an ack passes it.
 // Acks and NAKs from good received flits pass a live-window check one stage apart, so the NAK
 // check sees the updated A. Resends come from the oldest selectively NAKed slot first, then from
 // the go-back-N pointer, and are read a row ahead so the packer gets four beats back to back.
-// The round trip is measured on one new flit at a time, from its first beat to the ack that
-// covers it, and the largest sample since the link entered L0 goes to the receiver's NAK timer.
 module ikr_replay_transmit
   import ikr_pkg::*;
 #(
@@ -215,7 +212,8 @@ module ikr_replay_transmit
     end
   end
 
-  // Round-trip measurement
+  // Round-trip measurement, one new flit at a time
+  // The largest sample since the link entered L0 goes to the receiver's NAK timer.
   // A NAK or a go-back while a sample runs drops it, because the ack of the sampled flit may then
   // wait for a resend, and only a clean round trip may set the NAK timeout.
   logic link_up_previous;
@@ -511,6 +509,12 @@ module ikr_replay_transmit
   round_trip_rises_in_l0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_up && $past(link_up && !link_entry) |-> round_trip_max >= $past(round_trip_max));
+  round_trip_set_by_entry_or_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(round_trip_max) |-> $past(link_entry || sample_done));
+  sample_dropped_on_nak_or_go_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sample_running && (nak_accepted || ack_timer_expired) |=> !sample_running);
   round_trip_cleared_on_entry :
   assert property (@(posedge clk) disable iff (!rst_n) link_entry |=> round_trip_max == '0);
   sample_only_in_l0 :
