@@ -260,6 +260,99 @@ reached by the construction of its test only.
      - ``review_contain_full_read_budget``
      - ``containment_cg.containment_event.contained``
 
+Bring-up tests
+--------------
+
+The first tests check one function each over clean channels, under the checkers above. The
+suffix ``_noisy`` runs a test over noisy channels in both directions (the rates of the long use
+case 1 run) with gaps in the received PIPE data, and the suffix ``_far`` runs it at the round-trip
+budget of 100 flits, 50 each way. The listed variants are ``host_posted_write_noisy``,
+``host_read_noisy``, ``dma_write_noisy`` and ``dma_read_noisy``, and each of these with ``_far``.
+``link_up``, ``host_read`` and ``dma_write`` also run in the default build from a random start
+state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``codec_vectors``
+     - The model's flit codec against the independent vectors of
+       ``dv/tests/cases/crc_fec_vectors.txt``.
+   * - ``link_up``
+     - The ID register, both links in L0 at the design and the partner, PARTNER_POSTED as the
+       partner offered it, the design's initial credits of "Flow control" (posted 64 and 1,856,
+       non-posted 32 and 32, completions infinite), and no exit from L0 on an idle link.
+   * - ``host_posted_write``
+     - Host writes of random offset and size reach the partner of their port exactly once with
+       their data.
+   * - ``host_read``
+     - Host reads of the partner's memory, with completions split at 64 bytes, return that memory.
+   * - ``host_config``
+     - One-DW configuration writes and reads through the configuration window. Each CfgWr and CfgRd
+       reaches the partner once with the port's requester ID, and the reads return what was
+       written.
+   * - ``dma_write``
+     - Partner writes land in the port's AXI memory exactly once.
+   * - ``dma_read``
+     - Partner reads return the AXI memory, with consistent completions from the port's ID.
+   * - ``msi``
+     - MSIs after DMA writes arrive once each, and each AW follows the B of every earlier write.
+   * - ``model_loopback``
+     - Two partner models back to back over noisy channels, without the design. Writes arrive once
+       and in order, and reads return memory.
+   * - ``reset_presetn_held_grant``
+     - ``presetn`` while an MRd waits for its tag grant, with port 1's non-posted credit held so
+       that the queues fill, and REQUESTER_ID returned to zero meanwhile. Every read admitted before
+       ``presetn`` still completes with its data.
+
+Error knob tests
+----------------
+
+The ``knob_`` tests turn on one misbehaviour of the port 0 partner, wait for the design to see it,
+and check port 0's ERROR_STATUS bit and CONTAINED. A host read on port 0 must get the response
+given, and port 1 must show no error. ``knob_malformed`` and ``knob_link_down`` also run in the
+lite build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Partner misbehaviour
+     - Expected
+   * - ``knob_malformed``
+     - a DMA write sent malformed
+     - malformed TLP, contained, HEADER_LOG0 starts with type 7F
+   * - ``knob_unexpected_cpl``
+     - completions that no request is waiting for
+     - unexpected completion, not contained, host read OKAY
+   * - ``knob_duplicate_cpl``
+     - duplicate completions
+     - unexpected completion, not contained, host read OKAY
+   * - ``knob_wrong_length``
+     - completions of the wrong length
+     - completion length, not contained, host read SLVERR
+   * - ``knob_credit_overflow``
+     - ignores credit and sends 80 DMA writes while the AXI memory stalls
+     - credit overflow, contained
+   * - ``knob_cpl_timeout``
+     - withholds completions, with the completion timeout at 50 us
+     - completion timeout, not contained, host read SLVERR
+   * - ``knob_cpl_flood``
+     - 200 completions to the port's requester ID
+     - completion flood, contained
+   * - ``knob_frozen_acks``
+     - stops acking under 200 host writes of 512 bytes
+     - credit starvation, contained
+   * - ``knob_withheld_credits``
+     - returns no credit under 100 host writes of 64 bytes
+     - credit starvation, contained
+   * - ``knob_link_down``
+     - the PHY drops the link
+     - surprise link down, contained
+
 Error tests
 -----------
 
