@@ -448,6 +448,97 @@ that window holds the flush, the release and the retraining.
 port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
 that it moved in the 12,000 cycles before, and port 1's reads must all return their data.
 
+Replay and FEC tests
+--------------------
+
+These top-level tests put exact faults on the PIPE wires through a tap on the channel models.
+The directed replay tests run on both ports at once, and every test ends with the replay chapter's
+wire checks and no containment unless the table says otherwise. They run in the default build
+except where the table names the lite build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``replay_lost_tail``
+     - The last payload flit before idle is lost, and the NOPs after it show the hole many times.
+       The port NAKs it once, the partner resends it once, and there is no go-back-N.
+   * - ``replay_ack_half_space``
+     - With the partner's posted credit infinite, 128 flits go unacked while every ack is lost, a
+       run of bad flits forces recovery, and the partner then acks A + 127. The port returns to L0,
+       resends nothing of the acked window and is fully acked after the traffic drains.
+   * - ``replay_nop_full_window``
+     - 128 flits are lost in flight and NOPs follow with S = E + 128. Each hole is NAKed once,
+       128 flits are resent and the partner never goes back.
+   * - ``replay_nak_after_resend``
+     - A NAK of x, the ack past x, then NAKs of two later flits. x is not resent again, each NAKed
+       flit is resent once, and three replays are counted.
+   * - ``replay_nak_timer_race``
+     - Flits e and e + 1 are lost and NAKed, their resends held until the NAK timer falls back, and
+       then E and a NOP sent before the go-back arrive. One go-back-N NAK, and e NAKed selectively
+       once.
+   * - ``replay_held_relost``
+     - Flit y is NAKed, held behind hole e, dropped by the fall-back and NAKed again. y is NAKed
+       twice and resent after its second NAK, and the partner goes back once, from y.
+   * - ``replay_nak_sample_collision``
+     - Flit e arrives right behind e + 1, one cycle later in each of eight rounds, so that its
+       arrival meets the NAK select and the NAK sample of e. e is NAKed at most once and there is
+       no go-back-N. The next owner of each slot is then lost once and must be NAKed selectively
+       once.
+   * - ``replay_nak_select_stale``
+     - The eight rounds of ``replay_nak_sample_collision`` without the reuse of the slots.
+   * - ``replay_fallback_between_beats``
+     - The NAK timer expiry swept over the cycles of a stream of held flits in eight rounds. The
+       timer must fall back in every round.
+   * - ``replay_beyond_window``
+     - A flood of header-only completions makes the unpacker lag until flit E finds the window
+       closed. One go-back-N NAK for the closed window and no selective NAK while it is closed.
+   * - ``replay_stale_ack_nak``
+     - A repeat of the last ack, then stale acks with NAKs of sequences below A. Nothing is resent
+       and no replay or replay stall is counted.
+   * - ``replay_lite_gap`` (lite)
+     - One flit lost in back-to-back traffic. Exactly one go-back-N NAK, for E.
+   * - ``replay_span_naked`` (default and lite)
+     - A 512-byte TLP spans the NAKed flit and its good successor, in both directions. The lost
+       flit is resent exactly once, by one selective replay or, in the lite build, one go-back-N.
+   * - ``replay_ack_wrap_repeat``
+     - Every ack arrives twice across several sequence wraps. Nothing is resent and no replay is
+       counted.
+   * - ``replay_nop_credit_lost``
+     - With the partner's posted credit at 4 headers and 64 units, the NOP that carries each new
+       posted credit limit is lost, and the next update repeats it. No credit starvation, and the
+       uncorrectable count matches the corrupted flits.
+   * - ``replay_link_down_multi_cpl``
+     - Surprise link down while a 4 KB host read is being completed in several parts. The port is
+       contained, each read ends with OKAY and its data or with SLVERR, surprise link down is
+       logged, the port goes to disabled and electrical idle, and after release it carries traffic
+       again.
+   * - ``replay_resend_back_to_back``
+     - Selective NAKs and go-back-N starts while the design sends back to back. The replays
+       counted match the NAKs.
+   * - ``fec_single_byte`` (default and lite), ``fec_burst3``
+     - Byte errors on every non-training flit of both directions of both ports, one pattern a flit:
+       every byte position with two values, or every window of three bytes. With FEC each is
+       corrected and counted, with no NAK and no uncorrectable flit at either end. In the lite
+       build every pattern that reaches bytes 0 to 249 is counted as uncorrectable, and a damaged
+       payload flit is NAKed and resent.
+   * - ``fec_beyond``
+     - Two errors in one codeword, or a burst of four bytes. Each flit is counted as uncorrectable
+       at the end that receives it, and a damaged payload flit is NAKed and resent.
+   * - ``uc1_noisy_traffic`` (default and lite)
+     - Mixed traffic with backpressure for 24,000 cycles through channels that lose about one
+       flit in 100, with bursts and gaps in the received PIPE data, under the scoreboard.
+   * - ``recovery_host_traffic`` (default and lite)
+     - RECOVERY_RUN set to 6 on port 0 and 3 on port 1. In mid-traffic a run of bad flits one
+       short of it starts no recovery, and a full run starts exactly one. The port returns to L0
+       and answers the host requests issued meanwhile.
+   * - ``recovery_partner_reset``
+     - The partner retrains from detect while the port is in recovery. The port logs a surprise
+       link down, is contained and disabled, answers every open host request, and after release
+       trains from detect and carries traffic again.
+
 Repeat NAK tests
 ----------------
 
