@@ -452,9 +452,8 @@ Replay and FEC tests
 --------------------
 
 These top-level tests put exact faults on the PIPE wires through a tap on the channel models.
-The directed replay tests run on both ports at once, and every test ends with the replay chapter's
-wire checks and no containment unless the table says otherwise. They run in the default build
-except where the table names the lite build.
+The directed replay tests run on both ports at once and end with the wire checks of the replay
+chapter. The tests run in the default build except where the table names the lite build.
 
 .. list-table::
    :header-rows: 1
