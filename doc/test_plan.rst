@@ -538,6 +538,52 @@ chapter. The tests run in the default build except where the table names the lit
        link down, is contained and disabled, answers every open host request, and after release
        trains from detect and carries traffic again.
 
+Unit testbenches
+----------------
+
+Each unit testbench runs its own cases in one list entry named after the bench (``make test
+ONLY='^arbiter$'``), and passes when its closing count shows cases passed and none failed. The
+replay testbench runs in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Testbench
+     - What it checks
+   * - ``arbiter``
+     - Transmit ordering queues and arbiter: mixed random traffic, posted writes passing blocked
+       requests, relaxed-ordering passing, containment with and without a stalled packer, idle
+       latency, and back-to-back writes.
+   * - ``flit``
+     - Packer to receiver through a lossy channel, with go-back-N on any lost or bad flit and every
+       TLP received in order, an independent check of CRC, FEC, lanes and link control on every
+       sent flit, the encoder and decoder of both builds on vectors, idle latency and throughput.
+   * - ``tag_tracker``
+     - Tag and completion tracker: single reads, all tags, multi-completion reads, unexpected,
+       duplicate and wrong-length completions, timeouts and a completion after one, completion
+       status, release order, and the containment flush.
+   * - ``registers``
+     - Register file: reset values, strobes, holes, pulses, clamps, the status view and
+       ``presetn``.
+   * - ``error``
+     - Error unit: status, mask, severity, counters, header log, interrupt, containment and
+       release.
+   * - ``link``
+     - Link state machine against a partner and PHY written from the link chapter: training,
+       recovery after four bad flits and not after fewer, partner recovery, RECOVERY_RUN of zero,
+       lane loss and surprise link down.
+   * - ``replay``
+     - Two replay engines back to back through a lossy channel: clean and noisy runs, NAKs, the
+       NAK and ack timeouts, hold buffer overflow, recovery, reset in mid-traffic, stale control,
+       the transmit cases, the round trip and the repeat NAK tests below.
+   * - ``master_bridge``
+     - DMA AXI4 master: writes and reads of 128, 256 and 512 bytes with backpressure, the write
+       fence, and read errors.
+   * - ``rx_path``
+     - Receive queues and the DMA AXI4 master against an AXI memory: idle latency and containment,
+       in which queued writes are dropped and counted and issued ones complete.
+
 Repeat NAK tests
 ----------------
 
@@ -609,7 +655,8 @@ only loosely, because those accept any answer from a contained or reset port. Ea
 answer the chapter gives, and that no TLP of a refused request reaches the partner. Burst fields
 the host agent does not drive (FIXED, WRAP, a reserved burst, SIZE above 64 bytes, LOCK) and
 RRESP errors of the AXI memory are laid over the agents' outputs one picosecond after the clock
-edge, while the transfer concerned is at the head of its queue.
+edge, while the transfer concerned is at the head of its queue. The ``mutant_`` tests in the same
+table were added where a one-line RTL fault of ``dv/mutants/table.tsv`` was caught by no test.
 
 .. list-table::
    :header-rows: 1
@@ -687,6 +734,13 @@ edge, while the transfer concerned is at the head of its queue.
      - With BREADY low, 192 one-beat writes to port 0. Exactly 64 are accepted on AW, the 65th
        only after the first B handshake, and no more than 64 are ever between AW and B handshake
        (Host AXI4 slave, section Limits). Every write gets OKAY.
+   * - ``mutant_b_member_turns``
+     - Posted writes and CfgWr of one port take turns on B once both have a B free to leave, with
+       B held until every CfgWr has its completion and then ready one cycle in four. Every write
+       gets OKAY.
+   * - ``mutant_starvation_once``
+     - Credit starvation is counted once for each run-out of the timer. Port 0 keeps the default
+       severity and is contained, and port 1 is set to non-fatal and stays up.
    * - ``meet_write_limit_b_held``
      - With BREADY low, a port 0 write on ID 7, 63 port 1 writes on ID 1, a port 1 write on ID 7
        held in per-ID order (design review, case 9) and four more port 1 writes. The held write is
@@ -878,7 +932,12 @@ state use the default build with Verilator's random initial values, which fill e
 left without a value, the testbench's as well as the design's. Verilator seeds its random
 generator in its own way, so a seed gives different stimulus there than in ``make test``. A run
 that fails, or that reaches the wall-clock limit of ``COVERAGE_TIMEOUT`` (900 s), fails the target.
-Each known issue is skipped and named in the summary.
+Each known issue is skipped and named in the summary. Two tests reach cover points that no other
+test reaches. ``coverage_idle_resets`` applies each reset of the interface chapter with no request
+in flight, then an access in the first cycle after it and traffic under the scoreboard.
+``coverage_status_errors`` has the partner answer a host read with UR, which must end with SLVERR,
+and sends a partner write above the DMA window, which must not reach AXI. Both errors are logged,
+the port is not contained, and a later host read gets OKAY.
 
 The target fails below 90% of the RTL's lines or below 90% of its branches. It also fails on any
 cover point of the table above that was missed. A cover point is hit when every bin it names was
