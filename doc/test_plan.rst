@@ -399,10 +399,11 @@ The wrong-length test contains no port, so it has no response bound or rate to c
 Design review tests
 -------------------
 
-The ``review_`` tests cover cases of the design review table that had no test. Each runs under the
+The ``review_`` tests cover cases of the design review table that had no test: cases 3, 4, 6, 8
+and 13. Each runs under the
 scoreboard and checks the outcome that the specification gives.
 
-``review_cpl_flood_lost_flit`` makes the completion flood advisory and has the partner send 48
+``review_cpl_flood_lost_flit`` (case 3) makes the completion flood advisory and has the partner send 48
 flits of header-only completions back to back, with eight DMA writes among them and the 25th flit
 lost once. Every completion must be counted once in ERROR_COUNT1, the flood count must lie between
 one and the number of microsecond windows the burst can touch, and every write must land once. The
@@ -410,13 +411,13 @@ same burst at the default severity must then contain the port, log the first com
 and the released port must carry traffic again. The design's assertions check that no hold slot is
 written while unread.
 
-``review_host_read_stream_errors`` runs host reads on both ports at the 8-flit round trip and
+``review_host_read_stream_errors`` (case 4) runs host reads on both ports at the 8-flit round trip and
 loses exactly one flit in 100 in each direction. Every go-back-N NAK the port puts on the wire is
 sorted by its cause. A fall-back after a lost NAK or a lost resend of E counts as a second loss,
 one after a selective NAK of E older than NAK_TIMEOUT as the NAK timer, and any other as the hold
 buffer filling behind a single loss, of which there must be none.
 
-``review_rx_posted_padding`` holds the DMA master's AW and W off on both ports while the partner
+``review_rx_posted_padding`` (case 8) holds the DMA master's AW and W off on both ports while the partner
 sends thirty 512-byte and thirty-four 16-byte writes (64 headers, 994 units), and then 64 writes of
 464 bytes (64 headers, 1,856 units, 48 bytes of padding each, so the buffer is exactly full). The
 partner must be able to send them all, must never hold more room than was advertised, and the
@@ -430,7 +431,7 @@ first of them, every open host read must be answered within 2,000 cycles of the 
 AXI burst may have moved meanwhile, and the header log must hold the first extra write's header.
 AXI then resumes, the port is released and carries random traffic under the scoreboard.
 
-``review_contain_slow_memory`` gives port 0 a memory that answers B and R after 3,000 to 4,000
+``review_contain_slow_memory`` (case 6) gives port 0 a memory that answers B and R after 3,000 to 4,000
 cycles, puts 20 DMA reads and then 40 DMA writes on AXI, contains the port with a malformed TLP and
 writes RELEASE at once. Port 0's paced host writes and reads of the error tests, at most 4 of each
 open, run meanwhile and on through the release, and their completions wait behind the slow
@@ -442,7 +443,7 @@ memory still owes its responses. Port 1 must keep at least 95% of its rate, meas
 error tests over 12,000 cycles from the injection. The malformed TLP contains the port at once, so
 that window holds the flush, the release and the retraining.
 
-``review_contain_full_read_budget`` withholds the completions of 32 host reads of 1 KB on port 0
+``review_contain_full_read_budget`` (case 13) withholds the completions of 32 host reads of 1 KB on port 0
 (512 beats) while port 1 keeps 32 reads of 512 bytes outstanding, then contains port 0 with a malformed TLP. Every port
 0 read must end with SLVERR within 2,000 cycles of the cycle the malformed TLP reaches the port,
 port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
@@ -768,9 +769,11 @@ The ``perf_writes`` tests run writes in both directions on both ports at once. T
 check the receive share and the ``_tx`` tests the transmit share of the same traffic, so that the
 known transmit miss does not hide a regression of the receive side. With both ports busy the
 transmit share is bounded near 50% by the host slave's one W channel (design review, case 10),
-and at the 100-flit round trip with errors the hold buffer overruns (case 12). Those tests are
-listed as known issues. The ``perf_host_writes`` tests measure the transmit share of one port at a
-time, port 0 and then port 1, with the other port idle.
+and at the 100-flit round trip with errors the hold buffer overruns (case 12). The four ``_tx``
+tests and ``perf_writes_rt100_noisy`` are therefore listed as known issues. The
+``perf_host_writes`` tests measure the transmit share of one port at a time, port 0 and then port
+1, with the other port idle. ``perf_host_writes_rt100_noisy`` is listed as a known issue on each of
+its three seeds, because the hold buffer overruns there too.
 
 The ``nak_timer_lost_resend`` tests run steady 512-byte posted writes on port 0 over a clean
 channel, the host's toward the partner or the partner's toward the port, and the channel loses one
