@@ -109,15 +109,18 @@ make ci
 
 This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
-unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and three runs from a random
+unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and six runs from a random
 start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation),
-`mutants` (the eighty one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
+`mutants` (the 84 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
 that must catch it) and `coverage` (the same
 tests under Verilator, which fail below 90% of the RTL's lines or branches or on a missed cover
 point of the test plan). `make test` compiles each build once into the simulator's cache
 (`build/tests_cache`, emptied at the start) and runs every test of that build from it, one
 simulator thread a run, while a run from a random start state is compiled on its own.
-`make test ONLY='^name$'` runs only the tests whose names match the regular expression. `JOBS`
+`make test ONLY='^name$'` runs only the tests whose names match the regular expression. A unit
+testbench is one test named after its folder in `dv/unit` (`ONLY='^replay$'` runs the replay
+testbench in both builds). A run listed with `known-issue:` and its reason is reported as KNOWN
+and does not fail the target, and each run has a wall-clock limit of 900 s. `JOBS`
 sets the number of parallel runs (all cores by default) and `BUILD` the output folder (`build`). Outside CI,
 `make regress` runs every random test of both builds on new seeds (see below), `make
 verilator-seeds` runs chosen tests on new seeds under Verilator, `make model` runs the replay
