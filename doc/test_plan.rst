@@ -267,7 +267,8 @@ The first tests check one function each over clean channels, under the checkers 
 suffix ``_noisy`` runs a test over noisy channels in both directions (the rates of the long use
 case 1 run) with gaps in the received PIPE data, and the suffix ``_far`` runs it at the round-trip
 budget of 100 flits, 50 each way. The listed variants are ``host_posted_write_noisy``,
-``host_read_noisy``, ``dma_write_noisy`` and ``dma_read_noisy``, and each of these with ``_far``.
+``host_read_noisy``, ``dma_write_noisy`` and ``dma_read_noisy``, and ``host_posted_write_noisy_far``,
+``host_read_noisy_far``, ``dma_write_noisy_far`` and ``dma_read_noisy_far``.
 ``link_up``, ``host_read`` and ``dma_write`` also run in the default build from a random start
 state.
 
