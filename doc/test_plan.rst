@@ -260,6 +260,100 @@ reached by the construction of its test only.
      - ``review_contain_full_read_budget``
      - ``containment_cg.containment_event.contained``
 
+Bring-up tests
+--------------
+
+The first tests check one function each over clean channels, under the checkers above. The
+suffix ``_noisy`` runs a test over noisy channels in both directions (the rates of the long use
+case 1 run) with gaps in the received PIPE data, and the suffix ``_far`` runs it at the round-trip
+budget of 100 flits, 50 each way. The listed variants are ``host_posted_write_noisy``,
+``host_read_noisy``, ``dma_write_noisy`` and ``dma_read_noisy``, and ``host_posted_write_noisy_far``,
+``host_read_noisy_far``, ``dma_write_noisy_far`` and ``dma_read_noisy_far``.
+``link_up``, ``host_read`` and ``dma_write`` also run in the default build from a random start
+state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``codec_vectors``
+     - The model's flit codec against the independent vectors of
+       ``dv/tests/cases/crc_fec_vectors.txt``.
+   * - ``link_up``
+     - The ID register, both links in L0 at the design and the partner, PARTNER_POSTED as the
+       partner offered it, the design's initial credits of "Flow control" (posted 64 and 1,856,
+       non-posted 32 and 32, completions infinite), and no exit from L0 on an idle link.
+   * - ``host_posted_write``
+     - Host writes of random offset and size reach the partner of their port exactly once with
+       their data.
+   * - ``host_read``
+     - Host reads of the partner's memory, with completions split at 64 bytes, return that memory.
+   * - ``host_config``
+     - One-DW configuration writes and reads through the configuration window. Each CfgWr and CfgRd
+       reaches the partner once with the port's requester ID, and the reads return what was
+       written.
+   * - ``dma_write``
+     - Partner writes land in the port's AXI memory exactly once.
+   * - ``dma_read``
+     - Partner reads return the AXI memory, with consistent completions from the port's ID.
+   * - ``msi``
+     - MSIs after DMA writes arrive once each, and each AW follows the B of every earlier write.
+   * - ``model_loopback``
+     - Two partner models back to back over noisy channels, without the design. Writes arrive once
+       and in order, and reads return memory.
+   * - ``reset_presetn_held_grant``
+     - ``presetn`` while an MRd waits for its tag grant, with port 1's non-posted credit held so
+       that the queues fill, and REQUESTER_ID returned to zero meanwhile. Every read admitted before
+       ``presetn`` still completes with its data.
+
+Error knob tests
+----------------
+
+The ``knob_`` tests turn on one misbehaviour of the port 0 partner, wait for the design to see it,
+and check port 0's ERROR_STATUS bit and CONTAINED. A host read on port 0 must get the response
+given, and port 1 must show no error. ``knob_malformed`` and ``knob_link_down`` also run in the
+lite build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Partner misbehaviour
+     - Expected
+   * - ``knob_malformed``
+     - a DMA write sent malformed
+     - malformed TLP, contained, HEADER_LOG0 starts with type 7F
+   * - ``knob_unexpected_cpl``
+     - completions that no request is waiting for
+     - unexpected completion, not contained, host read OKAY
+   * - ``knob_duplicate_cpl``
+     - duplicate completions
+     - unexpected completion, not contained, host read OKAY
+   * - ``knob_wrong_length``
+     - completions of the wrong length
+     - completion length, not contained, host read SLVERR
+   * - ``knob_credit_overflow``
+     - ignores credit and sends 80 DMA writes while the AXI memory stalls
+     - credit overflow, contained
+   * - ``knob_cpl_timeout``
+     - withholds completions, with the completion timeout at 50 us
+     - completion timeout, not contained, host read SLVERR
+   * - ``knob_cpl_flood``
+     - 200 completions to the port's requester ID
+     - completion flood, contained
+   * - ``knob_frozen_acks``
+     - stops acking under 200 host writes of 512 bytes
+     - credit starvation, contained
+   * - ``knob_withheld_credits``
+     - returns no credit under 100 host writes of 64 bytes
+     - credit starvation, contained
+   * - ``knob_link_down``
+     - the PHY drops the link
+     - surprise link down, contained
+
 Error tests
 -----------
 
@@ -306,10 +400,11 @@ The wrong-length test contains no port, so it has no response bound or rate to c
 Design review tests
 -------------------
 
-The ``review_`` tests cover cases of the design review table that had no test. Each runs under the
+The ``review_`` tests cover cases of the design review table that had no test: cases 3, 4, 6, 8
+and 13. Each runs under the
 scoreboard and checks the outcome that the specification gives.
 
-``review_cpl_flood_lost_flit`` makes the completion flood advisory and has the partner send 48
+``review_cpl_flood_lost_flit`` (case 3) makes the completion flood advisory and has the partner send 48
 flits of header-only completions back to back, with eight DMA writes among them and the 25th flit
 lost once. Every completion must be counted once in ERROR_COUNT1, the flood count must lie between
 one and the number of microsecond windows the burst can touch, and every write must land once. The
@@ -317,13 +412,13 @@ same burst at the default severity must then contain the port, log the first com
 and the released port must carry traffic again. The design's assertions check that no hold slot is
 written while unread.
 
-``review_host_read_stream_errors`` runs host reads on both ports at the 8-flit round trip and
+``review_host_read_stream_errors`` (case 4) runs host reads on both ports at the 8-flit round trip and
 loses exactly one flit in 100 in each direction. Every go-back-N NAK the port puts on the wire is
 sorted by its cause. A fall-back after a lost NAK or a lost resend of E counts as a second loss,
 one after a selective NAK of E older than NAK_TIMEOUT as the NAK timer, and any other as the hold
 buffer filling behind a single loss, of which there must be none.
 
-``review_rx_posted_padding`` holds the DMA master's AW and W off on both ports while the partner
+``review_rx_posted_padding`` (case 8) holds the DMA master's AW and W off on both ports while the partner
 sends thirty 512-byte and thirty-four 16-byte writes (64 headers, 994 units), and then 64 writes of
 464 bytes (64 headers, 1,856 units, 48 bytes of padding each, so the buffer is exactly full). The
 partner must be able to send them all, must never hold more room than was advertised, and the
@@ -337,7 +432,7 @@ first of them, every open host read must be answered within 2,000 cycles of the 
 AXI burst may have moved meanwhile, and the header log must hold the first extra write's header.
 AXI then resumes, the port is released and carries random traffic under the scoreboard.
 
-``review_contain_slow_memory`` gives port 0 a memory that answers B and R after 3,000 to 4,000
+``review_contain_slow_memory`` (case 6) gives port 0 a memory that answers B and R after 3,000 to 4,000
 cycles, puts 20 DMA reads and then 40 DMA writes on AXI, contains the port with a malformed TLP and
 writes RELEASE at once. Port 0's paced host writes and reads of the error tests, at most 4 of each
 open, run meanwhile and on through the release, and their completions wait behind the slow
@@ -349,11 +444,147 @@ memory still owes its responses. Port 1 must keep at least 95% of its rate, meas
 error tests over 12,000 cycles from the injection. The malformed TLP contains the port at once, so
 that window holds the flush, the release and the retraining.
 
-``review_contain_full_read_budget`` withholds the completions of 32 host reads of 1 KB on port 0
+``review_contain_full_read_budget`` (case 13) withholds the completions of 32 host reads of 1 KB on port 0
 (512 beats) while port 1 keeps 32 reads of 512 bytes outstanding, then contains port 0 with a malformed TLP. Every port
 0 read must end with SLVERR within 2,000 cycles of the cycle the malformed TLP reaches the port,
 port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
 that it moved in the 12,000 cycles before, and port 1's reads must all return their data.
+
+Replay and FEC tests
+--------------------
+
+These top-level tests put exact faults on the PIPE wires through a tap on the channel models.
+The directed replay tests run on both ports at once and end with the wire checks of the replay
+chapter. The tests run in the default build except where the table names the lite build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``replay_lost_tail``
+     - The last payload flit before idle is lost, and the NOPs after it show the hole many times.
+       The port NAKs it once, the partner resends it once, and there is no go-back-N.
+   * - ``replay_ack_half_space``
+     - With the partner's posted credit infinite, 128 flits go unacked while every ack is lost, a
+       run of bad flits forces recovery, and the partner then acks A + 127. The port returns to L0,
+       resends nothing of the acked window and is fully acked after the traffic drains.
+   * - ``replay_nop_full_window``
+     - 128 flits are lost in flight and NOPs follow with S = E + 128. Each hole is NAKed once,
+       128 flits are resent and the partner never goes back.
+   * - ``replay_nak_after_resend``
+     - A NAK of x, the ack past x, then NAKs of two later flits. x is not resent again, each NAKed
+       flit is resent once, and three replays are counted.
+   * - ``replay_nak_timer_race``
+     - Flits e and e + 1 are lost and NAKed, their resends held until the NAK timer falls back, and
+       then E and a NOP sent before the go-back arrive. One go-back-N NAK, and e NAKed selectively
+       once.
+   * - ``replay_held_relost``
+     - Flit y is NAKed, held behind hole e, dropped by the fall-back and NAKed again. y is NAKed
+       twice and resent after its second NAK, and the partner goes back once, from y.
+   * - ``replay_nak_sample_collision``
+     - Flit e arrives right behind e + 1, one cycle later in each of eight rounds, so that its
+       arrival meets the NAK select and the NAK sample of e. e is NAKed at most once and there is
+       no go-back-N. The next owner of each slot is then lost once and must be NAKed selectively
+       once.
+   * - ``replay_nak_select_stale``
+     - The eight rounds of ``replay_nak_sample_collision`` without the reuse of the slots.
+   * - ``replay_fallback_between_beats``
+     - The NAK timer expiry swept over the cycles of a stream of held flits in eight rounds. The
+       timer must fall back in every round.
+   * - ``replay_beyond_window``
+     - A flood of header-only completions makes the unpacker lag until flit E finds the window
+       closed. One go-back-N NAK for the closed window and no selective NAK while it is closed.
+   * - ``replay_stale_ack_nak``
+     - A repeat of the last ack, then stale acks with NAKs of sequences below A. Nothing is resent
+       and no replay or replay stall is counted.
+   * - ``replay_lite_gap`` (lite)
+     - One flit lost in back-to-back traffic. Exactly one go-back-N NAK, for E.
+   * - ``replay_span_naked`` (default and lite)
+     - A 512-byte TLP spans the NAKed flit and its good successor, in both directions. The lost
+       flit is resent exactly once, by one selective replay or, in the lite build, one go-back-N.
+   * - ``replay_ack_wrap_repeat``
+     - Every ack arrives twice across several sequence wraps. Nothing is resent and no replay is
+       counted.
+   * - ``replay_nop_credit_lost``
+     - With the partner's posted credit at 4 headers and 64 units, the NOP that carries each new
+       posted credit limit is lost, and the next update repeats it. No credit starvation, and the
+       uncorrectable count matches the corrupted flits.
+   * - ``replay_link_down_multi_cpl``
+     - Surprise link down while a 4 KB host read is being completed in several parts. The port is
+       contained, each read ends with OKAY and its data or with SLVERR, surprise link down is
+       logged, the port goes to disabled and electrical idle, and after release it carries traffic
+       again.
+   * - ``replay_resend_back_to_back``
+     - Selective NAKs and go-back-N starts while the design sends back to back. The replays
+       counted match the NAKs.
+   * - ``fec_single_byte`` (default and lite), ``fec_burst3``
+     - Byte errors on every non-training flit of both directions of both ports, one pattern a flit:
+       every byte position with two values, or every window of three bytes. With FEC each is
+       corrected and counted, with no NAK and no uncorrectable flit at either end. In the lite
+       build every pattern that reaches bytes 0 to 249 is counted as uncorrectable, and a damaged
+       payload flit is NAKed and resent.
+   * - ``fec_beyond``
+     - Two errors in one codeword, or a burst of four bytes. Each flit is counted as uncorrectable
+       at the end that receives it, and a damaged payload flit is NAKed and resent.
+   * - ``uc1_noisy_traffic`` (default and lite)
+     - Mixed traffic with backpressure for 24,000 cycles through channels that lose about one
+       flit in 100, with bursts and gaps in the received PIPE data, under the scoreboard.
+   * - ``recovery_host_traffic`` (default and lite)
+     - RECOVERY_RUN set to 6 on port 0 and 3 on port 1. In mid-traffic a run of bad flits one
+       short of it starts no recovery, and a full run starts exactly one. The port returns to L0
+       and answers the host requests issued meanwhile.
+   * - ``recovery_partner_reset``
+     - The partner retrains from detect while the port is in recovery. The port logs a surprise
+       link down, is contained and disabled, answers every open host request, and after release
+       trains from detect and carries traffic again.
+
+Unit testbenches
+----------------
+
+Each unit testbench runs its own cases in one list entry named after the bench (``make test
+ONLY='^arbiter$'``), and passes when its closing count shows cases passed and none failed. The
+replay testbench runs in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Testbench
+     - What it checks
+   * - ``arbiter``
+     - Transmit ordering queues and arbiter: mixed random traffic, posted writes passing blocked
+       requests, relaxed-ordering passing, containment with and without a stalled packer, idle
+       latency, and back-to-back writes.
+   * - ``flit``
+     - Packer to receiver through a lossy channel, with go-back-N on any lost or bad flit and every
+       TLP received in order, an independent check of CRC, FEC, lanes and link control on every
+       sent flit, the encoder and decoder of both builds on vectors, idle latency and throughput.
+   * - ``tag_tracker``
+     - Tag and completion tracker: single reads, all tags, multi-completion reads, unexpected,
+       duplicate and wrong-length completions, timeouts and a completion after one, completion
+       status, release order, and the containment flush.
+   * - ``registers``
+     - Register file: reset values, strobes, holes, pulses, clamps, the status view and
+       ``presetn``.
+   * - ``error``
+     - Error unit: status, mask, severity, counters, header log, interrupt, containment and
+       release.
+   * - ``link``
+     - Link state machine against a partner and PHY written from the link chapter: training,
+       recovery after four bad flits and not after fewer, partner recovery, RECOVERY_RUN of zero,
+       lane loss and surprise link down.
+   * - ``replay``
+     - Two replay engines back to back through a lossy channel: clean and noisy runs, NAKs, the
+       NAK and ack timeouts, hold buffer overflow, recovery, reset in mid-traffic, stale control,
+       the transmit cases, the round trip and the repeat NAK tests below.
+   * - ``master_bridge``
+     - DMA AXI4 master: writes and reads of 128, 256 and 512 bytes with backpressure, the write
+       fence, and read errors.
+   * - ``rx_path``
+     - Receive queues and the DMA AXI4 master against an AXI memory: idle latency and containment,
+       in which queued writes are dropped and counted and issued ones complete.
 
 Repeat NAK tests
 ----------------
@@ -426,7 +657,8 @@ only loosely, because those accept any answer from a contained or reset port. Ea
 answer the chapter gives, and that no TLP of a refused request reaches the partner. Burst fields
 the host agent does not drive (FIXED, WRAP, a reserved burst, SIZE above 64 bytes, LOCK) and
 RRESP errors of the AXI memory are laid over the agents' outputs one picosecond after the clock
-edge, while the transfer concerned is at the head of its queue.
+edge, while the transfer concerned is at the head of its queue. The ``mutant_`` tests in the same
+table were added where a one-line RTL fault of ``dv/mutants/table.tsv`` was caught by no test.
 
 .. list-table::
    :header-rows: 1
@@ -504,6 +736,13 @@ edge, while the transfer concerned is at the head of its queue.
      - With BREADY low, 192 one-beat writes to port 0. Exactly 64 are accepted on AW, the 65th
        only after the first B handshake, and no more than 64 are ever between AW and B handshake
        (Host AXI4 slave, section Limits). Every write gets OKAY.
+   * - ``mutant_b_member_turns``
+     - Posted writes and CfgWr of one port take turns on B once both have a B free to leave, with
+       B held until every CfgWr has its completion and then ready one cycle in four. Every write
+       gets OKAY.
+   * - ``mutant_starvation_once``
+     - Credit starvation is counted once for each run-out of the timer. Port 0 keeps the default
+       severity and is contained, and port 1 is set to non-fatal and stays up.
    * - ``meet_write_limit_b_held``
      - With BREADY low, a port 0 write on ID 7, 63 port 1 writes on ID 1, a port 1 write on ID 7
        held in per-ID order (design review, case 9) and four more port 1 writes. The held write is
@@ -531,9 +770,11 @@ The ``perf_writes`` tests run writes in both directions on both ports at once. T
 check the receive share and the ``_tx`` tests the transmit share of the same traffic, so that the
 known transmit miss does not hide a regression of the receive side. With both ports busy the
 transmit share is bounded near 50% by the host slave's one W channel (design review, case 10),
-and at the 100-flit round trip with errors the hold buffer overruns (case 12). Those tests are
-listed as known issues. The ``perf_host_writes`` tests measure the transmit share of one port at a
-time, port 0 and then port 1, with the other port idle.
+and at the 100-flit round trip with errors the hold buffer overruns (case 12). The four ``_tx``
+tests and ``perf_writes_rt100_noisy`` are therefore listed as known issues. The
+``perf_host_writes`` tests measure the transmit share of one port at a time, port 0 and then port
+1, with the other port idle. ``perf_host_writes_rt100_noisy`` is listed as a known issue on each of
+its three seeds, because the hold buffer overruns there too.
 
 The ``nak_timer_lost_resend`` tests run steady 512-byte posted writes on port 0 over a clean
 channel, the host's toward the partner or the partner's toward the port, and the channel loses one
@@ -695,7 +936,12 @@ state use the default build with Verilator's random initial values, which fill e
 left without a value, the testbench's as well as the design's. Verilator seeds its random
 generator in its own way, so a seed gives different stimulus there than in ``make test``. A run
 that fails, or that reaches the wall-clock limit of ``COVERAGE_TIMEOUT`` (900 s), fails the target.
-Each known issue is skipped and named in the summary.
+Each known issue is skipped and named in the summary. Two tests reach cover points that no other
+test reaches. ``coverage_idle_resets`` applies each reset of the interface chapter with no request
+in flight, then an access in the first cycle after it and traffic under the scoreboard.
+``coverage_status_errors`` has the partner answer a host read with UR, which must end with SLVERR,
+and sends a partner write above the DMA window, which must not reach AXI. Both errors are logged,
+the port is not contained, and a later host read gets OKAY.
 
 The target fails below 90% of the RTL's lines or below 90% of its branches. It also fails on any
 cover point of the table above that was missed. A cover point is hit when every bin it names was
