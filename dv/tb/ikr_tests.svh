@@ -539,7 +539,6 @@ class ikr_tests;
     end
   endtask
 
-  // A name ending in _noisy runs the same test over noisy channels with receive gaps
   // Configuration writes and reads through the configuration window, one DW each
   task host_config();
     bit ok;
