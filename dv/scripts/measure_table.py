@@ -17,6 +17,7 @@ def main():
 
     values = defaultdict(list)
     targets = {}
+    described = defaultdict(int)
     logs = sorted(glob.glob(os.path.join(args.folder, "*.log")))
     if not logs:
         raise SystemExit(f"no logs in {args.folder}")
@@ -28,9 +29,12 @@ def main():
                 continue
             name = re.sub(r"_port\d$", "", match.group(1))
             try:
-                values[name].append((float(match.group(2)), test))
+                value = float(match.group(2))
             except ValueError:
-                raise SystemExit(f"unparsed line in {path}: {line.strip()}")
+                # Lines of named fields, such as the flit counts of uc1_long, are only counted
+                described[name] += 1
+                continue
+            values[name].append((value, test))
             targets[name] = (match.group(3), match.group(4) or "")
 
     print(f"{'figure':50} {'values':>6} {'lowest':>10} {'highest':>10}  unit, target, lowest run")
@@ -40,6 +44,8 @@ def main():
         unit, target = targets[name]
         print(f"{name:50} {len(values[name]):6} {lowest[0]:10g} {highest[0]:10g}  "
               f"{unit} {target} {lowest[1]}")
+    for name in sorted(described):
+        print(f"{name:50} {described[name]:6} lines of named fields, not summarized")
 
 
 main()
