@@ -975,13 +975,12 @@ ONLY=REGEX`` runs a subset, which then fails on whatever the subset does not rea
 ``make verilator-seeds ONLY=REGEX SEEDS=N SEED_BASE=B`` builds the default top level the same
 way and runs the chosen tests on the seeds that ``make regress`` would pick, outside CI.
 
-The last full run of ``make coverage`` was the coverage step of ``make ci`` on a clean clone, with
-eight jobs on an otherwise idle machine. It built both top levels and the ten unit testbenches,
-ran the 223 listed runs that were not known issues, and took 473 s of wall clock.
-``perf_host_writes_rt8_noisy`` seed 72, which gave port 0 81.9% under Verilator's own stimulus on
-an earlier revision, now gives 87.9 and 87.0% there and is no longer a known issue. The use case 1
+The last full run of ``make coverage`` was the coverage step of ``make ci`` on a clean clone of
+the release, with eight jobs on a machine that ran a seed sweep beside it. It built both top
+levels and the nine unit testbenches (the replay testbench in both builds), ran the 233 listed runs
+that were not known issues, and took 1,328 s of wall clock. The use case 1
 cover point misses its two MSI bins with RO and IDO, which no CI test sends and which are waived in
-``dv/coverage/exclusions.txt``. Its figures over the 223 passing runs:
+``dv/coverage/exclusions.txt``. Its figures over the 233 passing runs:
 
 .. list-table:: Coverage, ``make coverage``
    :header-rows: 1
@@ -991,19 +990,19 @@ cover point misses its two MSI bins with RO and IDO, which no CI test sends and 
      - Result
      - Target
    * - RTL lines
-     - 3,339 of 3,380 (98.8%)
+     - 3,420 of 3,462 (98.8%)
      - 90%
    * - RTL branches
-     - 1,865 of 1,888 (98.8%)
+     - 1,891 of 1,916 (98.7%)
      - 90%
    * - Test plan cover points
-     - 31 hit by their bins, 10 without a bin whose tests passed, 1 with two bins waived
+     - 33 hit by their bins, 11 without a bin whose tests passed, 1 with two bins waived
      - all
    * - Covergroup bins
      - 168 of 177 hit
      - reported only
-   * - Wall clock, eight jobs
-     - 473 s
+   * - Wall clock, eight jobs, beside a seed sweep
+     - 1,328 s
      - 15 minutes on 8 cores
 
 The replay stall bin of ``error_cg`` is missed because no test reads ERROR_COUNT15 after an ack
@@ -1076,10 +1075,11 @@ Results
 -------
 
 The last run of ``make ci`` on a clean clone, as CI runs it, passed every listed test, unit and
-top level, in both builds and from a random start state (223 passed, the eight listed performance
+top level, in both builds and from a random start state (233 passed, the eight listed performance
 misses failing as listed). The figures below come from the performance, error and review
-containment tests on their listed seeds and, for the tests that pass, two to four more. Each test
-alone runs as ``make test ONLY=NAME``.
+containment tests on their listed seeds and, for the tests that pass, two to four more, on the
+revision before the release. The README's results table gives the figures of the release, over the
+listed seeds and its seed sweep. Each test alone runs as ``make test ONLY=NAME``.
 
 .. list-table:: Measured figures
    :header-rows: 1
