@@ -2,7 +2,6 @@
 
 class ikr_tests_nak_timer extends ikr_tests_perf;
   localparam int Port = 0;
-  localparam bit [15:0] PortNakTimeout = 16'h018;
   localparam int unsigned LossWindowCycles = 6000;
   localparam int unsigned NakTimeoutMargin = 64;
   // The first copy of the flit, its selective resend and its go-back resend

@@ -11,6 +11,8 @@ class ikr_tests_perf extends ikr_tests_errors;
   localparam int unsigned LatencySamples = 8;
   localparam int unsigned TxLatencyTarget = 48;
   localparam int unsigned RxLatencyTarget = 40;
+  localparam bit [15:0] PortNakTimeout = 16'h018;
+  localparam bit [31:0] NakTimeoutReset = 32'h0020_0000;  // repeat 32, automatic timeout
 
   // Cycle stamps of the latency monitor
   longint unsigned stamp;

@@ -106,8 +106,6 @@ class ikr_tests_replay extends ikr_tests_perf;
   localparam bit Upstream = ikr_fault_rule::Upstream;
   localparam bit Downstream = ikr_fault_rule::Downstream;
   localparam bit [15:0] PortAckTimeout = 16'h014;
-  localparam bit [15:0] PortNakTimeout = 16'h018;
-  localparam bit [31:0] NakTimeoutReset = 32'h0020_0000;  // repeat 32, automatic timeout
   localparam bit [15:0] PortSequence = 16'h03C;
   localparam int unsigned CountFec = 11;
   localparam int unsigned CountUncorrectable = 12;

@@ -339,7 +339,7 @@ class ikr_tests_round_trip extends ikr_tests_uc3;
               ));
 
       // Back to automatic
-      set_port(p, PortNakTimeout, {8'd0, 8'(NakRepeatReset), 16'd0});
+      set_port(p, PortNakTimeout, NakTimeoutReset);
       check_nak_timeout(p, 16'd0, "after writing 0");
     end
     check_all();
