@@ -13,8 +13,8 @@ survive the port's soft reset, the containment release and ``presetn``.
 Error table
 -----------
 
-The number of an error is its bit in ERROR_MASK, ERROR_STATUS and ERROR_SEVERITY, and the index of
-its counter. Severity codes are 0 correctable, 1 advisory, 2 non-fatal and 3 uncorrectable.
+The number of an error is its bit in ERROR_MASK and ERROR_STATUS, its pair of bits in the
+severity vector (ERROR_SEVERITY, and ERROR_SEVERITY1 for error 16), and the index of its counter. Severity codes are 0 correctable, 1 advisory, 2 non-fatal and 3 uncorrectable.
 
 .. list-table::
    :header-rows: 1
@@ -139,6 +139,14 @@ its counter. Severity codes are 0 correctable, 1 advisory, 2 non-fatal and 3 unc
      - correctable
      - no
      - resend from A
+   * - 16
+     - Width change
+     - link state machine
+     - the link enters L0 at a width other than that of its previous L0 (Link training and
+       recovery, section Width change)
+     - correctable
+     - no
+     - LANE_STATUS.OLD_WIDTH keeps the previous width
 
 Each error is at most one event per cycle. When two units report the same error in one cycle,
 it counts once.
@@ -158,8 +166,9 @@ An ERROR_STATUS bit stays set until software writes one to it. A new event in th
 write wins, so the bit stays set. Correctable, advisory and non-fatal differ only for software,
 which uses them to sort errors. Only the uncorrectable severity starts containment.
 
-The reset mask (0xF800) masks the five correctable errors, which happen in normal operation on a
-noisy link and are watched through their counters.
+The reset mask (0xF800) masks the five correctable errors 11 to 15, which happen in normal
+operation on a noisy link and are watched through their counters. Error 16 (width change) is
+correctable too but unmasked, so a degraded link raises the interrupt.
 
 Header log
 ----------

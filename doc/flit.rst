@@ -39,8 +39,12 @@ design a beat is a 512-bit vector in which flit byte ``64b+m`` sits at bits
 ``8m+7:8m``.
 
 On PIPE the beat is striped over eight lanes of 64 bits. Lane ``L`` occupies PIPE
-data bits ``64L+63:64L``, and its byte ``j`` (bits ``64L+8j+7:64L+8j``) is flit
-byte ``64b+8j+L``. Flit byte ``i`` therefore travels on lane ``i mod 8``.
+data bits ``64L+63:64L``, and at x8 its byte ``j`` (bits ``64L+8j+7:64L+8j``) is
+flit byte ``64b+8j+L``. Flit byte ``i`` therefore travels on lane ``i mod 8``. At
+x4 and x2 a beat takes two or four cycles on the lanes of the active group, and
+the other lanes carry lane test blocks (Link training and recovery, section Lanes
+and width). The table below holds at every width, with cycles of a flit in
+place of beats.
 
 .. list-table::
    :header-rows: 1
@@ -49,8 +53,9 @@ byte ``64b+8j+L``. Flit byte ``i`` therefore travels on lane ``i mod 8``.
      - Transmit
      - Receive
    * - ``data_valid``
-     - High on every beat of every flit; low only while the port does not
-       transmit, in whole flit slots
+     - High in every cycle of every flit and lane test block; low while the port
+       does not transmit and for a few cycles where it switches between blocks
+       and flits
      - Low cycles are gaps and are skipped
    * - ``start_flit``
      - High with beat 0

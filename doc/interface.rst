@@ -82,6 +82,14 @@ the top level takes as type parameters (``host_req_t``, ``host_resp_t``, ``dma_r
 
 The lite build has the same ports under the top ``ikr_top_lite``.
 
+A port runs at x8, x4 or x2 (Link training and recovery, section Lanes and width). At every width
+the PIPE keeps its 64 bits per lane per cycle. Flit byte ``i`` travels on lane ``w*g + (i mod w)``
+of the active group g of w lanes, so a flit takes 4, 8 or 16 cycles. Lanes outside the group carry
+LT0 lane test blocks, and during a lane test every lane carries its own LT1 or LT2 blocks.
+``start_flit`` marks the first cycle of each flit, and of each block during a lane test. A lane
+that is idle or out of lock for 4 cycles degrades the link, and losing every active lane is a
+surprise link down.
+
 Resets
 ------
 

@@ -6,6 +6,8 @@ TS2 training flits, learns the partner's initial credits and then lets the flit 
 payload and NOP flits in L0. It takes the link through recovery when flits keep failing or the
 partner retrains, and it takes it down to disabled for software or for containment. Recovery
 keeps the replay buffer and the sequence numbers A, S and E on both sides, so no flit is lost.
+Training from detect and every recovery begin with a lane test, which decides the width of the
+link (section Lanes and width).
 
 The state is read in LINK_STATUS.LINK_STATE, with the encoding of the table below.
 
@@ -31,7 +33,7 @@ The state is read in LINK_STATUS.LINK_STATE, with the encoding of the table belo
      - 0
      - P0 (0)
      - 0
-     - TS1, from_detect set
+     - lane test blocks, then TS1 with from_detect set
      - config, detect, disabled
    * - Config
      - 2
@@ -52,7 +54,7 @@ The state is read in LINK_STATUS.LINK_STATE, with the encoding of the table belo
      - 0
      - P0 (0)
      - 0
-     - TS1, then TS2, from_detect clear
+     - lane test blocks, then TS1, then TS2, from_detect clear
      - L0, detect, disabled
    * - Disabled
      - 5
@@ -85,7 +87,7 @@ rest of the flit up to the link control is zero.
      - PORT_IDENTITY.LINK_NUMBER
    * - 2
      - lane count
-     - 8
+     - 8, 4 or 2, the width in use
    * - 3 bit 7
      - from_detect
      - 1 in polling and config, 0 in recovery and disabled
@@ -104,7 +106,8 @@ rest of the flit up to the link control is zero.
 
 The initial credits are the advertised credits of the credit manager and are sent in every
 training flit. They are taken from the partner only in config. A training flit is only counted
-when it passed CRC (after FEC correction), its lane count is 8 and, except in polling, its link
+when it passed CRC (after FEC correction), its lane count is that of the width in use and, except
+in polling, its link
 number equals PORT_IDENTITY.LINK_NUMBER. The partner learns the link number from the TS1 it
 receives and echoes it in its own TS2. A flit that fails CRC or a good flit that is not a matching
 training flit breaks a run of consecutive training flits.
@@ -129,8 +132,10 @@ looked at in quiet, so clearing it does not take down a link that is past detect
 Polling and config
 ------------------
 
-In polling the port sends TS1. After 8 consecutive counted TS1 or TS2 it moves to config. The link
-number is not checked in polling.
+Polling begins with the lane test (section Lane test), after which the port sends TS1 at the new
+width. After 8 consecutive counted TS1 or TS2 it moves to config. The link number is not checked in
+polling. Without that run within 2,048 cycles of the end of the lane test, the port goes back to a
+lane test, and the 16,384-cycle polling timeout runs on over both.
 
 In config the port sends TS2. The 8th consecutive counted TS2 gives the partner's initial credits,
 which the port takes from that flit and announces with a one-cycle ``partner_credit_valid`` pulse
@@ -156,14 +161,16 @@ loss).
 Recovery
 --------
 
-The link enters recovery from L0 on either trigger below, and error 14 (Recovery) is reported once
-per entry. It is masked by default, so it shows in ERROR_COUNT14 and not in ERROR_STATUS.
+The link enters recovery from L0 on any trigger of section Triggers, two of which are described
+here, and error 14 (Recovery) is reported once per entry. It is masked by default, so it shows in
+ERROR_COUNT14 and not in ERROR_STATUS.
 
 * RECOVERY_RUN consecutive flits fail CRC. A good flit of any type ends the run. RECOVERY_RUN of 0
   turns this trigger off.
 * A good TS1 arrives with disable and hot reset clear, which means the partner has entered
   recovery. Its from_detect bit must be clear too once the partner has been seen in L0 (see
-  Surprise link down).
+  Surprise link down). A partner that starts its recovery sends LT1, not TS1, so this trigger is
+  normally met by the LT1 rule of section Lane test first.
 
 The run trigger has to tell a lost lock from a transient burst. A transient burst on this link
 spoils 2 to 4 flits in a row, and selective replay repairs it for about one slot a flit, while a
@@ -175,8 +182,9 @@ independent uncorrectable flit next to it stays below that, and a lost lock is s
 8 flits (32 cycles), which is short against the recovery itself. With a reset value of 4, every
 burst of the full length retrained the link, about a third of them.
 
-Recovery has two steps. In the lock step the port sends TS1 and waits for 8 consecutive counted
-TS1 or TS2. In the config step it sends TS2 and waits for 8 consecutive counted TS2 and 16 TS2
+Recovery begins with a lane test and then has two steps. In the lock step the port sends TS1 and
+waits for 8 consecutive counted TS1 or TS2, and goes back to the lane test without them within
+2,048 cycles. In the config step it sends TS2 and waits for 8 consecutive counted TS2 and 16 TS2
 sent since the first counted TS2 was received. It then returns to L0 and pulses
 ``recovery_exit``, after which the replay engine resends from A. The credits from these TS2 are
 ignored, because the credit state carries on from before recovery. The packer finishes the flit it
@@ -194,9 +202,10 @@ where a fresh run of training flits is exchanged.
 * In L0, a TS2 is normally the tail of the partner's config step, which can end after the port's,
   so it does not start recovery. The port counts the good TS2 it receives in L0 until the first
   good payload or NOP flit. A partner that has completed sends at most its own 16 TS2 and one
-  round trip (100 flits in the round-trip budget) of TS2 after the port's L0 entry. When the
-  count reaches 128 the partner is taken to be stuck in its config step, and the port enters
-  recovery as if a TS1 had arrived. Its TS1 then break the partner's run, and the partner's TS2
+  round trip (400 cycles in the round-trip budget) of TS2 after the port's L0 entry. A good TS2
+  that arrives later than 16 flit times and 448 cycles after the L0 entry (512 cycles at x8, 576
+  at x4 and 704 at x2), before any payload or NOP flit, shows that the partner is stuck in its
+  config step, and the port enters recovery as if a TS1 had arrived. Its TS1 then break the partner's run, and the partner's TS2
   complete the port's lock step. After a training from detect these TS2 still carry
   from_detect. They count as usual, because the port has not yet seen the partner in L0.
 * In the config step of recovery, a good payload or NOP flit that arrives before the run of 8 TS2
@@ -211,8 +220,8 @@ rule is a new recovery and is reported as one.
 
 Example: the port trains from detect, receives its 8 TS2 and sends its 16, so it enters L0. Two of
 its TS2 were lost on the way, so the partner never saw 8 in a row and stays in its config step,
-sending TS2 with from_detect. No payload or NOP flit has come from the partner, so after 128 of
-these TS2 the port enters recovery, and the same TS2 complete its lock step and then its config
+sending TS2 with from_detect. No payload or NOP flit has come from the partner, so with the first
+of these TS2 after 512 cycles in L0 the port enters recovery, and the same TS2 complete its lock step and then its config
 step. Meanwhile the port's recovery TS2 give the partner its run, and it enters L0 for the first
 time. If the partner gets there before the port has seen 8 TS2 in a row, its first NOP takes the
 port back to the lock step, and the next TS1 takes the partner into a full recovery.
@@ -223,12 +232,15 @@ Surprise link down
 Surprise link down (ERROR_STATUS bit 10) is reported, and the link goes to detect quiet, on any of
 these in L0 or recovery:
 
-* a received lane shows electrical idle, or loses lock (``valid`` low), for 4 consecutive cycles,
+* every active lane shows electrical idle, or loses lock (``valid`` low), for 4 consecutive cycles
+  (when only some do, the link enters recovery and degrades, see section Triggers),
 * a good training flit arrives with from_detect set after the partner has been seen in L0, which
   means the partner has restarted from detect and lost its sequence state,
 * a good training flit (in L0 a TS1) arrives with disable or hot reset set, which means the
   partner is taking the link down,
-* recovery has not returned to L0 within RECOVERY_TIMEOUT cycles of entering it.
+* recovery has not returned to L0 within RECOVERY_TIMEOUT cycles of entering it (4,096 more
+  with a long lane test),
+* the lane test of a recovery finds no usable group.
 
 The partner is seen in L0 from the first good payload or NOP flit that the port receives in L0
 or recovery, until the link goes back to detect. A register holds this. The partner's flits
@@ -258,8 +270,9 @@ Disabled
 --------
 
 Disabled is entered when ``contained`` or DISABLE_LINK is high. If the transmitter was active
-(polling, config, L0 or recovery) the port first sends 16 TS1 with the disable bit, or stops
-after 256 cycles if the packer has not sent them by then. It then raises TX electrical idle and
+(polling, config, L0 or recovery) the port first sends 16 TS1 with the disable bit at the width
+in use, or stops after 64 flit times if the packer has not sent them by then. From a lane test it
+goes straight to the last step. It then raises TX electrical idle and
 powers the PHY off. From detect it goes straight to this last step. The link leaves disabled for
 detect quiet when both ``contained`` and DISABLE_LINK are low. Containment ends with a port reset,
 which restarts the state machine in detect anyway.
@@ -283,18 +296,379 @@ Timeouts
    * - Detect PHY ready, power up
      - 16,384 cycles each
      - detect quiet
-   * - Polling, config
-     - 16,384 cycles each
+   * - Lane test from detect
+     - 16,384 cycles
      - detect quiet
+   * - Polling, config
+     - 16,384 cycles each, polling with its returns to the lane test
+     - detect quiet
+   * - Lock step of polling or recovery without its run of 8
+     - 2,048 cycles
+     - lane test
    * - Recovery (both steps together, with any return from config to lock)
-     - RECOVERY_TIMEOUT cycles (reset 4,000, 10 us)
+     - RECOVERY_TIMEOUT cycles (reset 8,000, 20 us), 4,096 more with a long lane test
      - surprise link down
-   * - Lane idle or lock loss in L0 or recovery
+   * - Every active lane idle or out of lock in L0 or recovery
      - 4 cycles
      - surprise link down
+   * - Some active lanes idle or out of lock in L0 or recovery
+     - 4 cycles
+     - recovery or its lane test
    * - Sending disable flits
-     - 16 flits or 256 cycles
+     - 16 flits or 64 flit times
      - disabled
+
+Lanes and width
+---------------
+
+A port that loses lanes keeps its link at half or quarter width instead of going down, and
+returns to full width once the lanes work again. Width is a property of the lanes only. The
+flit format, the replay engine and the transaction layer do not change, and every flit still
+carries its CRC and FEC as at full width. A lane unit between the flit layer and PIPE does the
+work: it spreads each flit over the lanes of the active group, sends and checks the lane test
+blocks, watches every lane and decides the width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Code
+     - Lane groups
+     - Cycles per flit
+     - Beat to the flit layer
+   * - x8
+     - 3
+     - group 0: lanes 0 to 7
+     - 4
+     - every cycle
+   * - x4
+     - 2
+     - group 0: lanes 0 to 3, group 1: lanes 4 to 7
+     - 8
+     - every 2nd cycle
+   * - x2
+     - 1
+     - groups 0 to 3: lanes 0-1, 2-3, 4-5, 6-7
+     - 16
+     - every 4th cycle
+
+The code is the one in LANE_STATUS and LANE_CONTROL.MAX_WIDTH, and code 0 means no width. Port
+TX lane k is wired to partner RX lane k and back. There is no lane reversal and no x1.
+
+Flit bytes on the lanes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+At width w on group g, flit byte i travels on lane ``w*g + (i mod w)`` as byte
+``(i div w) mod 8`` of that lane, in cycle ``i div (8w)`` of the flit. Cycle c of a flit
+therefore carries flit bytes ``8wc`` to ``8wc + 8w - 1``, and a 64-byte beat takes one, two or
+four cycles. At x8 this is the striping of Flit format and link layer encoding, section Beats and
+lane striping. Two examples at x4 on group 1: flit byte 0 is byte 0 of lane 4 in cycle 0, and
+flit byte 45 is byte 3 of lane 5 in cycle 1. At x2 on group 3, flit byte 200 is byte 4 of lane 6
+in cycle 12.
+
+PIPE rules at every width:
+
+* ``start_flit`` is high in the first cycle of every flit and, during a lane test, in the first
+  cycle of every lane test block.
+* ``data_valid`` is high in every cycle that carries a flit cycle or a block cycle, and low in
+  cycles that carry neither. Besides detect and disabled, the transmitter leaves a gap of a few
+  cycles when it switches between lane test blocks and flits. The receiver skips every cycle with
+  ``data_valid`` low and counts flit and block cycles in valid cycles only.
+* A lane outside the active group carries LT0 blocks in every valid cycle in which the active
+  group carries flits. Its blocks begin at every ``start_flit`` and every four valid cycles after
+  it, which fits because a flit lasts a whole number of blocks. At x8 there is no such lane.
+* During a lane test every lane carries lane test blocks and no flit is sent.
+* A receiver that sees ``start_flit`` before the flit or block in progress is complete drops
+  what it has of it.
+
+Lane test blocks
+~~~~~~~~~~~~~~~~
+
+A lane test block is 32 bytes on one lane, bytes 0 to 7 in its first cycle and so on, byte 0 in
+lane bits 7:0. Each lane carries its own block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Value sent
+   * - 0
+     - kind
+     - 0xC0 LT0, 0xC1 LT1, 0xC2 LT2
+   * - 1
+     - lane
+     - number of the lane that carries the block, 0 to 7
+   * - 2
+     - link number
+     - PORT_IDENTITY.LINK_NUMBER
+   * - 3
+     - mask
+     - LT1: the current receive mask. LT2: the frozen receive mask. LT0: the repair view (section
+       Repair). Bit k stands for lane k.
+   * - 4
+     - width cap
+     - lane count 8, 4 or 2. LT1 and LT0: MAX_WIDTH now. LT2: the frozen cap.
+   * - 5
+     - flags
+     - bit 0 long lane test, bits 7:1 zero
+   * - 6 to 27
+     - zero
+     -
+   * - 28 to 31
+     - CRC-32
+     - over bytes 0 to 27, bits 31:24 in byte 28
+
+The CRC-32 has the generator 0x04C11DB7 and initial value 0xFFFFFFFF, takes each byte most
+significant bit first and is not inverted at the end (the parameters known as CRC-32/MPEG-2,
+whose check value over the ASCII string "123456789" is 0x0376E6E7). An LT1 on lane 3 of link 0
+with mask 0xFF, cap 8 and no flags has bytes 0 to 5 equal to C1 03 00 FF 08 00 and the CRC
+0xA8942C1F. An LT0 on lane 5 of link 0 with mask 0x0F and cap 8 has the CRC 0xACACDB7B.
+
+A block is good on lane L when ``valid[L]`` is high and ``elec_idle[L]`` low in all four of its
+cycles, its CRC matches, its kind is LT0, LT1 or LT2 and its lane byte is L. The link number is
+not checked. A block whose four cycles were interrupted by ``start_flit`` is not a block at all
+and counts as failed. A lane that is not good in a cycle of its block, or a failed block, is a
+lane event.
+
+Lane test
+~~~~~~~~~
+
+Training from detect and every recovery begin with a lane test. The lane test from detect shows
+as polling in LINK_STATUS.LINK_STATE and the lane test of a recovery as recovery, and
+LANE_STATUS.LANE_TEST is high during either. Each side runs the same steps.
+
+1. Entry. Every lane's good count is cleared, the receive mask is empty, nothing is frozen. Good
+   counts from before the lane test, such as those of LT0 on unused lanes, count for nothing.
+2. LT1. The side sends LT1 on every lane with its current receive mask, its MAX_WIDTH and its
+   long flag. A lane's good count goes up by one on each good block of any kind and returns to 0
+   on a lane event. A lane is in the receive mask while its count is 8 or more. A lane marked bad
+   (section Lane errors) is never in the mask. In a long lane test, a lane with a lane event stays
+   out of the mask until the lane test ends.
+3. Freeze. The side freezes its receive mask together with its cap (MAX_WIDTH) when the mask is
+   not empty and either the mask has not changed for LANE_CONTROL.STABLE_BLOCKS blocks (a block is
+   four valid cycles of the side's own transmitter) or a good LT2 arrives on any lane. In a long
+   lane test only the first condition counts, with 1,024 blocks. A side in LT1 that receives a
+   good LT1 with the long flag makes its own lane test long from then on.
+4. LT2. The side sends LT2 with the frozen mask and cap. Lane events on lanes outside the frozen
+   mask no longer matter. A lane event on a frozen lane sends the side back to step 2, where it
+   unfreezes and clears its LT2 counts.
+5. End. The side keeps the partner's mask, cap and long flag from the good LT2 blocks it receives
+   on frozen lanes. An LT2 with other values replaces them and clears every LT2 count. Each frozen
+   lane counts consecutive good LT2 that carry the kept values, and any other block or lane event
+   on that lane clears its count. The side also counts the LT2 it sends from the first good LT2 it
+   received. The lane test ends when every frozen lane has counted 8 and the side has sent 16.
+
+At the end both sides decide the width from the same two frozen masks and caps (section Width
+decision). The side finishes the LT2 block in progress, switches its transmit and receive
+gearboxes to the new width and group, and goes on to polling (from detect) or to the lock step of
+recovery, where TS1 and TS2 are exchanged at that width. If no group is usable the lane test
+fails: from detect the link goes back to detect quiet, and in recovery it is surprise link down.
+
+A lane test from detect that has not ended within 16,384 cycles goes back to detect quiet. The
+lane test of a recovery runs under the recovery timer.
+
+The partner's LT2 tail keeps arriving for a round trip after it has left its lane test, and so
+do its LT0. Only LT1 restarts a lane test. A good LT1 on an active lane in polling, config, L0 or
+either step of recovery means that the partner has started a lane test, and the port goes to its
+own (from L0 through a new recovery). LT2 and LT0 are ignored outside the lane test.
+
+Example: P's receiver on lane 5 has lost lock at x8 in L0. P sees some active lanes lost and
+enters recovery, which starts with a lane test. Its LT1 arrive on Q's active lanes and take Q to
+its own lane test. Each side counts lanes 0 to 7 good after 8 blocks, except that P never counts
+lane 5. After 16 blocks without a change P freezes 0xDF and sends LT2, Q freezes 0xFF on the
+first LT2, and both end with the masks 0xDF and 0xFF. Lanes 0 to 3 form the widest usable group,
+so both go on at x4 on group 0, and lanes 4 to 7 carry LT0 from then on.
+
+Width decision
+~~~~~~~~~~~~~~
+
+A lane is usable when it is in both frozen masks, because lane k is the port's receive lane and,
+through the partner's mask, its transmit lane. The cap is the smaller of the two frozen caps. The
+width is the widest of x8, x4 and x2 that the cap allows and for which a group has every lane
+usable, and the group is the lowest-numbered such group. No usable group is a failed lane test.
+The function is the same on both sides, so two sides that froze the same two masks and caps always
+agree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Own mask
+     - Partner mask
+     - Caps
+     - Width, group
+   * - 0xFF
+     - 0xFF
+     - 8, 8
+     - x8, 0
+   * - 0xDF
+     - 0xFF
+     - 8, 8
+     - x4, 0
+   * - 0xFE
+     - 0xEF
+     - 8, 8
+     - x2, 1
+   * - 0xFF
+     - 0xFF
+     - 4, 8
+     - x4, 0
+   * - 0x55
+     - 0xFF
+     - 8, 8
+     - none
+
+Triggers
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Where
+     - Action
+   * - Some, not all, active lanes lost (``valid`` low or ``elec_idle`` high) for 4 consecutive
+       cycles
+     - L0, recovery
+     - recovery, or back to the lane test of the recovery in progress
+   * - Every active lane lost for 4 consecutive cycles
+     - L0, recovery
+     - surprise link down
+   * - Any active lane lost for 4 consecutive cycles
+     - polling, config
+     - back to the lane test
+   * - Good LT1 on an active lane
+     - polling, config, L0, recovery
+     - lane test (from L0 a new recovery)
+   * - A lane's corrected symbols exceed LANE_ERROR.LIMIT in a window (default build)
+     - L0
+     - the lane is marked bad, then recovery
+   * - REPAIR_ENABLE and a wider group good in both views for REPAIR_TIME
+     - L0
+     - recovery
+   * - RETRAIN written
+     - L0
+     - recovery
+   * - RECOVERY_RUN consecutive uncorrectable flits
+     - L0
+     - recovery, counted toward the long lane test
+   * - No run of 8 TS1 or TS2 within 2,048 cycles of entering the lock step
+     - polling, recovery lock step
+     - back to the lane test, the overall timer runs on
+
+Active lanes are the lanes of the width and group in use. A recovery from L0 is reported once as
+error 14, whatever its trigger. MAX_WIDTH takes effect at the next lane test, so a new cap is
+applied by writing RETRAIN after it. RETRAIN outside L0 is ignored.
+
+Width change
+~~~~~~~~~~~~
+
+When the link enters L0 at a width other than that of its previous L0 since the port reset, the
+port reports error 16 (width change), correctable and unmasked by default, and
+LANE_STATUS.OLD_WIDTH keeps the width of that previous L0. The first L0 after a port reset is not
+a change. ERROR_COUNT16 counts the changes.
+
+Lane errors
+~~~~~~~~~~~
+
+The default build counts FEC-corrected symbols per lane. The flit receiver passes the byte
+position of every correction in a flit that passes its CRC to the lane unit, which maps position
+i to lane ``w*g + (i mod w)`` at the width in use, adds it to LANE_CORRECTED of that lane
+(16 bits, saturating, cleared by a port reset and by LANE_COMMAND.CLEAR_COUNTS) and to the lane's
+count in the current window. Windows are LANE_ERROR.WINDOW_US microseconds long and follow each
+other. A lane whose window count goes above LANE_ERROR.LIMIT (not 0) is marked bad, shown in
+LANE_STATUS.BAD_LANES, and the link enters recovery. A lane marked bad stays out of every receive
+mask until the mark ends (section Repair). The lite build has no FEC and neither the counters nor
+this trigger, and reads its counters as 0.
+
+Bursts of four or more bytes on one lane and a lane with a high bit error rate make uncorrectable
+flits instead, in either build, because flit bytes L and L+24 travel on one lane at x8 and share
+a codeword. Such a lane is found by the long lane test (section Long lane test).
+
+Repair
+~~~~~~
+
+In L0 at a width below x8 each side checks the LT0 blocks on its unused receive lanes with the
+good count of the lane test. Its repair view is the set of active lanes and of unused lanes that
+are good (count 8 or more), not marked bad. It sends the view in the mask byte of every LT0, and
+keeps the partner's view from the last good LT0 it received since entering L0, together with the
+partner's cap from that block.
+
+A lane marked bad has its mark end once it has been good on LT0 without a lane event for its
+hold-off, which is REPAIR_TIME for its first mark and doubles with each further mark of the same
+lane, up to 16 times REPAIR_TIME. Marks are counted until the port is reset.
+
+With REPAIR_ENABLE set, a repair is due when some group wider than the width in use, within both
+the own MAX_WIDTH and the partner's cap, has every lane in both views, and this has held without a
+break for REPAIR_TIME microseconds. The port then enters recovery, whose lane test finds the
+wider group. Repair timing starts again at every entry to L0, so a repair that ends at the same
+width waits another REPAIR_TIME, and a marginal lane never makes a recovery storm.
+
+Long lane test
+~~~~~~~~~~~~~~
+
+A recovery started by the RECOVERY_RUN trigger is counted. The count returns to 0 at every width
+change and at the end of every LANE_RECOVERY.WINDOW_US microseconds. When it reaches
+LANE_RECOVERY.LIMIT (not 0), the lane test of that recovery is long and the count returns to 0.
+A long lane test freezes only after 1,024 blocks with an unchanged mask, and one lane event drops a
+lane for the rest of it, so a lane that keeps lock but corrupts one block in a few hundred is left
+out. The side sends the long flag in its LT1 and LT2, and a partner in LT1 that sees it runs long
+too. LANE_STATUS.LONG_TEST is high during a long lane test, and the recovery timer allows it
+4,096 more cycles.
+
+Timers at each width
+~~~~~~~~~~~~~~~~~~~~
+
+Limits that stand for a number of flits but count cycles scale with the flit time, and limits
+that count flits but stand for a time are restated as times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Rule
+     - x8
+     - x4
+     - x2
+   * - Sending disable flits
+     - 16 flits, or 64 flit times
+     - 256
+     - 512
+     - 1,024
+   * - TS2 tail in L0 (section Ending the handshake)
+     - 16 flit times + 448 cycles
+     - 512
+     - 576
+     - 704
+   * - Resend wait of the automatic NAK timeout
+     - hold depth x flit time
+     - 128
+     - 256
+     - 512
+   * - Automatic NAK timeout before the first sample
+     - 800 + hold depth x (flit time - 4)
+     - 800
+     - 928
+     - 1,184
+   * - Automatic ack timeout
+     - the larger of 1,000 and R + N + 64
+     - 1,000 to 1,092
+     - 
+     - up to about 1,560
+
+R is ROUND_TRIP, or 400 before the first sample, and N the NAK timeout in effect (Replay, section
+NAK timeout). The ack timeout must exceed the round trip plus the NAK timeout at every width, so
+that a lost resend is recovered by the NAK timer and not by a second go-back. A fixed 1,000 cycles
+falls short at x2 with the 1 us budget (about 1,020 cycles at x8 and 1,054 at x2), so ACK_TIMEOUT
+of 0, its reset value, selects this automatic value. The ack timer of a go-back-N only build
+follows the same rule with its own hold depth. The round trip is measured again after each entry
+to L0.
+
+RECOVERY_TIMEOUT resets to 8,000 cycles. The longest recovery at x2 with the 1 us wire delay takes
+about 1,600 cycles (a lane test of about 800, then 8 TS1 and 8 TS2 of 16 cycles each with the
+round trips between them). One restart through the 2,048-cycle lock step limit adds about 3,700,
+which gives 5,300, and the rest is margin. The training timeouts of polling and config stay at
+16,384 cycles.
 
 Signals to the flit packer
 --------------------------
@@ -312,6 +686,12 @@ Signals to the flit packer
        instead of a payload or NOP flit
    * - ``training_sent``
      - (from the packer) one pulse per training flit sent
+   * - ``beat_strobe``, ``strobe_first``
+     - (from the lane unit) the packer moves to its next beat only in a strobe cycle, and
+       ``strobe_first`` marks the strobe of beat 0 of a flit slot
 
-With ``transmit_enable`` low the packer sends nothing and the TX lanes are in electrical idle. The
-packer switches between training and other flits only at a flit boundary.
+With ``transmit_enable`` low the packer sends nothing and the TX lanes are in electrical idle
+(during a lane test the lane unit sends its blocks instead). The packer switches between training
+and other flits only at a flit boundary. The strobe comes every 1, 2 or 4 cycles at x8, x4 and x2,
+and there is none during a lane test, so the packer and the stages after it carry the other cycles
+as idle and nothing in the transmit pipeline stalls.

@@ -176,7 +176,7 @@ slave, section Admission timeout).
 Port block
 ----------
 
-Port p's block starts at 0x100 × (p + 1). Offsets 0x0C0 to 0x0FC are holes.
+Port p's block starts at 0x100 × (p + 1). Offsets 0x0F0 to 0x0FC are holes.
 
 Control registers
 ~~~~~~~~~~~~~~~~~
@@ -281,8 +281,9 @@ Control registers
      - 15:0
      - ACK_TIMEOUT
      - RW
-     - 1000
-     - Cycles without ack progress, with flits unacked, before a resend from A
+     - 0
+     - Cycles without ack progress, with flits unacked, before a resend from A. 0 selects the
+       automatic timeout of Link training and recovery, section Timers at each width.
    * - 0x018
      - NAK_TIMEOUT
      - 15:0
@@ -304,8 +305,8 @@ Control registers
      - 15:0
      - RECOVERY_TIMEOUT
      - RW
-     - 4000
-     - Cycles recovery may take before it is surprise link down
+     - 8000
+     - Cycles recovery may take, its lane test included, before it is surprise link down
    * - 0x020
      - RECOVERY_RUN
      - 7:0
@@ -324,7 +325,7 @@ Control registers
      - Unexpected completions in one microsecond above which a completion flood is raised
    * - 0x028
      - ERROR_MASK
-     - 15:0
+     - 16:0
      - ERROR_MASK
      - RW
      - 0xF800
@@ -338,7 +339,7 @@ Control registers
      - Two bits per error, error e at bits 2e+1:2e
    * - 0x030
      - ERROR_STATUS
-     - 15:0
+     - 16:0
      - ERROR_STATUS
      - W1C
      - 0
@@ -376,10 +377,12 @@ The DMA and MSI windows follow the rule of the MMIO windows, so both are empty a
 Error numbers and severity codes are listed in Errors and containment. The severity reset value
 gives every error the default severity of that table.
 
-The timeouts are sized for the 1 us (400 cycle) round trip. The ack timeout of 1,000 cycles covers
-a round trip, the partner's ack scheduling and a full go-back-N resend ahead of the acked flit. The
-automatic NAK timeout follows the measured round trip (Replay, section NAK timeout). The
-recovery timeout of 4,000 cycles is 10 us.
+The timeouts are sized for the 1 us (400 cycle) round trip. The automatic ack timeout of at least
+1,000 cycles covers a round trip, the partner's ack scheduling and a full go-back-N resend ahead of
+the acked flit, and grows with the round trip and the NAK timeout at lower widths. The automatic
+NAK timeout follows the measured round trip (Replay, section NAK timeout). The recovery timeout of
+8,000 cycles (20 us) covers the longest recovery at x2 with one restart of its lane test (Link
+training and recovery, section Timers at each width).
 
 Status registers
 ~~~~~~~~~~~~~~~~
@@ -521,6 +524,178 @@ clock edge after the cycle in which it was dropped. The count is kept in two 16-
 after the lower half wraps. The register keeps its old value during that cycle, so a drop that
 carries the count into bit 16 shows one edge later (the fourth), and software never reads a count
 with half of a carry in it.
+
+Lane registers
+~~~~~~~~~~~~~~
+
+These registers control and show the lanes and the link width (Link training and recovery,
+section Lanes and width).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Description
+   * - 0x0C0
+     - ERROR_COUNT16
+     - 15:0
+     - COUNT
+     - RO
+     - 0
+     - Width changes (error 16), saturating at 0xFFFF
+   * - 0x0C4
+     - ERROR_SEVERITY1
+     - 1:0
+     - ERROR_SEVERITY
+     - RW
+     - 0
+     - Severity of error 16, bits 33:32 of the severity vector
+   * - 0x0C8
+     - LANE_CONTROL
+     - 1:0
+     - MAX_WIDTH
+     - RW
+     - 3
+     - Widest width the port offers in its next lane test: 3 x8, 2 x4, 1 x2. A write of 0 stores 1.
+   * -
+     -
+     - 4
+     - REPAIR_ENABLE
+     - RW
+     - 1
+     - Return to a wider group once it works in both directions
+   * -
+     -
+     - 15:8
+     - STABLE_BLOCKS
+     - RW
+     - 16
+     - Blocks with an unchanged receive mask before the lane test freezes it. A write of 0 stores 1.
+   * - 0x0CC
+     - LANE_COMMAND
+     - 0
+     - RETRAIN
+     - W1P
+     - 0
+     - Enter recovery from L0, with a lane test at MAX_WIDTH
+   * -
+     -
+     - 1
+     - CLEAR_COUNTS
+     - W1P
+     - 0
+     - Clear the eight LANE_CORRECTED counters
+   * - 0x0D0
+     - REPAIR_TIME
+     - 15:0
+     - REPAIR_TIME_US
+     - RW
+     - 1000
+     - Microseconds a wider group must stay good before a repair, and the first hold-off of a lane
+       marked bad. A write of 0 stores 1.
+   * - 0x0D4
+     - LANE_ERROR
+     - 15:0
+     - LIMIT
+     - RW
+     - 1000
+     - Corrected symbols of one lane in a window above which the lane is marked bad, 0 turns the
+       trigger off
+   * -
+     -
+     - 31:16
+     - WINDOW_US
+     - RW
+     - 100
+     - Window length in microseconds. A write of 0 stores 1.
+   * - 0x0D8
+     - LANE_RECOVERY
+     - 3:0
+     - LIMIT
+     - RW
+     - 4
+     - Recoveries started by RECOVERY_RUN in a window that make the next lane test long, 0 never
+   * -
+     -
+     - 31:16
+     - WINDOW_US
+     - RW
+     - 10000
+     - Window length in microseconds. A write of 0 stores 1.
+   * - 0x0DC
+     - LANE_STATUS
+     - 1:0
+     - WIDTH
+     - RO
+     - 0
+     - Width in use: 3 x8, 2 x4, 1 x2, 0 before the first lane test ends
+   * -
+     -
+     - 3:2
+     - GROUP
+     - RO
+     - 0
+     - Active group
+   * -
+     -
+     - 5:4
+     - OLD_WIDTH
+     - RO
+     - 0
+     - Width of the L0 before the last width change
+   * -
+     -
+     - 6
+     - LANE_TEST
+     - RO
+     - 0
+     - A lane test is running
+   * -
+     -
+     - 7
+     - LONG_TEST
+     - RO
+     - 0
+     - The lane test running, or the last one, is long
+   * -
+     -
+     - 15:8
+     - RECEIVE_MASK
+     - RO
+     - 0
+     - Receive mask frozen in the last lane test
+   * -
+     -
+     - 23:16
+     - PARTNER_MASK
+     - RO
+     - 0
+     - Partner's frozen mask from the last lane test
+   * -
+     -
+     - 31:24
+     - BAD_LANES
+     - RO
+     - 0
+     - Lanes marked bad for corrected symbols
+   * - 0x0E0 + 4k
+     - LANE_CORRECTED01 to LANE_CORRECTED67
+     - 15:0, 31:16
+     - COUNT
+     - RO
+     - 0
+     - Corrected symbols of lane 2k in bits 15:0 and of lane 2k+1 in bits 31:16, saturating at
+       0xFFFF, 0 in the lite build
+
+Error 16 (width change) has bit 16 of ERROR_MASK and ERROR_STATUS. ERROR_MASK keeps its reset
+value 0xF800, so error 16 is unmasked. LANE_STATUS, the lane counters
+and the marks of bad lanes are in the port datapath and are cleared by every port reset, and
+ERROR_COUNT16 and the severity are in the error unit like the other errors.
 
 Bring-up example
 ----------------

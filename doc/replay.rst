@@ -238,11 +238,12 @@ back. A lost ack makes a sample a flit longer, which only lengthens the timeout.
 
 The automatic timeout is ROUND_TRIP + ResendWait + 64 cycles. ResendWait is the
 longest a resend can wait at the sender behind the other resends of one burst,
-the hold depth at four cycles a flit (128 cycles in the default build, 8 in the
-lite build). The 64 cycles cover the stages by which the NAK path is longer than
+the hold depth at the cycles of a flit at the width in use (128 cycles at x8 in
+the default build, 8 in the lite build, twice and four times that at x4 and x2). The 64 cycles cover the stages by which the NAK path is longer than
 the ack path, such as the NAK check two cycles after capture, the resend pick
 and the wait for the partner's next flit slot. Until the first sample after an
-entry to L0 the automatic timeout is 800 cycles, which covers the 1 us budget. A
+entry to L0 the automatic timeout is 800 cycles at x8, which covers the 1 us
+budget, and 800 + hold depth x (flit cycles - 4) at lower widths. A
 receiver whose own transmitter has sent no payload flit since then keeps that
 value. The sum saturates at 0xFFFF and is registered for timing, so a larger
 round trip takes effect one cycle after ROUND_TRIP grows.

@@ -31,6 +31,17 @@ package ikr_pkg;
   localparam int unsigned FlitWidth = 8 * FlitBytes;
   localparam int unsigned LaneCount = 8;
   localparam int unsigned LaneWidth = BeatWidth / LaneCount;
+  localparam int unsigned LaneBytes = LaneWidth / 8;
+
+  // Lane test blocks, 32 bytes a lane every four cycles
+  localparam int unsigned LaneBlockBytes = 32;
+  localparam int unsigned LaneBlockCycles = LaneBlockBytes / LaneBytes;
+  localparam int unsigned LaneBlockFieldBytes = 6;
+  localparam int unsigned LaneBlockCrcOffset = 28;
+  localparam logic [31:0] LaneCrcPolynomial = 32'h04C1_1DB7;
+  localparam logic [31:0] LaneCrcInit = 32'hFFFF_FFFF;
+  localparam int unsigned LaneGoodBlocks = 8;  // consecutive good blocks that make a lane good
+  localparam int unsigned LaneLossCycles = 4;
 
   // CRC-64 over flit bytes 0..241, most significant bit of each byte first
   localparam logic [63:0] CrcPolynomial = 64'h42F0_E1EB_A9EA_3693;
@@ -194,7 +205,103 @@ package ikr_pkg;
   } ikr_axi_resp_t;
 
   // ---------------------------------------------------------------------------
-  // PIPE, one port of eight lanes; flit byte i travels on lane i mod 8
+  // Link width and lane groups
+  // ---------------------------------------------------------------------------
+  // Code is log2 of the lane count; a group of w lanes starts at lane w * group
+  typedef enum logic [1:0] {
+    WidthNone = 2'd0,
+    WidthX2   = 2'd1,
+    WidthX4   = 2'd2,
+    WidthX8   = 2'd3
+  } ikr_width_e;
+
+  localparam int unsigned GroupWidth = 2;
+  localparam int unsigned LaneMaskWidth = LaneCount;
+
+  typedef logic [LaneMaskWidth-1:0] ikr_lane_mask_t;
+
+  typedef enum logic [7:0] {
+    LaneBlockLt0 = 8'hC0,
+    LaneBlockLt1 = 8'hC1,
+    LaneBlockLt2 = 8'hC2
+  } ikr_lane_block_kind_e;
+
+  // Lane test block bytes 0..5; byte 0 is the most significant
+  typedef struct packed {
+    ikr_lane_block_kind_e kind;
+    logic [7:0]           lane;
+    logic [7:0]           link_number;
+    ikr_lane_mask_t       mask;
+    logic [7:0]           width_cap;  // lane count 8, 4 or 2
+    logic [6:0]           reserved;
+    logic                 long_test;
+  } ikr_lane_block_t;
+
+  typedef struct packed {
+    ikr_width_e            width;
+    logic [GroupWidth-1:0] group;
+  } ikr_lane_choice_t;
+
+  function automatic int unsigned ikr_width_lanes(ikr_width_e width);
+    return (width == WidthNone) ? 0 : (1 << width);
+  endfunction
+
+  function automatic ikr_width_e ikr_lanes_width(logic [7:0] lanes);
+    unique case (lanes)
+      8'd8: return WidthX8;
+      8'd4: return WidthX4;
+      8'd2: return WidthX2;
+      default: return WidthNone;
+    endcase
+  endfunction
+
+  // Cycles of one flit at a width
+  function automatic int unsigned ikr_flit_cycles(ikr_width_e width);
+    unique case (width)
+      WidthX4: return 2 * FlitBeats;
+      WidthX2: return 4 * FlitBeats;
+      default: return FlitBeats;
+    endcase
+  endfunction
+
+  function automatic ikr_lane_mask_t ikr_group_mask(ikr_lane_choice_t choice);
+    unique case (choice.width)
+      WidthX8: return '1;
+      WidthX4: return ikr_lane_mask_t'(8'h0F << (4 * choice.group[0]));
+      WidthX2: return ikr_lane_mask_t'(8'h03 << (2 * choice.group));
+      default: return '0;
+    endcase
+  endfunction
+
+  // Widest group of lanes good in both frozen masks within both caps, lowest group among equals
+  function automatic ikr_lane_choice_t ikr_width_decision(ikr_lane_mask_t own_mask,
+                                                          ikr_width_e own_cap,
+                                                          ikr_lane_mask_t partner_mask,
+                                                          ikr_width_e partner_cap);
+    ikr_lane_mask_t usable;
+    ikr_width_e cap;
+    ikr_lane_choice_t choice;
+    usable = own_mask & partner_mask;
+    cap = (own_cap < partner_cap) ? own_cap : partner_cap;
+    choice = '{width: WidthNone, group: '0};
+    for (int group = 3; group >= 0; group--) begin
+      if (cap >= WidthX2 && (usable[2*group+:2] == 2'b11)) begin
+        choice = '{width: WidthX2, group: 2'(group)};
+      end
+    end
+    for (int group = 1; group >= 0; group--) begin
+      if (cap >= WidthX4 && (usable[4*group+:4] == 4'hF)) begin
+        choice = '{width: WidthX4, group: 2'(group)};
+      end
+    end
+    if (cap >= WidthX8 && usable == '1) begin
+      choice = '{width: WidthX8, group: '0};
+    end
+    return choice;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PIPE, one port of eight lanes; at x8 flit byte i travels on lane i mod 8
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [BeatWidth-1:0] data;
@@ -425,10 +532,11 @@ package ikr_pkg;
     ErrFlitUncorrectable  = 12,
     ErrReplay             = 13,
     ErrRecovery           = 14,
-    ErrReplayStall        = 15
+    ErrReplayStall        = 15,
+    ErrWidthChange        = 16
   } ikr_error_e;
 
-  localparam int unsigned ErrorCount = 16;
+  localparam int unsigned ErrorCount = 17;
 
   typedef enum logic [1:0] {
     SeverityCorrectable   = 2'd0,
@@ -473,6 +581,16 @@ package ikr_pkg;
     logic [2*ErrorCount-1:0] error_severity;
     logic [ErrorCount-1:0] error_clear;  // pulse, write one to clear status
     logic header_log_clear;  // pulse
+    ikr_width_e max_width;  // never WidthNone
+    logic repair_enable;
+    logic [15:0] repair_time_us;
+    logic [15:0] lane_error_limit;  // corrected symbols of one lane in a window, 0 off
+    logic [15:0] lane_error_window_us;
+    logic [3:0] run_recovery_limit;  // run-started recoveries before a long lane test, 0 off
+    logic [15:0] run_recovery_window_us;
+    logic [7:0] stable_blocks;  // unchanged receive mask before a freeze
+    logic retrain;  // pulse
+    logic lane_counts_clear;  // pulse
   } ikr_port_control_t;
 
   typedef struct packed {
@@ -492,6 +610,15 @@ package ikr_pkg;
     logic [SeqWidth-1:0]         replay_next;         // S
     logic [SeqWidth-1:0]         receive_expected;    // E
     logic [15:0]                 round_trip;          // cycles, largest since entering L0
+    ikr_width_e                  width;
+    logic [GroupWidth-1:0]       group;
+    ikr_width_e                  old_width;           // before the last width change
+    logic                        lane_test;
+    logic                        long_test;
+    ikr_lane_mask_t              receive_mask;        // frozen in the last lane test
+    ikr_lane_mask_t              partner_mask;
+    ikr_lane_mask_t              bad_lanes;           // marked bad for corrected symbols
+    logic [LaneCount-1:0][15:0]  lane_corrected;
   } ikr_port_status_t;
 
   // Global decode for the host slave
