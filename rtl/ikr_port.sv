@@ -643,6 +643,16 @@ module ikr_port
   assign status.partner_posted = partner_posted;
   assign status.partner_non_posted = partner_non_posted;
   assign status.partner_completion = partner_completion;
+  // Lane status, until the lane unit drives it
+  assign status.width = WidthX8;
+  assign status.group = '0;
+  assign status.old_width = WidthNone;
+  assign status.lane_test = 1'b0;
+  assign status.long_test = 1'b0;
+  assign status.receive_mask = '0;
+  assign status.partner_mask = '0;
+  assign status.bad_lanes = '0;
+  assign status.lane_corrected = '0;
 
   // A link that went back to detect or to disabled has lost its outstanding requests, so the
   // tracker ends them as on containment and the port refuses requests until the link retrains.

@@ -51,6 +51,8 @@ module ikr_reg_port
   localparam int unsigned HeaderLogWords = HeaderWidth / ApbDataWidth;
   localparam int unsigned RegErrorCount = 'h20;
   localparam int unsigned CounterIndexWidth = $clog2(ErrorCount);
+  localparam int unsigned RegLaneStatus = 'h37;
+  localparam int unsigned RegLaneCorrected = 'h38;
 
   // Field limits
   localparam logic [2:0] SizeCodeMax = 3'd2;
@@ -79,10 +81,20 @@ module ikr_reg_port
       recovery_timeout: 16'd4000,
       recovery_run: 8'd8,
       flood_limit: 16'd16,
-      error_mask: 16'hF800,
-      error_severity: 32'h003B_FEA7,
+      error_mask: 17'h0_F800,
+      error_severity: 34'h0_003B_FEA7,
       error_clear: '0,
-      header_log_clear: 1'b0
+      header_log_clear: 1'b0,
+      max_width: WidthX8,
+      repair_enable: 1'b1,
+      repair_time_us: 16'd1000,
+      lane_error_limit: 16'd1000,
+      lane_error_window_us: 16'd100,
+      run_recovery_limit: 4'd4,
+      run_recovery_window_us: 16'd10000,
+      stable_blocks: 8'd16,
+      retrain: 1'b0,
+      lane_counts_clear: 1'b0
   };
 
   function automatic logic [ApbDataWidth-1:0] merge_bytes(input logic [ApbDataWidth-1:0] old_value,
@@ -140,7 +152,7 @@ module ikr_reg_port
       RegRecoveryRun: control_view[7:0] = control_q.recovery_run;
       RegFloodLimit: control_view[15:0] = control_q.flood_limit;
       RegErrorMask: control_view[ErrorCount-1:0] = control_q.error_mask;
-      RegErrorSeverity: control_view = control_q.error_severity;
+      RegErrorSeverity: control_view = control_q.error_severity[31:0];
       RegDmaBaseLow: control_view = control_q.dma_base[31:0];
       RegDmaBaseHigh: control_view = control_q.dma_base[63:32];
       RegDmaLimitLow: control_view = control_q.dma_limit[31:0];
@@ -172,6 +184,19 @@ module ikr_reg_port
       RegPartnerNonPosted: value = credit_word(stat.partner_non_posted);
       RegPartnerCompletion: value = credit_word(stat.partner_completion);
       RegRoundTrip: value[15:0] = stat.round_trip;
+      RegLaneStatus: begin
+        value[1:0]   = stat.width;
+        value[3:2]   = stat.group;
+        value[5:4]   = stat.old_width;
+        value[6]     = stat.lane_test;
+        value[7]     = stat.long_test;
+        value[15:8]  = stat.receive_mask;
+        value[23:16] = stat.partner_mask;
+        value[31:24] = stat.bad_lanes;
+      end
+      RegLaneCorrected, RegLaneCorrected + 1, RegLaneCorrected + 2, RegLaneCorrected + 3: begin
+        value = {stat.lane_corrected[2*word[1:0]+1], stat.lane_corrected[2*word[1:0]]};
+      end
       default: begin
         // Header log words in wire order, then the error counters
         if (int'(word) >= RegErrorCount && int'(word) < RegErrorCount + ErrorCount) begin
@@ -204,7 +229,7 @@ module ikr_reg_port
   logic [  ErrorCount-1:0] strobed;
 
   assign merged  = merge_bytes(control_view, write_data, write_strobe);
-  assign strobed = write_data[ErrorCount-1:0] & {{8{write_strobe[1]}}, {8{write_strobe[0]}}};
+  assign strobed = write_data[ErrorCount-1:0] & {write_strobe[2], {8{write_strobe[1]}}, {8{write_strobe[0]}}};
 
   always_ff @(posedge clk or negedge presetn) begin
     if (!presetn) begin
@@ -243,7 +268,7 @@ module ikr_reg_port
           RegRecoveryRun: control_q.recovery_run <= merged[7:0];
           RegFloodLimit: control_q.flood_limit <= merged[15:0];
           RegErrorMask: control_q.error_mask <= merged[ErrorCount-1:0];
-          RegErrorSeverity: control_q.error_severity <= merged;
+          RegErrorSeverity: control_q.error_severity[31:0] <= merged;
           RegErrorStatus: control_q.error_clear <= strobed[ErrorCount-1:0];
           RegDmaBaseLow: control_q.dma_base[31:0] <= merged;
           RegDmaBaseHigh: control_q.dma_base[63:32] <= merged;
