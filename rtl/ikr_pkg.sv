@@ -300,6 +300,12 @@ package ikr_pkg;
     return choice;
   endfunction
 
+  // Corrected byte positions of one flit that passed its CRC, one per codeword
+  typedef struct packed {
+    logic [FecCodewords-1:0]      valid;
+    logic [FecCodewords-1:0][7:0] position;  // flit byte 0..255
+  } ikr_fec_fix_t;
+
   // ---------------------------------------------------------------------------
   // PIPE, one port of eight lanes; at x8 flit byte i travels on lane i mod 8
   // ---------------------------------------------------------------------------

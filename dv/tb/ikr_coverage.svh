@@ -442,7 +442,8 @@ class ikr_coverage extends ikr_partner_observer;
         "flit_uncorrectable",
         "replay",
         "recovery",
-        "replay_stall"
+        "replay_stall",
+        "width_change"
     };
     return names[e];
   endfunction
