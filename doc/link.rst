@@ -425,16 +425,16 @@ whose check value over the ASCII string "123456789" is 0x0376E6E7). An LT1 on la
 with mask 0xFF, cap 8 and no flags has bytes 0 to 5 equal to C1 03 00 FF 08 00 and the CRC
 0xA8942C1F. An LT0 on lane 5 of link 0 with mask 0x0F and cap 8 has the CRC 0xACACDB7B.
 
-At x8 a lane test block fills the same four valid cycles as a flit, so the partner's blocks during
-and just after a lane test would reach the flit receiver as failing flits. The receiver therefore
-drops a flit whose last cycle ends a good block on any active lane. A real flit looks like a good
-block on a lane about once in 2^32 flits, and replay resends it.
-
 A block is good on lane L when ``valid[L]`` is high and ``elec_idle[L]`` low in all four of its
 cycles, its CRC matches, its kind is LT0, LT1 or LT2 and its lane byte is L. The link number is
 not checked. A block whose four cycles were interrupted by ``start_flit`` is not a block at all
 and counts as failed. A lane that is not good in a cycle of its block, or a failed block, is a
 lane event.
+
+At x8 a lane test block fills the same four valid cycles as a flit, so the partner's blocks during
+and just after a lane test would reach the flit receiver as failing flits. The receiver therefore
+drops a flit whose last cycle ends a good block on any active lane. A real flit looks like a good
+block on a lane about once in 2^32 flits, and replay resends it.
 
 Lane test
 ~~~~~~~~~
