@@ -655,17 +655,23 @@ that count flits but stand for a time are restated as times.
      - 800
      - 928
      - 1,184
-   * - Automatic ack timeout
+   * - Automatic ack timeout before the first sample
      - the larger of 1,000 and R + N + 64
-     - 1,000 to 1,092
-     - 
-     - up to about 1,560
+     - 1,264
+     - 1,392
+     - 1,648
+   * - Automatic ack timeout at a 400-cycle round trip
+     - the same
+     - 1,056
+     - 1,184
+     - 1,440
 
 R is ROUND_TRIP, or 400 before the first sample, and N the NAK timeout in effect (Replay, section
 NAK timeout). The ack timeout must exceed the round trip plus the NAK timeout at every width, so
 that a lost resend is recovered by the NAK timer and not by a second go-back. A fixed 1,000 cycles
-falls short at x2 with the 1 us budget (about 1,020 cycles at x8 and 1,054 at x2), so ACK_TIMEOUT
-of 0, its reset value, selects this automatic value. The ack timer of a go-back-N only build
+falls short of R + N with the 1 us budget (992 cycles at x8 with a round trip of exactly 400, more
+with the pipeline's share, and 1,376 at x2), so ACK_TIMEOUT of 0, its reset value, selects this
+automatic value. A nonzero ACK_TIMEOUT is used as it is, and the ack timer cannot be turned off. The ack timer of a go-back-N only build
 follows the same rule with its own hold depth. The round trip is measured again after each entry
 to L0.
 
