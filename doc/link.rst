@@ -446,10 +446,13 @@ LANE_STATUS.LANE_TEST is high during either. Each side runs the same steps.
 1. Entry. Every lane's good count is cleared, the receive mask is empty, nothing is frozen. Good
    counts from before the lane test, such as those of LT0 on unused lanes, count for nothing.
 2. LT1. The side sends LT1 on every lane with its current receive mask, its MAX_WIDTH and its
-   long flag. A lane's good count goes up by one on each good block of any kind and returns to 0
-   on a lane event. A lane is in the receive mask while its count is 8 or more. A lane marked bad
-   (section Lane errors) is never in the mask. In a long lane test, a lane with a lane event stays
-   out of the mask until the lane test ends.
+   long flag. A lane's good count goes up by one on each good LT1 or LT2 and returns to 0 on a
+   lane event. A good LT0 neither raises nor clears it, because the partner's LT0 keep arriving
+   for a round trip after our entry and would otherwise let us freeze a mask before its LT1
+   arrive. A lane is in the receive mask while its count is 8 or more. A lane marked bad (section
+   Lane errors) is never in the mask. In a long lane test, a lane that has a lane event after its
+   count reached 8 stays out of the mask until the lane test ends. Events before that do not drop
+   it, because every lane fails blocks while the partner switches from flits to blocks.
 3. Freeze. The side freezes its receive mask together with its cap (MAX_WIDTH) when the mask is
    not empty and either the mask has not changed for LANE_CONTROL.STABLE_BLOCKS blocks (a block is
    four valid cycles of the side's own transmitter) or a good LT2 arrives on any lane. In a long
@@ -600,7 +603,7 @@ keeps the partner's view from the last good LT0 it received since entering L0, t
 partner's cap from that block.
 
 A lane marked bad has its mark end once it has been good on LT0 without a lane event for its
-hold-off, which is REPAIR_TIME for its first mark and doubles with each further mark of the same
+hold-off (a lane event starts the hold-off again, and LT1 and LT2 pause it), which is REPAIR_TIME for its first mark and doubles with each further mark of the same
 lane, up to 16 times REPAIR_TIME. Marks are counted until the port is reset.
 
 With REPAIR_ENABLE set, a repair is due when some group wider than the width in use, within both
@@ -615,8 +618,8 @@ Long lane test
 A recovery started by the RECOVERY_RUN trigger is counted. The count returns to 0 at every width
 change and at the end of every LANE_RECOVERY.WINDOW_US microseconds. When it reaches
 LANE_RECOVERY.LIMIT (not 0), the lane test of that recovery is long and the count returns to 0.
-A long lane test freezes only after 1,024 blocks with an unchanged mask, and one lane event drops a
-lane for the rest of it, so a lane that keeps lock but corrupts one block in a few hundred is left
+A long lane test freezes only after 1,024 blocks with an unchanged mask, and one lane event after
+a lane has counted good drops it for the rest of the test, so a lane that keeps lock but corrupts one block in a few hundred is left
 out. The side sends the long flag in its LT1 and LT2, and a partner in LT1 that sees it runs long
 too. LANE_STATUS.LONG_TEST is high during a long lane test, and the recovery timer allows it
 4,096 more cycles.
