@@ -1,6 +1,6 @@
-# Replay protocol models, checked with rumur
+# Replay and lane test models, checked with rumur
 
-MODELS := replay_message replay_pipeline replay_transmit
+MODELS := replay_message replay_pipeline replay_transmit lane_test
 BUILD ?= $(CURDIR)/../build/model
 RUMUR ?= rumur
 CC ?= cc
@@ -16,8 +16,12 @@ all model: $(MODELS:%=$(BUILD)/%.log)
 $(BUILD):
 	mkdir -p $@
 
+# Both sides in L0 with nothing left to do is where a lane test run ends, so
+# only a state without any enabled rule counts as a deadlock there.
+$(BUILD)/lane_test.c: RUMUR_OPTIONS := --deadlock-detection stuck
+
 $(BUILD)/%.c: %.m | $(BUILD)
-	$(RUMUR) --threads $(THREADS) --output $@ $<
+	$(RUMUR) $(RUMUR_OPTIONS) --threads $(THREADS) --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
@@ -29,10 +33,10 @@ $(BUILD)/%.log: $(BUILD)/%
 	@start=$$(date +%s); \
 	timeout $(TIME_LIMIT) $< > $@.tmp 2>&1; status=$$?; \
 	end=$$(date +%s); \
-	grep -E "states, .* rules fired" $@.tmp; \
+	grep -E "states, .* rules fired|cover .* hit" $@.tmp; \
 	echo "$*: exit $$status after $$((end - start)) s"; \
 	if [ $$status -ne 0 ] || ! grep -q "No error found" $@.tmp; then \
-	  grep -A3 "error trace for" $@.tmp; \
+	  grep -E -A3 "error trace for|liveness property .* violated" $@.tmp; \
 	  echo "$*: FAILED, trace in $@.tmp"; exit 1; \
 	fi; \
 	mv $@.tmp $@
