@@ -670,6 +670,85 @@ round trips between them). One restart through the 2,048-cycle lock step limit a
 which gives 5,300, and the rest is margin. The training timeouts of polling and config stay at
 16,384 cycles.
 
+Model checking
+~~~~~~~~~~~~~~
+
+``model/lane_test.m`` is a Murphi model of the lane test on both sides, P and Q, checked with
+rumur by ``make model``. Each side runs LT1, LT2 and the end of section Lane test with its good
+counts, frozen mask and cap, the partner's mask, cap and long flag kept from LT2, its LT2 counts
+and the count of LT2 it sent. Each lane and direction is a channel that holds the blocks on the
+wire. The lock step and config are one step with TS1 and TS2 left out. That step completes when
+the partner has the same width and group and every lane of it works both ways, and the side is
+then in L0. It goes back to the lane test on a good LT1 on an active lane, on a lost active lane
+and at the lock step time limit. A side past its lane test sends flits on its active lanes, which
+reach a partner still in the lane test as lane events once its LT2 tail has arrived. We scaled
+the design down as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chapter
+     - Model
+   * - 8 lanes, x8, x4 and x2
+     - 4 lanes, x4, x2 (lanes 0-1 and 2-3) and x1 (each lane), with caps of 4, 2 and 1 lanes
+   * - a lane is good after 8 good blocks
+     - after 2
+   * - 8 consecutive LT2 a lane and 16 sent
+     - 2 and 4
+   * - STABLE_BLOCKS, or 1,024 blocks in a long lane test
+     - at least one LT1 sent since the mask last changed
+   * - a round trip of up to 100 blocks
+     - one block in flight a lane and direction, on all lanes in step
+   * - timers
+     - none. A side sends a block between two receives. A timeout, lock step limit or recovery may
+       come at any time.
+
+Every run has at most one fault, which can be any of these: a lane that fails in one direction
+(and may heal at any time), a failed block, a lane event, a MAX_WIDTH write, a training timeout
+(detect quiet or surprise link down, which the partner sees as every lane lost) or a recovery
+from L0, short or long. The lock step time limit needs no fault. It may expire whenever the
+partner is not sending LT1 and either sits in LT2 or trains at another width or group.
+
+The model checks three invariants for two sides in L0. Both use one width and group, every lane of
+it is in both frozen masks, and it is the width decision of the two frozen masks and caps. A
+liveness property asks that from every reachable state both sides can still reach L0, and a state
+without any enabled rule is a deadlock. The model has 270,616 states and took 32 s on one thread in
+``make model``, on the shared 8-core machine at a load average near 28. Larger models ran past the
+five-minute limit there: one block in flight with two faults, and two blocks in flight with one
+fault (1,651,141 states, which passed in 219 s on two threads). Left out are the TS1 and TS2
+themselves, LT0 and repair, lanes marked bad, the lane and link number bytes, the CRC and every
+length of time.
+
+The model found three problems with the rules above. The first is shown by the cover ``lock steps
+at two widths``, which is reached, and the other two fail the liveness property. The model runs
+with the rule changes proposed for the last two (constants ``RUN_HOLDS`` and
+``DROP_SEEN_ONLY``). Either constant set to 0 gives the rule as written here and its
+counterexample.
+
+1. Two sides can leave the lane test at different widths. Q freezes lanes 0 to 3 and sends LT2. A
+   failed block on lane 0 sends Q back to LT1, and because lanes 1 to 3 still have their counts,
+   the next LT2 from P freezes Q again at once on lanes 1 to 3, before Q has sent any LT1. P has
+   meanwhile counted Q's earlier LT2 with lane 0 and ends with them. P decides x4 and Q x2 on
+   group 1. The lane count of their TS1 keeps both out of L0, and only the 2,048-cycle lock step
+   limit sends them back. We propose that a side that leaves LT2 freezes again only after
+   STABLE_BLOCKS, never on a received LT2. Its LT1 then clear P's LT2 counts, or take P back
+   through the LT1 rule. The cover stays reachable with that rule, because the model has no time
+   and may hold Q's LT1 back.
+2. The side that froze first ends last, in the same block in which the other side's flits reach
+   it. If P freezes on Q's first LT2, which takes one way of the round trip, P ends 16 blocks later
+   and its flits arrive one way after that. Q counts its 16 LT2 from P's first LT2, which also
+   arrives one way after P froze, so both times fall in the same block, and only the gap between
+   blocks and flits decides. When Q loses, P's flits are failed blocks on Q's frozen lanes, so Q
+   goes back to LT1 and takes P through a new lane test, with the same race again. In a long lane
+   test Q drops every lane that the flits reach. We propose that a run of 8 LT2 that every frozen
+   lane has reached stays reached, as the run of 8 TS2 does in config, so that Q then only waits
+   for its 16 sent LT2 and ignores blocks and lane events.
+3. A long lane test never finds a lane. It starts from L0, and the partner's flits keep arriving
+   for a round trip after the LT1 have left. Each one is a failed block, which drops the lane for
+   the rest of the lane test, so at x8 every lane is out. The mask stays empty, and the recovery
+   ends in surprise link down. We propose that a lane event drops a lane only after the lane has
+   had a good block in the lane test.
+
 Signals to the flit packer
 --------------------------
 
