@@ -485,9 +485,13 @@ The run times are those of one run of ``make model`` on this revision, with the
 verifier built for one thread (``THREADS`` in the model Makefile), on an 8-core
 machine whose one-minute load average fell from 23 to 9 during the run (270 s of
 wall time and 249 s of processor time for all three). Each model is within the
-five-minute limit there. Without the repeat the three models had 833,445, 2,171
-and 162,987 states. The in-flight variant of the transmit model was not rerun
-with the repeat.
+five-minute limit there. A later run of ``make model`` that includes the lane
+test model of the Link training and recovery chapter (section Model checking)
+took 329 s of wall time and 261 s of processor time on one thread at a load
+average near 30, of which the replay message model took 173 s and the lane test
+model 28 s. Without the repeat the three models had 833,445, 2,171 and 162,987
+states. The in-flight variant of the transmit model was not rerun with the
+repeat.
 
 All models check that nothing is lost, duplicated or delivered out of order.
 For that check each flit carries its number modulo 16, which the receiver

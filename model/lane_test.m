@@ -193,7 +193,8 @@ begin
   return choice;
 end;
 
--- Invariants cannot call a function that returns a record.
+-- rumur emits C that does not compile for an invariant that calls a function
+-- returning a record, so the comparison is done here.
 function is_decision(s: side_t): boolean;
 var
   choice: choice_t;
