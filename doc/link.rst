@@ -712,8 +712,8 @@ partner is not sending LT1 and either sits in LT2 or trains at another width or 
 The model checks three invariants for two sides in L0. Both use one width and group, every lane of
 it is in both frozen masks, and it is the width decision of the two frozen masks and caps. A
 liveness property asks that from every reachable state both sides can still reach L0, and a state
-without any enabled rule is a deadlock. The model has 270,616 states and took 32 s on one thread in
-``make model``, on the shared 8-core machine at a load average near 28. Larger models ran past the
+without any enabled rule is a deadlock. The model has 270,616 states and took 28 s on one thread in
+``make model``, on the shared 8-core machine at a load average near 30. Larger models ran past the
 five-minute limit there: one block in flight with two faults, and two blocks in flight with one
 fault (1,651,141 states, which passed in 219 s on two threads). Left out are the TS1 and TS2
 themselves, LT0 and repair, lanes marked bad, the lane and link number bytes, the CRC and every
