@@ -455,7 +455,9 @@ LANE_STATUS.LANE_TEST is high during either. Each side runs the same steps.
    it, because every lane fails blocks while the partner switches from flits to blocks.
 3. Freeze. The side freezes its receive mask together with its cap (MAX_WIDTH) when the mask is
    not empty and either the mask has not changed for LANE_CONTROL.STABLE_BLOCKS blocks (a block is
-   four valid cycles of the side's own transmitter) or a good LT2 arrives on any lane. In a long
+   four valid cycles of the side's own transmitter) or a good LT2 arrives on any lane. After a
+   return from step 4 only the first condition counts, because the partner may already have
+   counted our old LT2 toward its end (case C1 of section Model checking). In a long
    lane test only the first condition counts, with 1,024 blocks. A side in LT1 that receives a
    good LT1 with the long flag makes its own lane test long from then on.
 4. LT2. The side sends LT2 with the frozen mask and cap. Lane events on lanes outside the frozen
@@ -465,7 +467,10 @@ LANE_STATUS.LANE_TEST is high during either. Each side runs the same steps.
    on frozen lanes. An LT2 with other values replaces them and clears every LT2 count. Each frozen
    lane counts consecutive good LT2 that carry the kept values, and any other block or lane event
    on that lane clears its count. The side also counts the LT2 it sends from the first good LT2 it
-   received. The lane test ends when every frozen lane has counted 8 and the side has sent 16.
+   received. Once every frozen lane has counted 8, this run stays reached, as the run of TS2 does
+   in config, and lane events no longer send the side back to step 2, because the partner's flits
+   can follow its last LT2 within one block time (case C2). The lane test ends when the run is
+   reached and the side has sent 16.
 
 At the end both sides decide the width from the same two frozen masks and caps (section Width
 decision). The side finishes the LT2 block in progress, switches its transmit and receive
