@@ -738,18 +738,18 @@ fault (1,651,141 states, which passed in 219 s on two threads). Left out are the
 themselves, LT0 and repair, lanes marked bad, the lane and link number bytes, the CRC and every
 length of time.
 
-The model found three problems with the rules above. The first is shown by the cover ``lock steps
-at two widths``, which is reached, and the other two fail the liveness property. The model runs
-with the rule changes proposed for the last two (constants ``RUN_HOLDS`` and
-``DROP_SEEN_ONLY``). Either constant set to 0 gives the rule as written here and its
-counterexample.
+The model found three problems with the first version of the rules, and section Lane test now
+carries a fix for each. The first is shown by the cover ``lock steps at two widths``, which is
+reached, and the other two failed the liveness property. The model runs with the fixes of the last
+two (constants ``RUN_HOLDS`` and ``DROP_SEEN_ONLY``), and either constant set to 0 gives the old
+rule and its counterexample.
 
 1. Two sides can leave the lane test at different widths. Q freezes lanes 0 to 3 and sends LT2. A
    failed block on lane 0 sends Q back to LT1, and because lanes 1 to 3 still have their counts,
    the next LT2 from P freezes Q again at once on lanes 1 to 3, before Q has sent any LT1. P has
    meanwhile counted Q's earlier LT2 with lane 0 and ends with them. P decides x4 and Q x2 on
    group 1. The lane count of their TS1 keeps both out of L0, and only the 2,048-cycle lock step
-   limit sends them back. We propose that a side that leaves LT2 freezes again only after
+   limit sends them back. The fix is that a side that leaves LT2 freezes again only after
    STABLE_BLOCKS, never on a received LT2. Its LT1 then clear P's LT2 counts, or take P back
    through the LT1 rule. The cover stays reachable with that rule, because the model has no time
    and may hold Q's LT1 back.
@@ -759,14 +759,15 @@ counterexample.
    arrives one way after P froze, so both times fall in the same block, and only the gap between
    blocks and flits decides. When Q loses, P's flits are failed blocks on Q's frozen lanes, so Q
    goes back to LT1 and takes P through a new lane test, with the same race again. In a long lane
-   test Q drops every lane that the flits reach. We propose that a run of 8 LT2 that every frozen
+   test Q drops every lane that the flits reach. The fix is that a run of 8 LT2 that every frozen
    lane has reached stays reached, as the run of 8 TS2 does in config, so that Q then only waits
    for its 16 sent LT2 and ignores blocks and lane events.
 3. A long lane test never finds a lane. It starts from L0, and the partner's flits keep arriving
    for a round trip after the LT1 have left. Each one is a failed block, which drops the lane for
    the rest of the lane test, so at x8 every lane is out. The mask stays empty, and the recovery
-   ends in surprise link down. We propose that a lane event drops a lane only after the lane has
-   had a good block in the lane test.
+   ends in surprise link down. The fix is that a lane event drops a lane only after the lane has
+   been good in the lane test. The chapter asks for a count of 8 and the model for one good block,
+   which is the weaker condition.
 
 Signals to the flit packer
 --------------------------
