@@ -1,8 +1,9 @@
-// Link state machine of one port. It brings the PHY out of reset, trains the link with TS1 and
-// TS2 training flits, takes the partner's initial credits in config and lets the packer send
-// payload in L0. Recovery retrains without touching the replay and sequence state, so a partner
-// that restarts from detect after we have seen it in L0, or a recovery that overruns, is surprise
-// link down.
+// Link state machine of one port. It brings the PHY out of reset, runs the lane test that picks
+// the width, trains the link with TS1 and TS2 training flits, takes the partner's initial credits
+// in config and lets the packer send payload in L0. Recovery starts with its own lane test and
+// keeps the replay and sequence state, so a partner that restarts from detect after we have seen
+// it in L0, a lane test that finds no usable group or a recovery that overruns is surprise link
+// down.
 module ikr_link_training
   import ikr_pkg::*;
 #(
@@ -12,6 +13,7 @@ module ikr_link_training
     input logic rst_n,
     input ikr_port_control_t control,
     input logic contained,
+    input logic tick_us,
     input ikr_credit_t advertised_posted,
     input ikr_credit_t advertised_non_posted,
     input ikr_credit_t advertised_completion,
@@ -29,43 +31,54 @@ module ikr_link_training
     input logic flit_half,
     input logic flit_good,
     input ikr_link_control_t flit_control,
+    output logic lane_test_start,
+    output logic lane_test_active,
+    output logic long_request,
+    input logic lane_test_done,
+    input logic lane_test_failed,
+    input logic long_test,
+    input ikr_lane_choice_t choice,
+    input logic lt1_seen,
+    input logic lanes_some_lost,
+    input logic lanes_all_lost,
+    input logic lane_marked,
+    input logic repair_due,
     output logic pipe_elec_idle,
     output logic [1:0] pipe_power_down,
     output logic pipe_phy_reset_n,
-    input logic [LaneCount-1:0] pipe_rx_valid,
-    input logic [LaneCount-1:0] pipe_rx_elec_idle,
     input logic pipe_phy_status,
     output ikr_link_state_e link_state,
     output logic link_up,
     output logic link_trained,
     output logic recovery_exit,
+    output ikr_width_e old_width,
     output ikr_error_report_t report
 );
 
-  localparam int unsigned TimerWidth = 16;
+  localparam int unsigned TimerWidth = 17;
   localparam int unsigned QuietCycles = 16;
   localparam int unsigned TrainingTimeout = 16384;
-  localparam int unsigned DisableTimeout = 256;
+  localparam int unsigned LockCycles = 2048;
+  localparam int unsigned LongTestExtra = 4096;
   localparam int unsigned RunTarget = 8;  // consecutive training flits received
   localparam int unsigned SentTarget = 16;  // TS2 sent after the first one received
   localparam int unsigned DisableFlits = 16;
-  localparam int unsigned LossCycles = 4;
   localparam int unsigned RunWidth = $clog2(RunTarget + 1);
   localparam int unsigned SentWidth = $clog2(SentTarget + 1);
-  localparam int unsigned LossWidth = $clog2(LossCycles);
+  localparam int unsigned LockWidth = $clog2(LockCycles);
   localparam int unsigned BadRunWidth = 8;
-  // TS2 a partner that has left its config step can still send after our L0 entry, one round
-  // trip of 100 flits and its own 16, rounded up
-  localparam int unsigned TailLimit = 128;
-  localparam int unsigned TailWidth = $clog2(TailLimit + 1);
+  localparam int unsigned CycleLimitWidth = 11;
+  localparam int unsigned RunRecoveryWidth = 4;
 
   typedef enum logic [3:0] {
     StateQuiet,
     StatePhyReady,
     StatePowerUp,
+    StatePollingLaneTest,
     StatePolling,
     StateConfig,
     StateL0,
+    StateRecoveryLaneTest,
     StateRecoveryLock,
     StateRecoveryConfig,
     StateDisableSend,
@@ -75,32 +88,37 @@ module ikr_link_training
   state_e state_q;
   state_e state_next;
 
-  // ---------------------------------------------------------------------------
-  // PHY inputs
-  // ---------------------------------------------------------------------------
-  logic lane_loss_q;
-  logic [LossWidth-1:0] loss_count_q;
-  logic lane_down;
-  logic link_active;
+  logic   link_active;
+  logic   in_recovery;
+  logic   lane_testing;
+  logic   lock_step;
 
-  assign link_active = state_q inside {StateL0, StateRecoveryLock, StateRecoveryConfig};
+  assign in_recovery = state_q inside {StateRecoveryLaneTest, StateRecoveryLock,
+                                       StateRecoveryConfig};
+  assign link_active = in_recovery || (state_q == StateL0);
+  assign lane_testing = state_q inside {StatePollingLaneTest, StateRecoveryLaneTest};
+  assign lock_step = state_q inside {StatePolling, StateRecoveryLock};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_loss_q  <= 1'b0;
-      loss_count_q <= '0;
-    end else begin
-      lane_loss_q <= (pipe_rx_valid != '1) || (pipe_rx_elec_idle != '0);
-      if (!lane_loss_q || !link_active) begin
-        loss_count_q <= '0;
-      end else if (loss_count_q != '1) begin
-        loss_count_q <= loss_count_q + 1'b1;
+  // Limits that scale with the flit time at the width in use
+  logic [CycleLimitWidth-1:0] tail_limit;
+  logic [CycleLimitWidth-1:0] disable_limit;
+
+  always_comb begin
+    unique case (choice.width)
+      WidthX4: begin
+        tail_limit = CycleLimitWidth'(16 * 2 * FlitBeats + 448);
+        disable_limit = CycleLimitWidth'(64 * 2 * FlitBeats);
       end
-    end
+      WidthX2: begin
+        tail_limit = CycleLimitWidth'(16 * 4 * FlitBeats + 448);
+        disable_limit = CycleLimitWidth'(64 * 4 * FlitBeats);
+      end
+      default: begin
+        tail_limit = CycleLimitWidth'(16 * FlitBeats + 448);
+        disable_limit = CycleLimitWidth'(64 * FlitBeats);
+      end
+    endcase
   end
-
-  // Fourth consecutive cycle of a lost or idle lane
-  assign lane_down = link_active && lane_loss_q && (loss_count_q == LossWidth'(LossCycles - 1));
 
   // ---------------------------------------------------------------------------
   // Received flits
@@ -125,8 +143,9 @@ module ikr_link_training
 
   assign rx_ts1 = (training_set_rx.kind == TrainingTs1);
   assign rx_ts2 = (training_set_rx.kind == TrainingTs2);
-  assign rx_shape_ok = (training_set_rx.lane_count == 8'(LaneCount));
+  assign rx_shape_ok = (training_set_rx.lane_count == 8'(ikr_width_lanes(choice.width)));
   assign rx_link_ok = (training_set_rx.link_number == control.link_number);
+
   // Partner seen in L0 since detect
   //
   // The partner's flits arrive in the order sent, so its first payload or NOP flit follows the
@@ -177,11 +196,14 @@ module ikr_link_training
   logic [SentWidth-1:0] sent_q;
   logic sent_done;
   logic [TimerWidth-1:0] timer_q;
+  logic [LockWidth-1:0] lock_timer_q;
+  logic lock_expired;
   logic [BadRunWidth-1:0] bad_run_q;
   logic bad_run_reached;
   logic state_change;
   logic timer_keep;
-  logic [TailWidth-1:0] tail_q;
+  logic polling_seen_q;
+  logic [CycleLimitWidth-1:0] l0_cycles_q;
   logic partner_in_l0_q;
   logic tail_exceeded;
   logic partner_skipped;
@@ -194,13 +216,19 @@ module ikr_link_training
 
   assign state_change = (state_next != state_q);
 
-  // The recovery timer spans both recovery steps and a retry from config to lock
-  assign timer_keep = (state_q inside {StateRecoveryLock, StateRecoveryConfig})
-      && (state_next inside {StateRecoveryLock, StateRecoveryConfig});
+  // The recovery timer spans every step of a recovery, lane tests included. The polling timer
+  // runs on through a return to the lane test, which itself is timed from its own start.
+  assign timer_keep = (in_recovery && (state_next inside {StateRecoveryLaneTest, StateRecoveryLock,
+                                                          StateRecoveryConfig}))
+      || (state_q == StatePolling && state_next == StatePollingLaneTest)
+      || (state_q == StatePollingLaneTest && state_next == StatePolling && polling_seen_q);
+
+  // Last cycle of the lock step's 2,048 without a run of 8
+  assign lock_expired = lock_step && (lock_timer_q == '1) && !run_completes;
 
   // A partner still sending TS2 this long after our L0 entry never finished its config step
   assign tail_exceeded = (state_q == StateL0) && !partner_in_l0_q && training_valid && rx_ts2
-      && (tail_q == TailWidth'(TailLimit - 1));
+      && (l0_cycles_q > tail_limit);
 
   // Payload or NOP before our run of TS2 means the partner left without us
   assign partner_skipped = (state_q == StateRecoveryConfig) && flit_other && !run_done_q;
@@ -212,16 +240,18 @@ module ikr_link_training
       ts2_seen_q <= 1'b0;
       sent_q <= '0;
       timer_q <= '0;
+      lock_timer_q <= '0;
       bad_run_q <= '0;
-      tail_q <= '0;
+      l0_cycles_q <= '0;
       partner_in_l0_q <= 1'b0;
     end else if (state_change) begin
       run_q <= '0;
       run_done_q <= 1'b0;
       ts2_seen_q <= 1'b0;
       sent_q <= '0;
+      lock_timer_q <= '0;
       bad_run_q <= '0;
-      tail_q <= '0;
+      l0_cycles_q <= '0;
       partner_in_l0_q <= 1'b0;
       if (!timer_keep) begin
         timer_q <= '0;
@@ -231,6 +261,9 @@ module ikr_link_training
     end else begin
       if (timer_q != '1) begin
         timer_q <= timer_q + 1'b1;
+      end
+      if (lock_timer_q != '1) begin
+        lock_timer_q <= lock_timer_q + 1'b1;
       end
 
       if (run_break) begin
@@ -261,8 +294,68 @@ module ikr_link_training
       if (flit_other) begin
         partner_in_l0_q <= 1'b1;
       end
-      if (state_q == StateL0 && !partner_in_l0_q && training_valid && rx_ts2) begin
-        tail_q <= tail_q + 1'b1;
+      if (l0_cycles_q != '1) begin
+        l0_cycles_q <= l0_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      polling_seen_q <= 1'b0;
+    end else if (state_q == StatePolling) begin
+      polling_seen_q <= 1'b1;
+    end else if (state_q != StatePollingLaneTest) begin
+      polling_seen_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Long lane test
+  // ---------------------------------------------------------------------------
+  logic [RunRecoveryWidth-1:0] run_recoveries_q;
+  logic [RunRecoveryWidth-1:0] run_recoveries_next;
+  logic [15:0] window_us_q;
+  logic window_end;
+  logic recovery_entry;
+  logic run_recovery;
+  logic long_due;
+  logic long_recovery_q;
+  logic width_change;
+
+  assign window_end = tick_us && (window_us_q >= control.run_recovery_window_us - 16'd1);
+  assign recovery_entry = (state_q == StateL0) && (state_next == StateRecoveryLaneTest);
+  assign run_recovery = recovery_entry && bad_run_reached;
+  assign run_recoveries_next = (window_end || width_change) ? RunRecoveryWidth'(1)
+      : run_recoveries_q + 1'b1;
+  assign long_due = run_recovery && (control.run_recovery_limit != '0)
+      && (run_recoveries_next >= control.run_recovery_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_us_q <= '0;
+      run_recoveries_q <= '0;
+      long_recovery_q <= 1'b0;
+    end else begin
+      if (window_end) begin
+        window_us_q <= '0;
+      end else if (tick_us) begin
+        window_us_q <= window_us_q + 1'b1;
+      end
+
+      if (long_due) begin
+        run_recoveries_q <= '0;
+      end else if (run_recovery && run_recoveries_q != '1) begin
+        run_recoveries_q <= run_recoveries_next;
+      end else if (window_end || width_change) begin
+        run_recoveries_q <= '0;
+      end
+
+      // Every lane test of that recovery is long, returns from the lock step included
+      if (recovery_entry) begin
+        long_recovery_q <= long_due;
+      end else if (!in_recovery) begin
+        long_recovery_q <= 1'b0;
       end
     end
   end
@@ -273,15 +366,28 @@ module ikr_link_training
   logic go_disable;
   logic surprise_down;
   logic enter_recovery;
+  logic [TimerWidth-1:0] recovery_limit_q;
   logic recovery_overrun;
   logic transmitting;
   logic rx_acts;
+  logic training_lanes_changed;
+  logic training_timeout;
 
   assign go_disable = contained || control.disable_link;
   assign transmitting = state_q inside {StatePolling, StateConfig, StateL0, StateRecoveryLock,
                                         StateRecoveryConfig};
-  assign recovery_overrun = (state_q inside {StateRecoveryLock, StateRecoveryConfig})
-      && (timer_q >= control.recovery_timeout);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recovery_limit_q <= '0;
+    end else begin
+      recovery_limit_q <= TimerWidth'(control.recovery_timeout)
+          + ((long_recovery_q || long_test) ? TimerWidth'(LongTestExtra) : '0);
+    end
+  end
+
+  assign recovery_overrun = in_recovery && (timer_q >= recovery_limit_q);
+  assign training_timeout = timer_q >= TimerWidth'(TrainingTimeout - 1);
 
   // In L0 only a TS1 acts, because a TS2 is the tail of the partner's own config or recovery
   assign rx_acts = training_valid && (rx_ts1 || state_q != StateL0);
@@ -290,9 +396,15 @@ module ikr_link_training
   assign rx_partner_gone = (rx_acts && rx_partner_lost) || (training_valid && rx_restarted);
 
   assign surprise_down = !go_disable && link_active
-      && (lane_down || rx_partner_gone || recovery_overrun);
+      && (lanes_all_lost || rx_partner_gone || recovery_overrun
+          || (state_q == StateRecoveryLaneTest && lane_test_failed));
+
+  // Lanes lost or a partner lane test, outside our own lane test
+  assign training_lanes_changed = lanes_some_lost || lanes_all_lost || lt1_seen;
+
   assign enter_recovery = !go_disable && !surprise_down && (state_q == StateL0)
-      && (rx_acts || bad_run_reached || tail_exceeded);
+      && (rx_acts || bad_run_reached || tail_exceeded || lanes_some_lost || lt1_seen
+          || lane_marked || repair_due || control.retrain);
 
   always_comb begin
     state_next = state_q;
@@ -310,50 +422,70 @@ module ikr_link_training
         StatePhyReady: begin
           if (!pipe_phy_status) begin
             state_next = StatePowerUp;
-          end else if (timer_q >= TimerWidth'(TrainingTimeout - 1)) begin
+          end else if (training_timeout) begin
             state_next = StateQuiet;
           end
         end
         StatePowerUp: begin
           if (pipe_phy_status) begin
-            state_next = StatePolling;
-          end else if (timer_q >= TimerWidth'(TrainingTimeout - 1)) begin
+            state_next = StatePollingLaneTest;
+          end else if (training_timeout) begin
             state_next = StateQuiet;
+          end
+        end
+        StatePollingLaneTest: begin
+          if (lane_test_failed || training_timeout) begin
+            state_next = StateQuiet;
+          end else if (lane_test_done) begin
+            state_next = StatePolling;
           end
         end
         StatePolling: begin
-          if (run_completes) begin
-            state_next = StateConfig;
-          end else if (timer_q >= TimerWidth'(TrainingTimeout - 1)) begin
+          if (training_timeout) begin
             state_next = StateQuiet;
+          end else if (training_lanes_changed || lock_expired) begin
+            state_next = StatePollingLaneTest;
+          end else if (run_completes) begin
+            state_next = StateConfig;
           end
         end
         StateConfig: begin
-          if (run_done_q && sent_done) begin
-            state_next = StateL0;
-          end else if (timer_q >= TimerWidth'(TrainingTimeout - 1)) begin
+          if (training_timeout) begin
             state_next = StateQuiet;
+          end else if (training_lanes_changed) begin
+            state_next = StatePollingLaneTest;
+          end else if (run_done_q && sent_done) begin
+            state_next = StateL0;
           end
         end
         StateL0: begin
           if (enter_recovery) begin
+            state_next = StateRecoveryLaneTest;
+          end
+        end
+        StateRecoveryLaneTest: begin
+          if (lane_test_done) begin
             state_next = StateRecoveryLock;
           end
         end
         StateRecoveryLock: begin
-          if (run_completes) begin
+          if (lanes_some_lost || lt1_seen || lock_expired) begin
+            state_next = StateRecoveryLaneTest;
+          end else if (run_completes) begin
             state_next = StateRecoveryConfig;
           end
         end
         StateRecoveryConfig: begin
-          if (partner_skipped) begin
+          if (lanes_some_lost || lt1_seen) begin
+            state_next = StateRecoveryLaneTest;
+          end else if (partner_skipped) begin
             state_next = StateRecoveryLock;
           end else if (run_done_q && sent_done) begin
             state_next = StateL0;
           end
         end
         StateDisableSend: begin
-          if (sent_done || timer_q >= TimerWidth'(DisableTimeout - 1)) begin
+          if (sent_done || timer_q >= TimerWidth'(disable_limit - 1'b1)) begin
             state_next = StateDisabled;
           end
         end
@@ -376,13 +508,37 @@ module ikr_link_training
   end
 
   // ---------------------------------------------------------------------------
-  // Partner credits, trained flag and events
+  // Lane test handshake
+  // ---------------------------------------------------------------------------
+  logic lane_test_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_test_start_q <= 1'b0;
+    end else begin
+      lane_test_start_q <= state_change
+          && (state_next inside {StatePollingLaneTest, StateRecoveryLaneTest});
+    end
+  end
+
+  assign lane_test_start = lane_test_start_q;
+  assign lane_test_active = lane_testing;
+  assign long_request = long_recovery_q && (state_q == StateRecoveryLaneTest);
+
+  // ---------------------------------------------------------------------------
+  // Partner credits, trained flag, width and events
   // ---------------------------------------------------------------------------
   logic credits_taken_q;
   logic credit_valid_q;
   logic trained_q;
   logic recovery_exit_q;
+  ikr_width_e l0_width_q;
+  ikr_width_e old_width_q;
   logic [ErrorCount-1:0] events_q;
+
+  // Entry to L0 at another width than the previous L0 since the port reset
+  assign width_change = (state_q != StateL0) && (state_next == StateL0)
+      && (l0_width_q != WidthNone) && (l0_width_q != choice.width);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,6 +549,8 @@ module ikr_link_training
       partner_completion <= '0;
       trained_q <= 1'b0;
       recovery_exit_q <= 1'b0;
+      l0_width_q <= WidthNone;
+      old_width_q <= WidthNone;
       events_q <= '0;
     end else begin
       credit_valid_q <= 1'b0;
@@ -412,15 +570,24 @@ module ikr_link_training
       end
       recovery_exit_q <= (state_q == StateRecoveryConfig) && (state_next == StateL0);
 
+      if ((state_q != StateL0) && (state_next == StateL0)) begin
+        l0_width_q <= choice.width;
+      end
+      if (width_change) begin
+        old_width_q <= l0_width_q;
+      end
+
       events_q <= '0;
       events_q[ErrSurpriseDown] <= surprise_down;
-      events_q[ErrRecovery] <= (state_q == StateL0) && (state_next == StateRecoveryLock);
+      events_q[ErrRecovery] <= recovery_entry;
+      events_q[ErrWidthChange] <= width_change;
     end
   end
 
   assign partner_credit_valid = credit_valid_q;
   assign link_trained = trained_q;
   assign recovery_exit = recovery_exit_q;
+  assign old_width = old_width_q;
 
   assign report = '{events: events_q, header_valid: 1'b0, header: '0};
 
@@ -428,7 +595,7 @@ module ikr_link_training
   // Outputs to the packer and the PHY
   // ---------------------------------------------------------------------------
   // The packer fills every slot while transmit_enable is high, with training flits while
-  // training_enable is high too
+  // training_enable is high too. In a lane test the lane unit sends its blocks instead.
   assign transmit_enable = transmitting || (state_q == StateDisableSend);
   assign training_enable = transmit_enable && (state_q != StateL0);
 
@@ -437,7 +604,7 @@ module ikr_link_training
     training_set_tx.kind = (state_q inside {StateConfig, StateRecoveryConfig}) ? TrainingTs2
         : TrainingTs1;
     training_set_tx.link_number = control.link_number;
-    training_set_tx.lane_count = 8'(LaneCount);
+    training_set_tx.lane_count = 8'(ikr_width_lanes(choice.width));
     training_set_tx.control.from_detect = state_q inside {StatePolling, StateConfig};
     training_set_tx.control.disable_link = (state_q == StateDisableSend);
     training_set_tx.posted = advertised_posted;
@@ -448,14 +615,14 @@ module ikr_link_training
   assign pipe_phy_reset_n = (state_q != StateQuiet);
   assign pipe_power_down = (state_q inside {StateQuiet, StatePhyReady, StateDisabled}) ?
       PipePowerOff : PipePowerOn;
-  assign pipe_elec_idle = !(transmitting || state_q == StateDisableSend);
+  assign pipe_elec_idle = !(transmit_enable || lane_testing);
 
   always_comb begin
     unique case (state_q)
-      StatePolling: link_state = LinkPolling;
+      StatePollingLaneTest, StatePolling: link_state = LinkPolling;
       StateConfig: link_state = LinkConfig;
       StateL0: link_state = LinkL0;
-      StateRecoveryLock, StateRecoveryConfig: link_state = LinkRecovery;
+      StateRecoveryLaneTest, StateRecoveryLock, StateRecoveryConfig: link_state = LinkRecovery;
       StateDisableSend, StateDisabled: link_state = LinkDisabled;
       default: link_state = LinkDetect;
     endcase
@@ -465,7 +632,7 @@ module ikr_link_training
 
   // Only a few control fields and the flit type matter here
   logic unused_inputs;
-  assign unused_inputs = ^{control, flit_control, Cfg.fec_enable};
+  assign unused_inputs = ^{control, flit_control, choice.group, Cfg.fec_enable};
 
 `ifndef SYNTHESIS
   // Legal transitions
@@ -478,28 +645,36 @@ module ikr_link_training
       StateDisabled});
   a_from_power_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == StatePowerUp |=> state_q inside {StatePowerUp, StatePolling, StateQuiet,
+      state_q == StatePowerUp |=> state_q inside {StatePowerUp, StatePollingLaneTest, StateQuiet,
       StateDisabled});
+  a_from_polling_lane_test :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StatePollingLaneTest |=> state_q inside {StatePollingLaneTest, StatePolling,
+      StateQuiet, StateDisabled});
   a_from_polling :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == StatePolling |=> state_q inside {StatePolling, StateConfig, StateQuiet,
-      StateDisableSend});
+      state_q == StatePolling |=> state_q inside {StatePolling, StatePollingLaneTest, StateConfig,
+      StateQuiet, StateDisableSend});
   a_from_config :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == StateConfig |=> state_q inside {StateConfig, StateL0, StateQuiet,
-      StateDisableSend});
+      state_q == StateConfig |=> state_q inside {StateConfig, StatePollingLaneTest, StateL0,
+      StateQuiet, StateDisableSend});
   a_from_l0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == StateL0 |=> state_q inside {StateL0, StateRecoveryLock, StateQuiet,
+      state_q == StateL0 |=> state_q inside {StateL0, StateRecoveryLaneTest, StateQuiet,
       StateDisableSend});
+  a_from_recovery_lane_test :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateRecoveryLaneTest |=> state_q inside {StateRecoveryLaneTest,
+      StateRecoveryLock, StateQuiet, StateDisabled});
   a_from_recovery_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == StateRecoveryLock |=> state_q inside {StateRecoveryLock, StateRecoveryConfig,
-      StateQuiet, StateDisableSend});
+      state_q == StateRecoveryLock |=> state_q inside {StateRecoveryLock, StateRecoveryLaneTest,
+      StateRecoveryConfig, StateQuiet, StateDisableSend});
   a_from_recovery_config :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StateRecoveryConfig |=> state_q inside {StateRecoveryConfig, StateL0,
-      StateRecoveryLock, StateQuiet, StateDisableSend});
+      StateRecoveryLock, StateRecoveryLaneTest, StateQuiet, StateDisableSend});
   a_from_disable_send :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StateDisableSend |=> state_q inside {StateDisableSend, StateDisabled});
@@ -523,18 +698,43 @@ module ikr_link_training
   a_contained_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
       contained |-> ##[0:2] (state_q inside {StateDisableSend, StateDisabled}));
+  a_idle_when_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !transmit_enable && !lane_test_active |-> pipe_elec_idle);
+
+  // Lane test
+  a_no_flits_in_lane_test :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_test_active |-> !transmit_enable);
+  a_lane_test_start_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_test_start |-> lane_test_active && !$past(
+      lane_test_active
+  ));
+  a_lane_test_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lane_test_active) |-> lane_test_start);
+  a_long_in_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      long_request |-> state_q == StateRecoveryLaneTest);
+  a_trained_at_a_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      transmit_enable |-> choice.width != WidthNone);
+  a_lock_step_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_expired && !go_disable && !surprise_down && !training_timeout
+      |=> state_q inside {StatePollingLaneTest, StateRecoveryLaneTest});
+
   // Handshake convergence
   a_tail_reenters_recovery :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tail_exceeded |=> state_q inside {StateRecoveryLock, StateQuiet, StateDisableSend});
-  a_tail_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(tail_q) < TailLimit);
+      tail_exceeded |=> state_q inside {StateRecoveryLaneTest, StateQuiet, StateDisableSend});
   a_skipped_config_retries :
   assert property (@(posedge clk) disable iff (!rst_n)
-      partner_skipped && !go_disable && !surprise_down |=> state_q == StateRecoveryLock);
+      partner_skipped && !go_disable && !surprise_down && !lanes_some_lost && !lt1_seen
+      |=> state_q == StateRecoveryLock);
   a_l0_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StateRecoveryConfig && state_next == StateL0 |-> run_done_q && sent_done);
+
   // from_detect is a restart only once the partner has been seen in L0
   a_partner_up_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == StateQuiet |=> !partner_up_q);
@@ -548,9 +748,12 @@ module ikr_link_training
   assert property (@(posedge clk) disable iff (!rst_n)
       !partner_up_q && training_valid && link_active && training_set_rx.control.from_detect
       && !training_set_rx.control.disable_link && !training_set_rx.control.hot_reset
-      |-> !surprise_down || lane_down || recovery_overrun);
-  a_idle_when_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) !transmit_enable |-> pipe_elec_idle);
+      |-> !surprise_down || lanes_all_lost || recovery_overrun || lane_test_failed);
+
+  // Width change
+  a_width_change_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report.events[ErrWidthChange] |-> link_up && old_width != WidthNone);
 `endif
 
 endmodule

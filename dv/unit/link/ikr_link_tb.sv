@@ -25,12 +25,78 @@ module ikr_link_tb;
   ikr_link_state_e link_state;
   logic link_up, link_trained, recovery_exit;
   ikr_error_report_t report;
+  logic tick_us;
+  logic lane_test_start, lane_test_active, long_request;
+  logic lane_test_done, lane_test_failed, long_test;
+  ikr_lane_choice_t choice;
+  logic lt1_seen, lanes_some_lost, lanes_all_lost, lane_marked, repair_due;
+  ikr_width_e old_width;
   int errors = 0;
   int checks = 0;
 
   always #1 clk = ~clk;
 
   ikr_link_training dut (.*);
+
+  // ---------------------------------------------------------------------------
+  // Lane unit model: a lane test of fixed length ending at next_width, lane loss after 4 cycles
+  // ---------------------------------------------------------------------------
+  int lane_test_cycles = 48;
+  int lane_test_left;
+  ikr_width_e next_width = WidthX8;
+  bit fail_lane_test;
+  int lane_tests, long_lane_tests;
+  logic [LaneCount-1:0][2:0] lost_cycles;
+  ikr_lane_mask_t lost_mask, active_mask;
+  int tick_count;
+
+  assign active_mask = ikr_group_mask(choice);
+  always_comb begin
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      lost_mask[lane] = lost_cycles[lane] >= 4;
+    end
+  end
+  assign lanes_all_lost = !lane_test_active && (active_mask != '0)
+      && ((lost_mask & active_mask) == active_mask);
+  assign lanes_some_lost = !lane_test_active && ((lost_mask & active_mask) != '0)
+      && !lanes_all_lost;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choice <= '{width: WidthNone, group: '0};
+      lane_test_left <= 0;
+      lane_test_done <= 0;
+      lane_test_failed <= 0;
+      long_test <= 0;
+      lost_cycles <= '0;
+      tick_count <= 0;
+      tick_us <= 0;
+    end else begin
+      lane_test_done <= 0;
+      lane_test_failed <= 0;
+      tick_count <= (tick_count + 1) % 10;
+      tick_us <= tick_count == 9;
+      for (int lane = 0; lane < LaneCount; lane++) begin
+        if (pipe_rx_valid[lane] && !pipe_rx_elec_idle[lane]) lost_cycles[lane] <= 0;
+        else if (lost_cycles[lane] < 7) lost_cycles[lane] <= lost_cycles[lane] + 1;
+      end
+      if (lane_test_start) begin
+        lane_tests++;
+        if (long_request) long_lane_tests++;
+        long_test <= long_request;
+        lane_test_left <= lane_test_cycles;
+      end else if (lane_test_active && lane_test_left > 0) begin
+        lane_test_left <= lane_test_left - 1;
+        if (lane_test_left == 1) begin
+          if (fail_lane_test) lane_test_failed <= 1;
+          else begin
+            lane_test_done <= 1;
+            choice <= '{width: next_width, group: '0};
+          end
+        end
+      end
+    end
+  end
 
   task automatic check(input bit cond, input string what);
     checks++;
@@ -100,6 +166,7 @@ module ikr_link_tb;
   bit lane_loss;
   int dut_disable_flits, dut_ts_from_detect_bad, dut_nop_sent;
   int credit_valid_pulses, recovery_events, surprise_events, recovery_exits;
+  int width_change_events;
   ikr_training_set_t tx_capture;
   bit tx_is_training, tx_is_nop;
 
@@ -112,7 +179,7 @@ module ikr_link_tb;
     s = '0;
     s.kind = ts2 ? TrainingTs2 : TrainingTs1;
     s.link_number = p_link;
-    s.lane_count = 8;
+    s.lane_count = 8'(ikr_width_lanes(choice.width));
     s.control.from_detect = from_detect;
     s.posted = PartnerP;
     s.non_posted = PartnerNp;
@@ -217,8 +284,9 @@ module ikr_link_tb;
           automatic bit stale = partner_stale_ts2 > 0;
           automatic bit ts = pstate != PL0 || stale;
           automatic bit ts2 = pstate inside {PConfig, PRecConfig} || stale;
-          automatic bit fd = (pstate inside {PPolling, PConfig}) || partner_send_from_detect
-              || stale;
+          automatic
+          bit
+          fd = (pstate inside {PPolling, PConfig}) || partner_send_from_detect || stale;
           if (stale) partner_stale_ts2--;
           flit_valid <= 1;
           flit_half <= 0;
@@ -260,7 +328,8 @@ module ikr_link_tb;
     end
   end
 
-  assign pipe_rx_valid = lane_loss ? 8'h7F : 8'hFF;
+  bit lane_loss_all;
+  assign pipe_rx_valid = lane_loss_all ? 8'h00 : lane_loss ? 8'h7F : 8'hFF;
   assign pipe_rx_elec_idle = '0;
 
   // monitors
@@ -270,6 +339,7 @@ module ikr_link_tb;
       if (report.events[ErrRecovery]) recovery_events++;
       if (report.events[ErrSurpriseDown]) surprise_events++;
       if (recovery_exit) recovery_exits++;
+      if (report.events[ErrWidthChange]) width_change_events++;
     end
   end
 
@@ -292,9 +362,11 @@ module ikr_link_tb;
       ts2_sent_since   = 0;
     end else begin
       if (counted_ts2_seen && training_sent) ts2_sent_since++;
-      if (training_valid && training_set_rx.kind == TrainingTs2 && training_set_rx.lane_count == 8
-          && training_set_rx.link_number == control.link_number
-          && !training_set_rx.control.disable_link && !training_set_rx.control.hot_reset) begin
+      if (training_valid && training_set_rx.kind == TrainingTs2
+          && training_set_rx.lane_count == ikr_width_lanes(
+              choice.width
+          ) && training_set_rx.link_number == control.link_number &&
+              !training_set_rx.control.disable_link && !training_set_rx.control.hot_reset) begin
         counted_ts2_seen = 1;
       end
     end
@@ -343,6 +415,15 @@ module ikr_link_tb;
     partner_wrong_link = 0;
     corrupt_count = 0;
     lane_loss = 0;
+    lane_loss_all = 0;
+    fail_lane_test = 0;
+    next_width = WidthX8;
+    lt1_seen = 0;
+    lane_marked = 0;
+    repair_due = 0;
+    lane_tests = 0;
+    long_lane_tests = 0;
+    width_change_events = 0;
     contained = 0;
     control.disable_link = 0;
     credit_valid_pulses = 0;
@@ -400,7 +481,11 @@ module ikr_link_tb;
     wait_state(LinkPolling, 200, "reach polling");
     check(pipe_power_down == PipePowerOn && pipe_phy_reset_n && !pipe_elec_idle,
           "PHY on in polling");
+    check(lane_test_active && !transmit_enable, "polling starts with the lane test");
     check(!link_trained, "not trained in polling");
+    while (lane_test_active) @(negedge clk);
+    check(link_state == LinkPolling && transmit_enable && choice.width == WidthX8,
+          "TS1 after the lane test");
     check(
         training_set_tx.kind == TrainingTs1 && training_set_tx.link_number == 8'h5A
           && training_set_tx.lane_count == 8 && training_set_tx.posted == advertised_posted,
@@ -449,16 +534,24 @@ module ikr_link_tb;
     control.recovery_run = 4;
     repeat (20) @(negedge clk);
 
-    // lane loss for three cycles is filtered, four is surprise link down
+    // lane loss for three cycles is filtered, four on some lanes is a recovery
     @(negedge clk);
     lane_loss = 1;
     repeat (3) @(negedge clk);
     lane_loss = 0;
     repeat (10) @(negedge clk);
-    check(link_up && surprise_events == 0, "short lane loss");
+    check(link_up && surprise_events == 0 && recovery_events == 2, "short lane loss");
     lane_loss = 1;
     repeat (6) @(negedge clk);
     lane_loss = 0;
+    check(surprise_events == 0 && link_state == LinkRecovery && recovery_events == 3,
+          "some lanes lost, recovery");
+    wait_state(LinkL0, 2000, "back to L0 after some lanes lost");
+
+    // every active lane lost is surprise link down
+    lane_loss_all = 1;
+    repeat (6) @(negedge clk);
+    lane_loss_all = 0;
     check(surprise_events == 1 && link_state == LinkDetect, "lane loss surprise down");
     check(link_trained, "trained kept after surprise down");
 
@@ -506,8 +599,7 @@ module ikr_link_tb;
     check(pstate == PConfig, "partner stuck in config");
     wait_state(LinkRecovery, 1000, "recovery after the TS2 tail limit");
     repeat (2) @(negedge clk);
-    check(recovery_events == 1 && surprise_events == 0 && pstate == PConfig,
-          "tail limit recovery");
+    check(recovery_events == 1 && surprise_events == 0 && pstate == PConfig, "tail limit recovery");
     partner_lose_ts2 = 0;
     wait_state(LinkL0, 3000, "L0 after the tail limit recovery");
     cycles = 0;
@@ -634,6 +726,169 @@ module ikr_link_tb;
     train("TS2 with a wrong link number first");
     check(partner_wrong_link == 0, "wrong link TS2 all sent");
     p_sent_target = 16;
+
+    // lock step without its run of 8 goes back to the lane test, the recovery timer runs on
+    restart();
+    control.recovery_timeout = 16'd8000;
+    train("training before a silent partner");
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "recovery with a silent partner");
+    partner_silent = 1;
+    cycles = 0;
+    while (lane_tests < 3 && cycles < 3000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(lane_tests == 3 && link_state == LinkRecovery && lane_test_active && cycles > 2048,
+          $sformatf("lane test again %0d cycles into the recovery", cycles));
+    wait_surprise(6000);
+    check(surprise_events == 1 && lane_tests == 5, $sformatf(
+          "recovery timeout over the lane tests, %0d lane tests", lane_tests));
+    control.recovery_timeout = 16'd4000;
+
+    // polling without its run of 8 goes back to the lane test, detect after 16,384 cycles
+    restart();
+    partner_silent = 1;
+    wait_state(LinkPolling, 200, "polling with a silent partner");
+    cycles = 0;
+    while (link_state != LinkDetect && cycles < 20000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(link_state == LinkDetect && lane_tests == 8 && cycles > 16384 && cycles < 16500,
+          $sformatf("polling timeout after %0d cycles and %0d lane tests", cycles, lane_tests));
+
+    // a lane test from detect that does not end, or fails, goes back to detect
+    restart();
+    lane_test_cycles = 20000;
+    wait_state(LinkPolling, 200, "lane test from detect");
+    cycles = 0;
+    while (link_state != LinkDetect && cycles < 20000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(link_state == LinkDetect && cycles > 16300 && cycles < 16400, $sformatf(
+          "lane test timeout after %0d cycles", cycles));
+    lane_test_cycles = 48;
+    restart();
+    fail_lane_test = 1;
+    wait_state(LinkPolling, 200, "lane test from detect that fails");
+    wait_state(LinkDetect, 100, "failed lane test from detect");
+    check(surprise_events == 0, "failed lane test from detect is no link down");
+    fail_lane_test = 0;
+    train("training after a failed lane test");
+    fail_lane_test = 1;
+    corrupt_count  = 4;
+    wait_surprise(300);
+    check(surprise_events == 1 && recovery_events == 1, "failed lane test in recovery");
+    fail_lane_test = 0;
+
+    // LT1 from the partner: from L0 a recovery, from config back to the lane test
+    restart();
+    train("training before LT1");
+    lt1_seen = 1;
+    @(negedge clk);
+    lt1_seen = 0;
+    @(negedge clk);
+    check(link_state == LinkRecovery && lane_test_active && recovery_events == 1, "LT1 in L0");
+    wait_state(LinkL0, 2000, "L0 after LT1");
+    restart();
+    wait_state(LinkConfig, 400, "config before LT1");
+    lt1_seen = 1;
+    @(negedge clk);
+    lt1_seen = 0;
+    @(negedge clk);
+    check(link_state == LinkPolling && lane_test_active && lane_tests == 2, "LT1 in config");
+    train("training after LT1 in config");
+
+    // a marked lane, a due repair and RETRAIN each start one recovery from L0
+    restart();
+    train("training before lane triggers");
+    lane_marked = 1;
+    @(negedge clk);
+    lane_marked = 0;
+    @(negedge clk);
+    check(link_state == LinkRecovery && recovery_events == 1, "lane marked bad");
+    wait_state(LinkL0, 2000, "L0 after a marked lane");
+    repeat (40) @(negedge clk);
+    repair_due = 1;
+    @(negedge clk);
+    repair_due = 0;
+    @(negedge clk);
+    check(link_state == LinkRecovery && recovery_events == 2, "repair due");
+    wait_state(LinkL0, 2000, "L0 after a repair");
+    repeat (40) @(negedge clk);
+    check(width_change_events == 0 && old_width == WidthNone, "no width change at one width");
+
+    // RETRAIN to x4 changes the width
+    next_width = WidthX4;
+    control.retrain = 1;
+    @(negedge clk);
+    control.retrain = 0;
+    @(negedge clk);
+    check(link_state == LinkRecovery && recovery_events == 3, "retrain");
+    wait_state(LinkL0, 2000, "L0 at x4");
+    repeat (2) @(negedge clk);
+    check(width_change_events == 1 && old_width == WidthX8 && training_set_tx.lane_count == 4,
+          "width change to x4");
+    wait_state(LinkL0, 2000, "L0 at x4");
+    repeat (100) @(negedge clk);
+    check(link_up && width_change_events == 1, "L0 at x4 holds");
+
+    // run recoveries: every second one in a window has a long lane test
+    restart();
+    control.run_recovery_limit = 2;
+    control.run_recovery_window_us = 16'd1000;
+    train("training before run recoveries");
+    for (int n = 1; n <= 3; n++) begin
+      corrupt_count = 4;
+      wait_state(LinkRecovery, 100, "run recovery");
+      wait_state(LinkL0, 2000, "L0 after a run recovery");
+      repeat (40) @(negedge clk);
+      check(long_lane_tests == n / 2, $sformatf("run recovery %0d, %0d long", n, long_lane_tests));
+    end
+    lt1_seen = 1;
+    @(negedge clk);
+    lt1_seen = 0;
+    wait_state(LinkL0, 2000, "L0 after an LT1 recovery");
+    repeat (40) @(negedge clk);
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "run recovery after LT1");
+    @(negedge clk);
+    check(long_lane_tests == 2, "only run recoveries count toward a long lane test");
+    wait_state(LinkL0, 2000, "L0 after the long lane test");
+
+    // a short window clears the count between run recoveries
+    restart();
+    control.run_recovery_window_us = 16'd5;
+    train("training before a short window");
+    for (int n = 1; n <= 3; n++) begin
+      corrupt_count = 4;
+      wait_state(LinkRecovery, 100, "run recovery, short window");
+      wait_state(LinkL0, 2000, "L0 after a run recovery, short window");
+      repeat (100) @(negedge clk);
+    end
+    check(long_lane_tests == 0, "window clears the run recovery count");
+
+    // a long lane test gives the recovery 4,096 more cycles
+    restart();
+    control.run_recovery_limit = 1;
+    control.run_recovery_window_us = 16'd1000;
+    control.recovery_timeout = 16'd600;
+    train("training before a long recovery");
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "long recovery");
+    partner_silent = 1;
+    cycles = 0;
+    while (surprise_events == 0 && cycles < 6000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(
+        long_lane_tests == lane_tests - 1 && surprise_events == 1 && cycles > 4600 && cycles < 4800,
+        $sformatf("long recovery timeout after %0d cycles", cycles));
+    control.recovery_timeout = 16'd4000;
+    control.run_recovery_limit = 0;
 
     // reset in L0
     rst_n = 0;
