@@ -125,6 +125,30 @@ module ikr_port
   ikr_credit_t update_credit;
   logic update_sent;
 
+  // lane unit
+  logic lane_test_start;
+  logic lane_test_active;
+  logic long_request;
+  logic lane_test_done;
+  logic lane_test_failed;
+  logic long_test;
+  ikr_lane_choice_t choice;
+  logic lt1_seen;
+  logic lanes_some_lost;
+  logic lanes_all_lost;
+  logic lane_marked;
+  logic repair_due;
+  ikr_width_e old_width;
+  logic beat_strobe;
+  logic strobe_first;
+  logic [BeatWidth-1:0] tx_beat;
+  logic tx_beat_valid;
+  logic tx_beat_start;
+  logic [BeatWidth-1:0] rx_beat;
+  logic rx_beat_valid;
+  logic rx_beat_start;
+  ikr_fec_fix_t fec_fix;
+
   // training
   logic transmit_enable;
   logic training_enable;
@@ -493,9 +517,11 @@ module ikr_port
       .training_enable      (training_enable),
       .training_set         (training_set_tx),
       .training_sent        (training_sent),
-      .pipe_data            (pipe_tx.data),
-      .pipe_data_valid      (pipe_tx.data_valid),
-      .pipe_start_flit      (pipe_tx.start_flit)
+      .beat_strobe          (beat_strobe),
+      .strobe_first         (strobe_first),
+      .tx_beat              (tx_beat),
+      .tx_beat_valid        (tx_beat_valid),
+      .tx_beat_start        (tx_beat_start)
   );
 
   ikr_flit_receiver #(
@@ -504,9 +530,10 @@ module ikr_port
       .clk             (clk),
       .rst_n           (port_rst_n),
       .link_state      (link_state),
-      .pipe_data       (pipe_rx.data),
-      .pipe_data_valid (pipe_rx.data_valid),
-      .pipe_start_flit (pipe_rx.start_flit),
+      .rx_beat         (rx_beat),
+      .rx_beat_valid   (rx_beat_valid),
+      .rx_beat_start   (rx_beat_start),
+      .fec_fix         (fec_fix),
       .flit_valid      (flit_valid),
       .flit_half       (flit_half),
       .flit_data       (flit_data),
@@ -534,6 +561,7 @@ module ikr_port
       .clk                  (clk),
       .rst_n                (port_rst_n),
       .control              (control),
+      .width                (choice.width),
       .link_up              (link_up),
       .recovery_exit        (recovery_exit),
       .replay_write_valid   (replay_write_valid),
@@ -571,8 +599,51 @@ module ikr_port
   assign status.replay_next = next_sequence;
 
   // ---------------------------------------------------------------------------
-  // Link control and errors
+  // Lanes, link control and errors
   // ---------------------------------------------------------------------------
+  ikr_lane_unit #(
+      .Cfg(Cfg)
+  ) u_lane_unit (
+      .clk               (clk),
+      .rst_n             (port_rst_n),
+      .control           (control),
+      .tick_us           (tick_us),
+      .lane_test_start   (lane_test_start),
+      .lane_test_active  (lane_test_active),
+      .long_request      (long_request),
+      .link_in_l0        (link_up),
+      .lane_test_done    (lane_test_done),
+      .lane_test_failed  (lane_test_failed),
+      .choice            (choice),
+      .lt1_seen          (lt1_seen),
+      .lanes_some_lost   (lanes_some_lost),
+      .lanes_all_lost    (lanes_all_lost),
+      .lane_marked       (lane_marked),
+      .repair_due        (repair_due),
+      .long_test         (long_test),
+      .receive_mask      (status.receive_mask),
+      .partner_mask      (status.partner_mask),
+      .bad_lanes         (status.bad_lanes),
+      .lane_corrected    (status.lane_corrected),
+      .beat_strobe       (beat_strobe),
+      .strobe_first      (strobe_first),
+      .tx_beat           (tx_beat),
+      .tx_beat_valid     (tx_beat_valid),
+      .tx_beat_start     (tx_beat_start),
+      .rx_beat           (rx_beat),
+      .rx_beat_valid     (rx_beat_valid),
+      .rx_beat_start     (rx_beat_start),
+      .fec_fix           (fec_fix),
+      .pipe_tx_data      (pipe_tx.data),
+      .pipe_tx_data_valid(pipe_tx.data_valid),
+      .pipe_tx_start_flit(pipe_tx.start_flit),
+      .pipe_rx_data      (pipe_rx.data),
+      .pipe_rx_data_valid(pipe_rx.data_valid),
+      .pipe_rx_start_flit(pipe_rx.start_flit),
+      .pipe_rx_valid     (pipe_rx.valid),
+      .pipe_rx_elec_idle (pipe_rx.elec_idle)
+  );
+
   ikr_link_training #(
       .Cfg(Cfg)
   ) u_link_training (
@@ -580,6 +651,7 @@ module ikr_port
       .rst_n                (port_rst_n),
       .control              (control),
       .contained            (contained),
+      .tick_us              (tick_us),
       .advertised_posted    (advertised_posted),
       .advertised_non_posted(advertised_non_posted),
       .advertised_completion(advertised_completion),
@@ -597,16 +669,27 @@ module ikr_port
       .flit_half            (flit_half),
       .flit_good            (flit_good),
       .flit_control         (flit_control),
+      .lane_test_start      (lane_test_start),
+      .lane_test_active     (lane_test_active),
+      .long_request         (long_request),
+      .lane_test_done       (lane_test_done),
+      .lane_test_failed     (lane_test_failed),
+      .long_test            (long_test),
+      .choice               (choice),
+      .lt1_seen             (lt1_seen),
+      .lanes_some_lost      (lanes_some_lost),
+      .lanes_all_lost       (lanes_all_lost),
+      .lane_marked          (lane_marked),
+      .repair_due           (repair_due),
       .pipe_elec_idle       (pipe_tx.elec_idle),
       .pipe_power_down      (pipe_tx.power_down),
       .pipe_phy_reset_n     (pipe_tx.phy_reset_n),
-      .pipe_rx_valid        (pipe_rx.valid),
-      .pipe_rx_elec_idle    (pipe_rx.elec_idle),
       .pipe_phy_status      (pipe_rx.phy_status),
       .link_state           (link_state),
       .link_up              (link_up),
       .link_trained         (link_trained),
       .recovery_exit        (recovery_exit),
+      .old_width            (old_width),
       .report               (reports[ReportLink])
   );
 
@@ -643,16 +726,11 @@ module ikr_port
   assign status.partner_posted = partner_posted;
   assign status.partner_non_posted = partner_non_posted;
   assign status.partner_completion = partner_completion;
-  // Lane status, until the lane unit drives it
-  assign status.width = WidthX8;
-  assign status.group = '0;
-  assign status.old_width = WidthNone;
-  assign status.lane_test = 1'b0;
-  assign status.long_test = 1'b0;
-  assign status.receive_mask = '0;
-  assign status.partner_mask = '0;
-  assign status.bad_lanes = '0;
-  assign status.lane_corrected = '0;
+  assign status.width = choice.width;
+  assign status.group = choice.group;
+  assign status.old_width = old_width;
+  assign status.lane_test = lane_test_active;
+  assign status.long_test = long_test;
 
   // A link that went back to detect or to disabled has lost its outstanding requests, so the
   // tracker ends them as on containment and the port refuses requests until the link retrains.
