@@ -1,4 +1,5 @@
 rtl/ikr_pkg.sv
+rtl/ikr_lane_pkg.sv
 rtl/ikr_flit_pkg.sv
 rtl/ikr_host_pkg.sv
 rtl/ikr_order_pkg.sv
@@ -36,6 +37,9 @@ rtl/ikr_host_read_admit.sv
 rtl/ikr_host_rebuild.sv
 rtl/ikr_host_write_admit.sv
 rtl/ikr_host_write_split.sv
+rtl/ikr_lane_block_check.sv
+rtl/ikr_lane_rx.sv
+rtl/ikr_lane_tx.sv
 rtl/ikr_link_training.sv
 rtl/ikr_order_queues.sv
 rtl/ikr_order_ram_fifo.sv

@@ -1,0 +1,110 @@
+// Lane test block bytes and their CRC-32
+package ikr_lane_pkg;
+  import ikr_pkg::*;
+
+  localparam int unsigned LaneCrcWidth = 32;
+  localparam int unsigned LaneCrcBytes = LaneCrcWidth / 8;
+  localparam int unsigned LaneBlockTailBytes = LaneBytes - LaneCrcBytes;
+  localparam int unsigned LaneBlockLast = LaneBlockCycles - 1;
+  localparam int unsigned LaneBlockFieldWidth = 8 * LaneBlockFieldBytes;
+
+  typedef logic [LaneCrcWidth-1:0] lane_crc_t;
+  typedef logic [LaneWidth-1:0] lane_word_t;
+  typedef logic [$clog2(LaneBlockCycles)-1:0] block_cycle_t;
+
+  // ---------------------------------------------------------------------------
+  // CRC-32/MPEG-2, byte 0 of the data at bits 7:0, each byte most significant bit first
+  // ---------------------------------------------------------------------------
+  function automatic lane_crc_t lane_crc_byte(lane_crc_t state, logic [7:0] data);
+    lane_crc_t crc = state ^ {data, 24'h0};
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      crc = {crc[LaneCrcWidth-2:0], 1'b0} ^ (crc[LaneCrcWidth-1] ? LaneCrcPolynomial : '0);
+    end
+    return crc;
+  endfunction
+
+  function automatic lane_crc_t lane_crc_word(lane_crc_t state, lane_word_t word);
+    lane_crc_t crc = state;
+    for (int k = 0; k < LaneBytes; k++) begin
+      crc = lane_crc_byte(crc, word[8*k+:8]);
+    end
+    return crc;
+  endfunction
+
+  // Last cycle of a block: bytes 24 to 27 only
+  function automatic lane_crc_t lane_crc_tail(lane_crc_t state,
+                                              logic [8*LaneBlockTailBytes-1:0] tail);
+    lane_crc_t crc = state;
+    for (int k = 0; k < LaneBlockTailBytes; k++) begin
+      crc = lane_crc_byte(crc, tail[8*k+:8]);
+    end
+    return crc;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Block bytes
+  // ---------------------------------------------------------------------------
+  // Field bytes in lane order, byte 0 (kind) at bits 7:0
+  function automatic logic [LaneBlockFieldWidth-1:0] lane_field_bytes(ikr_lane_block_t fields);
+    logic [LaneBlockFieldWidth-1:0] packed_fields = fields;
+    logic [LaneBlockFieldWidth-1:0] bytes;
+    for (int k = 0; k < LaneBlockFieldBytes; k++) begin
+      bytes[8*k+:8] = packed_fields[8*(LaneBlockFieldBytes-1-k)+:8];
+    end
+    return bytes;
+  endfunction
+
+  function automatic ikr_lane_block_t lane_fields_from_bytes(logic [LaneBlockFieldWidth-1:0] bytes);
+    logic [LaneBlockFieldWidth-1:0] packed_fields;
+    for (int k = 0; k < LaneBlockFieldBytes; k++) begin
+      packed_fields[8*(LaneBlockFieldBytes-1-k)+:8] = bytes[8*k+:8];
+    end
+    return ikr_lane_block_t'(packed_fields);
+  endfunction
+
+  function automatic ikr_lane_block_t lane_block_for(ikr_lane_block_t fields, logic [7:0] lane);
+    ikr_lane_block_t block = fields;
+    block.lane = lane;
+    return block;
+  endfunction
+
+  function automatic lane_word_t lane_first_word(ikr_lane_block_t fields);
+    return lane_word_t'(lane_field_bytes(fields));
+  endfunction
+
+  // Bytes 6 to 27 are zero
+  function automatic lane_crc_t lane_block_crc(ikr_lane_block_t fields);
+    lane_crc_t crc = lane_crc_word(LaneCrcInit, lane_first_word(fields));
+    for (int cycle = 1; cycle < LaneBlockLast; cycle++) begin
+      crc = lane_crc_word(crc, '0);
+    end
+    return lane_crc_tail(crc, '0);
+  endfunction
+
+  // CRC bits 31:24 go out as byte 28
+  function automatic logic [8*LaneCrcBytes-1:0] lane_crc_wire(lane_crc_t crc);
+    logic [8*LaneCrcBytes-1:0] bytes;
+    for (int k = 0; k < LaneCrcBytes; k++) begin
+      bytes[8*k+:8] = crc[8*(LaneCrcBytes-1-k)+:8];
+    end
+    return bytes;
+  endfunction
+
+  function automatic lane_word_t lane_last_word(lane_crc_t crc);
+    return {lane_crc_wire(crc), {8 * LaneBlockTailBytes{1'b0}}};
+  endfunction
+
+  function automatic logic lane_kind_known(logic [7:0] kind);
+    return kind inside {LaneBlockLt0, LaneBlockLt1, LaneBlockLt2};
+  endfunction
+
+  // Cycles of one beat at a width
+  function automatic int unsigned lane_beat_cycles(ikr_width_e width);
+    unique case (width)
+      WidthX4: return 2;
+      WidthX2: return 4;
+      default: return 1;
+    endcase
+  endfunction
+
+endpackage
