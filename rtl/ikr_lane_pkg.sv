@@ -15,6 +15,8 @@ package ikr_lane_pkg;
   // ---------------------------------------------------------------------------
   // CRC-32/MPEG-2, byte 0 of the data at bits 7:0, each byte most significant bit first
   // ---------------------------------------------------------------------------
+  // The serial form only builds the maps below. Each CRC bit is then one XOR tree over the data
+  // and register bits that reach it, which synthesis balances, where the serial chain it would keep.
   function automatic lane_crc_t lane_crc_byte(lane_crc_t state, logic [7:0] data);
     lane_crc_t crc = state ^ {data, 24'h0};
     for (int bit_index = 0; bit_index < 8; bit_index++) begin
@@ -23,10 +25,59 @@ package ikr_lane_pkg;
     return crc;
   endfunction
 
-  function automatic lane_crc_t lane_crc_word(lane_crc_t state, lane_word_t word);
+  function automatic lane_crc_t lane_crc_serial(lane_crc_t state, lane_word_t data,
+                                                int unsigned data_bytes, int unsigned zero_bytes);
     lane_crc_t crc = state;
-    for (int k = 0; k < LaneBytes; k++) begin
-      crc = lane_crc_byte(crc, word[8*k+:8]);
+    for (int k = 0; k < int'(data_bytes); k++) begin
+      crc = lane_crc_byte(crc, data[8*k+:8]);
+    end
+    for (int k = 0; k < int'(zero_bytes); k++) begin
+      crc = lane_crc_byte(crc, 8'h00);
+    end
+    return crc;
+  endfunction
+
+  // Row r holds the data bits that reach CRC bit r from a zero register
+  typedef logic [LaneCrcWidth-1:0][LaneWidth-1:0] lane_data_map_t;
+  typedef logic [LaneCrcWidth-1:0][LaneCrcWidth-1:0] lane_state_map_t;
+
+  function automatic lane_data_map_t lane_data_map(int unsigned data_bytes,
+                                                   int unsigned zero_bytes);
+    lane_data_map_t map = '0;
+    for (int b = 0; b < 8 * int'(data_bytes); b++) begin
+      lane_crc_t column = lane_crc_serial('0, lane_word_t'(1) << b, data_bytes, zero_bytes);
+      for (int r = 0; r < LaneCrcWidth; r++) begin
+        map[r][b] = column[r];
+      end
+    end
+    return map;
+  endfunction
+
+  function automatic lane_state_map_t lane_state_map(int unsigned data_bytes);
+    lane_state_map_t map = '0;
+    for (int m = 0; m < LaneCrcWidth; m++) begin
+      lane_crc_t column = lane_crc_serial(lane_crc_t'(1) << m, '0, data_bytes, 0);
+      for (int r = 0; r < LaneCrcWidth; r++) begin
+        map[r][m] = column[r];
+      end
+    end
+    return map;
+  endfunction
+
+  localparam lane_data_map_t LaneWordDataMap = lane_data_map(LaneBytes, 0);
+  localparam lane_state_map_t LaneWordStateMap = lane_state_map(LaneBytes);
+  localparam lane_data_map_t LaneTailDataMap = lane_data_map(LaneBlockTailBytes, 0);
+  localparam lane_state_map_t LaneTailStateMap = lane_state_map(LaneBlockTailBytes);
+  localparam lane_data_map_t LaneFieldMap = lane_data_map(
+      LaneBlockFieldBytes, LaneBlockCrcOffset - LaneBlockFieldBytes
+  );
+  // CRC of a block whose bytes 0 to 27 are all zero
+  localparam lane_crc_t LaneZeroBlockCrc = lane_crc_serial(LaneCrcInit, '0, 0, LaneBlockCrcOffset);
+
+  function automatic lane_crc_t lane_crc_word(lane_crc_t state, lane_word_t word);
+    lane_crc_t crc;
+    for (int r = 0; r < LaneCrcWidth; r++) begin
+      crc[r] = ^(word & LaneWordDataMap[r]) ^ ^(state & LaneWordStateMap[r]);
     end
     return crc;
   endfunction
@@ -34,9 +85,10 @@ package ikr_lane_pkg;
   // Last cycle of a block: bytes 24 to 27 only
   function automatic lane_crc_t lane_crc_tail(lane_crc_t state,
                                               logic [8*LaneBlockTailBytes-1:0] tail);
-    lane_crc_t crc = state;
-    for (int k = 0; k < LaneBlockTailBytes; k++) begin
-      crc = lane_crc_byte(crc, tail[8*k+:8]);
+    lane_crc_t crc;
+    for (int r = 0; r < LaneCrcWidth; r++) begin
+      crc[r] = ^(tail & LaneTailDataMap[r][8*LaneBlockTailBytes-1:0])
+          ^ ^(state & LaneTailStateMap[r]);
     end
     return crc;
   endfunction
@@ -72,13 +124,14 @@ package ikr_lane_pkg;
     return lane_word_t'(lane_field_bytes(fields));
   endfunction
 
-  // Bytes 6 to 27 are zero
+  // Bytes 6 to 27 are zero, so only the field bits vary
   function automatic lane_crc_t lane_block_crc(ikr_lane_block_t fields);
-    lane_crc_t crc = lane_crc_word(LaneCrcInit, lane_first_word(fields));
-    for (int cycle = 1; cycle < LaneBlockLast; cycle++) begin
-      crc = lane_crc_word(crc, '0);
+    logic [LaneBlockFieldWidth-1:0] bytes = lane_field_bytes(fields);
+    lane_crc_t crc;
+    for (int r = 0; r < LaneCrcWidth; r++) begin
+      crc[r] = LaneZeroBlockCrc[r] ^ ^(bytes & LaneFieldMap[r][LaneBlockFieldWidth-1:0]);
     end
-    return lane_crc_tail(crc, '0);
+    return crc;
   endfunction
 
   // CRC bits 31:24 go out as byte 28
