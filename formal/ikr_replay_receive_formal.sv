@@ -99,6 +99,8 @@ module ikr_replay_receive_formal
       .nak_timeout       (nak_timeout),
       .nak_repeat        (nak_repeat),
       .round_trip        (round_trip),
+      .width             (WidthX8),
+      .nak_limit         (),
       .link_up           (link_up),
       .recovery_exit     (recovery_exit),
       .flit_valid        (flit_valid),

@@ -1,7 +1,8 @@
-// Receive side flit decode. Beats are counted from start_flit, skipping cycles without
-// data_valid, and stored while the syndromes of the three codewords accumulate. One cycle after
-// beat 3 every byte position compares S0 alpha^d with S1 and the matching byte is corrected. The
-// next cycle checks the CRC over the corrected flit, and the flit leaves as a two-cycle burst.
+// Receive side flit decode. Beats from the lane unit are counted from their start mark, skipping
+// cycles without a valid beat, and stored while the syndromes of the three codewords accumulate.
+// One cycle after beat 3 every byte position compares S0 alpha^d with S1 and the matching byte is
+// corrected. The next cycle checks the CRC over the corrected flit, and the flit leaves as a
+// two-cycle burst, with the corrected positions for the lane unit's error counts.
 module ikr_flit_decoder
   import ikr_pkg::*;
   import ikr_flit_pkg::*;
@@ -12,9 +13,9 @@ module ikr_flit_decoder
     input logic rst_n,
 
     input ikr_link_state_e                 link_state,
-    input logic            [BeatWidth-1:0] pipe_data,
-    input logic                            pipe_data_valid,
-    input logic                            pipe_start_flit,
+    input logic            [BeatWidth-1:0] rx_beat,
+    input logic                            rx_beat_valid,
+    input logic                            rx_beat_start,
 
     output logic                              flit_valid,
     output logic                              flit_half,
@@ -24,6 +25,7 @@ module ikr_flit_decoder
     output logic                              training_valid,
     output ikr_training_set_t                 training_set,
     output logic                              fec_corrected,
+    output ikr_fec_fix_t                      fec_fix,
     output logic                              flit_uncorrectable
 );
 
@@ -44,14 +46,14 @@ module ikr_flit_decoder
       input_valid <= 1'b0;
       input_start <= 1'b0;
     end else begin
-      input_valid <= pipe_data_valid && receive_enable;
-      input_start <= pipe_start_flit;
+      input_valid <= rx_beat_valid && receive_enable;
+      input_start <= rx_beat_start;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pipe_data_valid) begin
-      input_data <= lane_destripe(pipe_data);
+    if (rx_beat_valid) begin
+      input_data <= rx_beat;
     end
   end
 
@@ -122,8 +124,12 @@ module ikr_flit_decoder
   logic [FlitWidth-1:0] received_flit;
   logic [FlitWidth-1:0] correction;
   logic [FlitWidth-1:0] corrected_flit;
-  logic corrected_any;
+  logic [FlitBytes-1:0] located;
+  logic [FecCodewords-1:0] fixed_any;
+  logic [FecCodewords-1:0][7:0] fixed_position;
   logic corrected;
+  logic [FecCodewords-1:0] fixed;
+  logic [FecCodewords-1:0][7:0] fixed_position_q;
 
   assign received_flit = flit_store;
 
@@ -134,31 +140,42 @@ module ikr_flit_decoder
       for (int position = 0; position < FlitBytes; position++) begin
         syndrome_zero = syndrome[16*rs_codeword(position)+:8];
         syndrome_one = syndrome[16*rs_codeword(position)+8+:8];
-        correction[8*position+:8] = '0;
-        if ((syndrome_zero != '0) && (gf_mul(
-                syndrome_zero, RsAlphaTable[position]
-            ) == syndrome_one)) begin
-          correction[8*position+:8] = syndrome_zero;
-        end
+        located[position] = (syndrome_zero != '0) &&
+            (gf_mul(syndrome_zero, RsAlphaTable[position]) == syndrome_one);
+        correction[8*position+:8] = located[position] ? syndrome_zero : '0;
       end
     end
   end else begin : g_no_correct
+    assign located = '0;
     assign correction = '0;
   end
 
-  assign corrected_any = (correction != '0);
+  // At most one position of a codeword matches, so an OR of the matching positions is its number
+  always_comb begin
+    fixed_any = '0;
+    fixed_position = '0;
+    for (int position = 0; position < FlitBytes; position++) begin
+      if (located[position]) begin
+        fixed_any[rs_codeword(position)] = 1'b1;
+        fixed_position[rs_codeword(position)] |= 8'(position);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrected <= 1'b0;
+      fixed <= '0;
     end else if (stored) begin
-      corrected <= corrected_any;
+      corrected <= |fixed_any;
+      fixed <= fixed_any;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stored) begin
-      corrected_flit <= received_flit ^ correction;
+      corrected_flit   <= received_flit ^ correction;
+      fixed_position_q <= fixed_position;
     end
   end
 
@@ -236,6 +253,8 @@ module ikr_flit_decoder
   assign training_valid = burst_first && crc_good && (flit_control.flit_type == FlitTraining);
   assign training_set = ikr_training_set_t'(training_bytes);
   assign fec_corrected = burst_first && crc_good && corrected;
+  assign fec_fix.valid = (burst_first && crc_good) ? fixed : '0;
+  assign fec_fix.position = fixed_position_q;
   assign flit_uncorrectable = burst_first && !crc_good;
 
 `ifndef SYNTHESIS
@@ -245,6 +264,22 @@ module ikr_flit_decoder
   bursts_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       flit_valid && flit_half |=> !flit_valid [* 2]);
+  function automatic logic one_per_codeword(logic [FlitBytes-1:0] hits);
+    int unsigned count[FecCodewords];
+    count = '{default: 0};
+    for (int position = 0; position < FlitBytes; position++) begin
+      count[rs_codeword(position)] += int'(hits[position]);
+    end
+    for (int codeword = 0; codeword < FecCodewords; codeword++) begin
+      if (count[codeword] > 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  one_fix_per_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n) stored |-> one_per_codeword(located));
+  fix_only_with_correction :
+  assert property (@(posedge clk) disable iff (!rst_n) |fec_fix.valid |-> fec_corrected);
   beat_3_completes_flit :
   assert property (@(posedge clk) disable iff (!rst_n) stored |-> $past(
       beat_accept

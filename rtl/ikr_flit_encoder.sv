@@ -1,7 +1,8 @@
-// Adds CRC-64 and FEC parity to flits arriving one beat per cycle and stripes them onto PIPE.
-// Each beat's CRC and parity contributions are computed in the first stage and folded into
-// running state in the second. Beat 3 leaves last, so the CRC bytes and their share of the parity
-// are added in the output stage while beats 0 to 2 are already on the wire.
+// Adds CRC-64 and FEC parity to flits that arrive one beat at a time, with idle cycles between
+// beats at x4 and x2. Each beat's CRC and parity contributions are computed in the first stage and
+// folded into running state in the second, and both stages move only on a valid beat. Beat 3
+// leaves last, so the CRC bytes and their share of the parity are added in the output stage while
+// beats 0 to 2 have already gone to the lane unit.
 module ikr_flit_encoder
   import ikr_pkg::*;
   import ikr_flit_pkg::*;
@@ -16,9 +17,9 @@ module ikr_flit_encoder
     input logic [          1:0] beat_index,
     input logic [BeatWidth-1:0] beat_data,
 
-    output logic [BeatWidth-1:0] pipe_data,
-    output logic                 pipe_data_valid,
-    output logic                 pipe_start_flit
+    output logic [BeatWidth-1:0] tx_beat,
+    output logic                 tx_beat_valid,
+    output logic                 tx_beat_start
 );
 
   localparam int unsigned LastBeat = FlitBeats - 1;
@@ -150,7 +151,7 @@ module ikr_flit_encoder
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: CRC and parity bytes into beat 3, striping
+  // Stage 3: CRC and parity bytes into beat 3
   // ---------------------------------------------------------------------------
   logic [BeatWidth-1:0] crc_beat;
   logic [BeatWidth-1:0] wire_beat;
@@ -187,29 +188,37 @@ module ikr_flit_encoder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pipe_data_valid <= 1'b0;
-      pipe_start_flit <= 1'b0;
+      tx_beat_valid <= 1'b0;
+      tx_beat_start <= 1'b0;
     end else begin
-      pipe_data_valid <= fold_valid;
-      pipe_start_flit <= fold_start;
+      tx_beat_valid <= fold_valid;
+      tx_beat_start <= fold_valid && fold_start;
     end
   end
 
   // Idle cycles drive zero data so the lanes carry no stale flit bytes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pipe_data <= '0;
+      tx_beat <= '0;
     end else begin
-      pipe_data <= fold_valid ? lane_stripe(wire_beat) : '0;
+      tx_beat <= fold_valid ? wire_beat : '0;
     end
   end
 
 `ifndef SYNTHESIS
+  logic [1:0] last_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_index <= 2'(LastBeat);
+    end else if (beat_valid) begin
+      last_index <= beat_index;
+    end
+  end
+
   beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && beat_index != 2'(LastBeat) |=> beat_valid && beat_index == $past(
-      beat_index
-  ) + 2'd1);
+      beat_valid |-> beat_index == last_index + 2'd1);
   start_with_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_start == (beat_index == '0));
 `endif

@@ -1,9 +1,9 @@
-// Transmit side of the flit layer. A free-running beat counter divides time into four-cycle flit
-// slots, and at the start of each slot we pick what the slot carries: nothing, a training flit, a
-// resend from the replay engine, a new payload flit from the region builder, or a NOP flit. New
-// payload flits are copied to the replay engine as they leave the selection stage. Link control is
-// sampled at beat 3, so every flit on the wire carries the newest ack and credit update, and the
-// encoder then adds CRC, FEC and the lane striping.
+// Transmit side of the flit layer. The lane unit's beat strobe divides time into four-beat flit
+// slots, one beat every 1, 2 or 4 cycles with the width, and at the start of each slot we pick what
+// the slot carries: nothing, a training flit, a resend from the replay engine, a new payload flit
+// from the region builder, or a NOP flit. New payload flits are copied to the replay engine as they
+// leave the selection stage. Link control is sampled at beat 3, so every flit carries the newest
+// ack and credit update, and the encoder then adds CRC and FEC.
 module ikr_flit_packer
   import ikr_pkg::*;
   import ikr_flit_pkg::*;
@@ -41,9 +41,11 @@ module ikr_flit_packer
     input logic training_enable,
     input ikr_training_set_t training_set,
     output logic training_sent,
-    output logic [BeatWidth-1:0] pipe_data,
-    output logic pipe_data_valid,
-    output logic pipe_start_flit
+    input logic beat_strobe,
+    input logic strobe_first,
+    output logic [BeatWidth-1:0] tx_beat,
+    output logic tx_beat_valid,
+    output logic tx_beat_start
 );
 
   localparam int unsigned LastBeat = FlitBeats - 1;
@@ -94,9 +96,12 @@ module ikr_flit_packer
   logic [SeqWidth-1:0] current_sequence;
   logic slot_first;
   logic slot_last;
+  logic slot_between;
+  logic beat_moves;
 
-  assign slot_first = (slot_beat == '0);
-  assign slot_last  = (slot_beat == 2'(LastBeat));
+  assign slot_first = beat_strobe && strobe_first;
+  assign slot_last = beat_strobe && (slot_beat == 2'(LastBeat));
+  assign slot_between = !beat_strobe && (slot_beat == '0);
 
   always_comb begin
     if (!transmit_enable) begin
@@ -113,6 +118,7 @@ module ikr_flit_packer
   end
 
   assign current_kind = slot_first ? slot_choice : slot_kind;
+  assign beat_moves   = beat_strobe && (current_kind != SlotIdle);
 
   always_comb begin
     unique case (slot_choice)
@@ -131,7 +137,9 @@ module ikr_flit_packer
       slot_kind     <= SlotIdle;
       slot_sequence <= '0;
     end else begin
-      slot_beat <= slot_beat + 2'd1;
+      if (beat_strobe) begin
+        slot_beat <= slot_beat + 2'd1;
+      end
       if (slot_first) begin
         slot_kind     <= slot_choice;
         slot_sequence <= current_sequence;
@@ -139,14 +147,15 @@ module ikr_flit_packer
     end
   end
 
-  assign resend_ready = (current_kind == SlotResend);
+  assign resend_ready = beat_strobe && (current_kind == SlotResend);
 
   // The region is copied out at the slot start so the builder can refill it during the slot
   assign region_done = (current_kind == SlotPayload) && slot_first;
 
-  // Hand over a partly built region only when the next slot can take it
-  assign close_request = slot_last && transmit_enable && !training_enable && !window_full
-      && !resend_valid;
+  // Hand over a partly built region only when the next slot can take it. At x4 and x2 the request
+  // stays up in the cycles up to the next slot, so a TLP that arrives there still makes it.
+  assign close_request = (slot_last || slot_between) && transmit_enable && !training_enable
+      && !window_full && !resend_valid;
 
   // ---------------------------------------------------------------------------
   // Beat contents
@@ -155,20 +164,26 @@ module ikr_flit_packer
 
   logic [RestWidth-1:0] region_rest;
   logic [BeatWidth-1:0] region_beat;
+  logic [BeatWidth-1:0] write_beat_data;
   logic [BeatWidth-1:0] tlp_part;
   ikr_link_control_t control;
   logic [BeatWidth-1:0] selected_beat;
   logic send_nak;
   logic send_update;
 
-  always_comb begin
-    unique case (slot_beat)
-      2'd0: region_beat = region_data[0+:BeatWidth];
-      2'd1: region_beat = region_rest[0+:BeatWidth];
-      2'd2: region_beat = region_rest[BeatWidth+:BeatWidth];
-      default: region_beat = BeatWidth'(region_rest[2*BeatWidth+:RegionLastBeatBits]);
+  function automatic logic [BeatWidth-1:0] region_part(
+      logic [1:0] index, logic [BeatWidth-1:0] first, logic [RestWidth-1:0] rest);
+    unique case (index)
+      2'd0: return first;
+      2'd1: return rest[0+:BeatWidth];
+      2'd2: return rest[BeatWidth+:BeatWidth];
+      default: return BeatWidth'(rest[2*BeatWidth+:RegionLastBeatBits]);
     endcase
+  endfunction
 
+  assign region_beat = region_part(slot_beat, region_data[0+:BeatWidth], region_rest);
+
+  always_comb begin
     unique case (current_kind)
       SlotPayload: tlp_part = region_beat;
       SlotResend: begin
@@ -222,6 +237,33 @@ module ikr_flit_packer
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Replay copy
+  // ---------------------------------------------------------------------------
+  // A new flit goes to the replay buffer on four consecutive cycles from its slot start, whatever
+  // the width, because the whole region is known by then. The replay engine relies on this so
+  // that a resend, which reads the buffer ahead of the slot that sends it, never reads a row
+  // before it is written.
+  logic write_active;
+  logic [1:0] write_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_active <= 1'b0;
+      write_beat   <= '0;
+    end else if (region_done) begin
+      write_active <= 1'b1;
+      write_beat   <= 2'd1;
+    end else if (write_active) begin
+      write_active <= (write_beat != 2'(LastBeat));
+      write_beat   <= write_beat + 2'd1;
+    end
+  end
+
+  assign write_beat_data = region_part(
+      region_done ? 2'd0 : write_beat, region_data[0+:BeatWidth], region_rest
+  );
+
+  // ---------------------------------------------------------------------------
   // Selection stage
   // ---------------------------------------------------------------------------
   logic select_valid;
@@ -242,13 +284,13 @@ module ikr_flit_packer
       update_sent           <= 1'b0;
       training_sent         <= 1'b0;
     end else begin
-      select_valid          <= (current_kind != SlotIdle);
-      select_start          <= (current_kind != SlotIdle) && slot_first;
+      select_valid          <= beat_moves;
+      select_start          <= beat_moves && slot_first;
       select_index          <= slot_beat;
-      replay_write_valid    <= (current_kind == SlotPayload);
-      replay_write_index    <= slot_beat;
+      replay_write_valid    <= region_done || write_active;
+      replay_write_index    <= region_done ? 2'd0 : write_beat;
       replay_write_sequence <= current_sequence;
-      new_flit_sent         <= (current_kind == SlotPayload) && slot_first;
+      new_flit_sent         <= region_done;
       nak_sent              <= send_nak && slot_last;
       update_sent           <= send_update && slot_last;
       training_sent         <= (current_kind == SlotTraining) && slot_last;
@@ -259,30 +301,42 @@ module ikr_flit_packer
     if (region_done) begin
       region_rest <= region_data[FlitTlpWidth-1:BeatWidth];
     end
-    select_data <= selected_beat;
-    if (current_kind == SlotPayload) begin
-      replay_write_data <= region_beat;
+    if (beat_moves) begin
+      select_data <= selected_beat;
+    end
+    if (region_done || write_active) begin
+      replay_write_data <= write_beat_data;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // CRC, FEC and lanes
+  // CRC and FEC
   // ---------------------------------------------------------------------------
   ikr_flit_encoder #(
       .Cfg(Cfg)
   ) u_encoder (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .beat_valid     (select_valid),
-      .beat_start     (select_start),
-      .beat_index     (select_index),
-      .beat_data      (select_data),
-      .pipe_data      (pipe_data),
-      .pipe_data_valid(pipe_data_valid),
-      .pipe_start_flit(pipe_start_flit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (select_valid),
+      .beat_start   (select_start),
+      .beat_index   (select_index),
+      .beat_data    (select_data),
+      .tx_beat      (tx_beat),
+      .tx_beat_valid(tx_beat_valid),
+      .tx_beat_start(tx_beat_start)
   );
 
 `ifndef SYNTHESIS
+  logic [1:0] sent_beats;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_beats <= '0;
+    end else if (tx_beat_valid) begin
+      sent_beats <= tx_beat_start ? 2'd1 : sent_beats + 2'd1;
+    end
+  end
+
   no_payload_while_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_first && current_kind == SlotPayload |-> !window_full);
@@ -292,12 +346,14 @@ module ikr_flit_packer
   resend_only_at_slot_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_first && resend_valid && transmit_enable && !training_enable |-> resend_index == '0);
-  one_flit_per_four_cycles :
+  strobe_first_at_beat_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_start_flit |=> !pipe_start_flit [* 3] ##1 (pipe_start_flit || !pipe_data_valid));
-  no_gap_inside_flit :
+      beat_strobe |-> strobe_first == (slot_beat == '0));
+  flit_beats_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_start_flit |-> pipe_data_valid ##1 pipe_data_valid [* 3]);
+      tx_beat_valid |-> tx_beat_start == (sent_beats == '0));
+  replay_copy_before_next_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_first |-> !write_active);
   region_taken_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) region_done |-> region_valid);
   // The arbiter withdraws an untaken header when the link leaves L0 or the port is contained,

@@ -215,28 +215,6 @@ package ikr_flit_pkg;
     return swapped;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // PIPE striping: lane L byte j is beat byte 8j + L
-  // ---------------------------------------------------------------------------
-  function automatic logic [BeatWidth-1:0] lane_stripe(logic [BeatWidth-1:0] beat);
-    logic [BeatWidth-1:0] pipe;
-    for (int lane = 0; lane < LaneCount; lane++) begin
-      for (int j = 0; j < LaneWidth / 8; j++) begin
-        pipe[LaneWidth*lane+8*j+:8] = beat[8*(LaneCount*j+lane)+:8];
-      end
-    end
-    return pipe;
-  endfunction
-
-  function automatic logic [BeatWidth-1:0] lane_destripe(logic [BeatWidth-1:0] pipe);
-    logic [BeatWidth-1:0] beat;
-    for (int lane = 0; lane < LaneCount; lane++) begin
-      for (int j = 0; j < LaneWidth / 8; j++) begin
-        beat[8*(LaneCount*j+lane)+:8] = pipe[LaneWidth*lane+8*j+:8];
-      end
-    end
-    return beat;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // TLP header wire form

@@ -1,5 +1,5 @@
-// Receive side of the flit layer: the decoder aligns, corrects and checks flits from PIPE and
-// hands each one to the replay engine, and the unpacker reads accepted flits back from the hold
+// Receive side of the flit layer: the decoder aligns, corrects and checks flits from the lane unit
+// and hands each one to the replay engine, and the unpacker reads accepted flits back from the hold
 // buffer in sequence order and cuts out the TLPs.
 module ikr_flit_receiver
   import ikr_pkg::*;
@@ -9,9 +9,9 @@ module ikr_flit_receiver
     input logic clk,
     input logic rst_n,
     input ikr_link_state_e link_state,
-    input logic [BeatWidth-1:0] pipe_data,
-    input logic pipe_data_valid,
-    input logic pipe_start_flit,
+    input logic [BeatWidth-1:0] rx_beat,
+    input logic rx_beat_valid,
+    input logic rx_beat_start,
     output logic flit_valid,
     output logic flit_half,
     output logic [WideWidth-1:0] flit_data,
@@ -19,6 +19,7 @@ module ikr_flit_receiver
     output logic flit_good,
     output logic training_valid,
     output ikr_training_set_t training_set,
+    output ikr_fec_fix_t fec_fix,
     input logic hold_available,
     output logic hold_read_enable,
     output logic hold_read_half,
@@ -44,9 +45,9 @@ module ikr_flit_receiver
       .clk               (clk),
       .rst_n             (rst_n),
       .link_state        (link_state),
-      .pipe_data         (pipe_data),
-      .pipe_data_valid   (pipe_data_valid),
-      .pipe_start_flit   (pipe_start_flit),
+      .rx_beat           (rx_beat),
+      .rx_beat_valid     (rx_beat_valid),
+      .rx_beat_start     (rx_beat_start),
       .flit_valid        (flit_valid),
       .flit_half         (flit_half),
       .flit_data         (flit_data),
@@ -55,6 +56,7 @@ module ikr_flit_receiver
       .training_valid    (training_valid),
       .training_set      (training_set),
       .fec_corrected     (fec_corrected),
+      .fec_fix           (fec_fix),
       .flit_uncorrectable(flit_uncorrectable)
   );
 

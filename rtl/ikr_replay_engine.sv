@@ -13,6 +13,7 @@ module ikr_replay_engine
     /* verilator lint_off UNUSEDSIGNAL */
     input ikr_port_control_t control,
     /* verilator lint_on UNUSEDSIGNAL */
+    input ikr_width_e width,
     input logic link_up,
     input logic recovery_exit,
     input logic replay_write_valid,
@@ -52,13 +53,42 @@ module ikr_replay_engine
 
   logic nak_accepted;
   logic ack_timer_expired;
+  logic [15:0] nak_limit;
+
+  // Automatic ack timeout, the larger of 1,000 cycles and the round trip plus the NAK timeout in
+  // effect plus 64, so that a lost resend is found by the NAK timer before a second go-back. It
+  // is registered for timing and, like the NAK timeout, follows a longer round trip a cycle late.
+  localparam int unsigned AckTimeoutFloor = 1000;
+  localparam int unsigned FirstRoundTrip = 400;
+  localparam int unsigned AckMargin = 64;
+
+  logic [17:0] ack_sum;
+  logic [15:0] automatic_ack_timeout;
+  logic [15:0] ack_timeout;
+
+  assign ack_sum = 18'((round_trip == '0) ? 16'(FirstRoundTrip) : round_trip) + 18'(nak_limit)
+      + 18'(AckMargin);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      automatic_ack_timeout <= 16'(AckTimeoutFloor);
+    end else if (ack_sum < 18'(AckTimeoutFloor)) begin
+      automatic_ack_timeout <= 16'(AckTimeoutFloor);
+    end else if (ack_sum > 18'hFFFF) begin
+      automatic_ack_timeout <= '1;
+    end else begin
+      automatic_ack_timeout <= ack_sum[15:0];
+    end
+  end
+
+  assign ack_timeout = (control.ack_timeout != '0) ? control.ack_timeout : automatic_ack_timeout;
 
   ikr_replay_transmit #(
       .Cfg(Cfg)
   ) u_transmit (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .ack_timeout          (control.ack_timeout),
+      .ack_timeout          (ack_timeout),
       .link_up              (link_up),
       .recovery_exit        (recovery_exit),
       .replay_write_valid   (replay_write_valid),
@@ -94,6 +124,8 @@ module ikr_replay_engine
       .nak_timeout       (control.nak_timeout),
       .nak_repeat        (control.nak_repeat),
       .round_trip        (round_trip),
+      .width             (width),
+      .nak_limit         (nak_limit),
       .link_up           (link_up),
       .recovery_exit     (recovery_exit),
       .flit_valid        (flit_valid),
@@ -122,6 +154,20 @@ module ikr_replay_engine
   end
 
 `ifndef SYNTHESIS
+  function automatic int unsigned expected_ack_timeout(logic [15:0] trip, logic [15:0] nak);
+    int unsigned sum;
+    sum = ((trip == '0) ? 400 : int'(trip)) + int'(nak) + 64;
+    if (sum < 1000) return 1000;
+    return (sum > 65535) ? 65535 : sum;
+  endfunction
+
+  automatic_ack_timeout_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(automatic_ack_timeout) == expected_ack_timeout(
+      $past(round_trip), $past(nak_limit)
+  ));
+  ack_timer_always_on :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_timeout != '0);
   events_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(report.events));
 `endif

@@ -16,6 +16,8 @@ module ikr_replay_receive
     input logic [15:0] nak_timeout,
     input logic [7:0] nak_repeat,
     input logic [15:0] round_trip,
+    input ikr_width_e width,
+    output logic [15:0] nak_limit,
     input logic link_up,
     input logic recovery_exit,
 
@@ -198,21 +200,29 @@ module ikr_replay_receive
 
   // Automatic NAK timeout: the round trip, the resends of one burst queued ahead of ours and a
   // margin. The sum is registered for timing, which delays a larger timeout by one cycle.
-  localparam logic [16:0] ResendWait = 17'(HoldDepth * FlitBeats);
-  localparam logic [16:0] TimeoutMargin = 17'd64;
-  localparam logic [15:0] FirstNakTimeout = 16'd800;
+  localparam int unsigned TimeoutMargin = 64;
+  localparam int unsigned FirstNakTimeout = 800;
+
+  // Resend wait and margin, and the timeout before the first sample, at each width
+  function automatic logic [16:0] resend_allowance(ikr_width_e lanes);
+    return 17'(HoldDepth * ikr_flit_cycles(lanes) + TimeoutMargin);
+  endfunction
+
+  function automatic logic [15:0] first_timeout(ikr_width_e lanes);
+    return 16'(FirstNakTimeout + HoldDepth * (ikr_flit_cycles(lanes) - FlitBeats));
+  endfunction
 
   logic [16:0] automatic_sum;
   logic [15:0] automatic_timeout;
   logic [15:0] timeout_limit;
 
-  assign automatic_sum = {1'b0, round_trip} + ResendWait + TimeoutMargin;
+  assign automatic_sum = {1'b0, round_trip} + resend_allowance(width);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      automatic_timeout <= FirstNakTimeout;
+      automatic_timeout <= 16'(FirstNakTimeout);
     end else if (round_trip == '0) begin
-      automatic_timeout <= FirstNakTimeout;
+      automatic_timeout <= first_timeout(width);
     end else if (automatic_sum[16]) begin
       automatic_timeout <= '1;
     end else begin
@@ -221,6 +231,7 @@ module ikr_replay_receive
   end
 
   assign timeout_limit = (nak_timeout != '0) ? nak_timeout : automatic_timeout;
+  assign nak_limit = timeout_limit;
 
   // NAK timer
   logic nak_outstanding;
@@ -502,16 +513,19 @@ module ikr_replay_receive
   assert property (@(posedge clk) disable iff (!rst_n)
       repeat_pending || repeat_done |-> !go_back && expected_waiting && !filled[expected[SlotWidth-1:0]]);
   // Rule of the Replay chapter, written apart from the sum above
-  function automatic int unsigned expected_timeout(logic [15:0] trip);
+  function automatic int unsigned expected_timeout(logic [15:0] trip, ikr_width_e lanes);
+    int unsigned flit_cycles;
     int unsigned sum;
-    sum = int'(trip) + HoldDepth * FlitBeats + 64;
-    if (trip == '0) return 800;
+    flit_cycles = (lanes == WidthX4) ? 8 : (lanes == WidthX2) ? 16 : 4;
+    if (trip == '0) return 800 + HoldDepth * (flit_cycles - 4);
+    sum = int'(trip) + HoldDepth * flit_cycles + 64;
     return (sum > 65535) ? 65535 : sum;
   endfunction
 
   automatic_timeout_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(automatic_timeout) == expected_timeout($past(round_trip)));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(automatic_timeout) == expected_timeout(
+      $past(round_trip), $past(width)
+  ));
   timeout_never_zero :
   assert property (@(posedge clk) disable iff (!rst_n) timeout_limit != '0);
   repeat_never_in_go_back :
