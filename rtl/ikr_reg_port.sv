@@ -51,8 +51,15 @@ module ikr_reg_port
   localparam int unsigned HeaderLogWords = HeaderWidth / ApbDataWidth;
   localparam int unsigned RegErrorCount = 'h20;
   localparam int unsigned CounterIndexWidth = $clog2(ErrorCount);
+  localparam int unsigned RegErrorSeverityHigh = 'h31;
+  localparam int unsigned RegLaneControl = 'h32;
+  localparam int unsigned RegLaneCommand = 'h33;
+  localparam int unsigned RegRepairTime = 'h34;
+  localparam int unsigned RegLaneError = 'h35;
+  localparam int unsigned RegLaneRecovery = 'h36;
   localparam int unsigned RegLaneStatus = 'h37;
   localparam int unsigned RegLaneCorrected = 'h38;
+  localparam int unsigned RegLast = RegLaneCorrected + LaneCount / 2 - 1;
 
   // Field limits
   localparam logic [2:0] SizeCodeMax = 3'd2;
@@ -75,10 +82,10 @@ module ikr_reg_port
       write_fence: 1'b0,
       cpl_timeout_us: 16'd50000,
       starvation_timeout_us: 16'd10,
-      ack_timeout: 16'd1000,
+      ack_timeout: 16'd0,
       nak_timeout: 16'd0,
       nak_repeat: 8'd32,
-      recovery_timeout: 16'd4000,
+      recovery_timeout: 16'd8000,
       recovery_run: 8'd8,
       flood_limit: 16'd16,
       error_mask: 17'h0_F800,
@@ -121,6 +128,11 @@ module ikr_reg_port
     return value;
   endfunction
 
+  // Fields where a write of 0 stores 1
+  function automatic logic [15:0] at_least_one(input logic [15:0] value);
+    return (value == '0) ? 16'd1 : value;
+  endfunction
+
   function automatic logic [ApbDataWidth-1:0] credit_word(input ikr_credit_t credit);
     return {8'd0, credit.header, 4'd0, credit.data};
   endfunction
@@ -161,6 +173,18 @@ module ikr_reg_port
       RegMsiBaseHigh: control_view = control_q.msi_base[63:32];
       RegMsiLimitLow: control_view = control_q.msi_limit[31:0];
       RegMsiLimitHigh: control_view = control_q.msi_limit[63:32];
+      RegErrorSeverityHigh: control_view[1:0] = control_q.error_severity[33:32];
+      RegLaneControl: begin
+        control_view[1:0]  = control_q.max_width;
+        control_view[4]    = control_q.repair_enable;
+        control_view[15:8] = control_q.stable_blocks;
+      end
+      RegRepairTime: control_view[15:0] = control_q.repair_time_us;
+      RegLaneError: control_view = {control_q.lane_error_window_us, control_q.lane_error_limit};
+      RegLaneRecovery: begin
+        control_view[3:0]   = control_q.run_recovery_limit;
+        control_view[31:16] = control_q.run_recovery_window_us;
+      end
       default: ;
     endcase
   end
@@ -214,9 +238,9 @@ module ikr_reg_port
     return value;
   endfunction
 
+  // Every word up to the last lane counter is a register
   function automatic logic register_mapped(input logic [OffsetWidth-1:0] word);
-    return (int'(word) <= RegRoundTrip)
-        || (int'(word) >= RegHeaderLog && int'(word) < RegErrorCount + ErrorCount);
+    return int'(word) <= RegLast;
   endfunction
 
   assign read_data = control_view | status_value(offset, status);
@@ -228,7 +252,7 @@ module ikr_reg_port
   logic [ApbDataWidth-1:0] merged;
   logic [  ErrorCount-1:0] strobed;
 
-  assign merged  = merge_bytes(control_view, write_data, write_strobe);
+  assign merged = merge_bytes(control_view, write_data, write_strobe);
   assign strobed = write_data[ErrorCount-1:0] & {write_strobe[2], {8{write_strobe[1]}}, {8{write_strobe[0]}}};
 
   always_ff @(posedge clk or negedge presetn) begin
@@ -238,6 +262,8 @@ module ikr_reg_port
       control_q.release_port <= 1'b0;
       control_q.header_log_clear <= 1'b0;
       control_q.error_clear <= '0;
+      control_q.retrain <= 1'b0;
+      control_q.lane_counts_clear <= 1'b0;
 
       if (write_valid) begin
         unique case (int'(offset))
@@ -278,6 +304,25 @@ module ikr_reg_port
           RegMsiBaseHigh: control_q.msi_base[63:32] <= merged;
           RegMsiLimitLow: control_q.msi_limit[31:0] <= merged;
           RegMsiLimitHigh: control_q.msi_limit[63:32] <= merged;
+          RegErrorSeverityHigh: control_q.error_severity[33:32] <= merged[1:0];
+          RegLaneControl: begin
+            control_q.max_width <= (merged[1:0] == 2'd0) ? WidthX2 : ikr_width_e'(merged[1:0]);
+            control_q.repair_enable <= merged[4];
+            control_q.stable_blocks <= (merged[15:8] == '0) ? 8'd1 : merged[15:8];
+          end
+          RegLaneCommand: begin
+            control_q.retrain <= strobed[0];
+            control_q.lane_counts_clear <= strobed[1];
+          end
+          RegRepairTime: control_q.repair_time_us <= at_least_one(merged[15:0]);
+          RegLaneError: begin
+            control_q.lane_error_limit <= merged[15:0];
+            control_q.lane_error_window_us <= at_least_one(merged[31:16]);
+          end
+          RegLaneRecovery: begin
+            control_q.run_recovery_limit <= merged[3:0];
+            control_q.run_recovery_window_us <= at_least_one(merged[31:16]);
+          end
           default: ;
         endcase
       end
@@ -293,6 +338,10 @@ module ikr_reg_port
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!presetn)
       (|control_q.error_clear) |=> (control_q.error_clear == '0));
+  a_lane_command_pulses :
+  assert property (@(posedge clk) disable iff (!presetn)
+      control_q.retrain || control_q.lane_counts_clear |=> !control_q.retrain
+      && !control_q.lane_counts_clear);
   a_log_clear_pulse :
   assert property (@(posedge clk) disable iff (!presetn)
       control_q.header_log_clear |=> !control_q.header_log_clear);
@@ -301,6 +350,11 @@ module ikr_reg_port
   a_size_codes :
   assert property (@(posedge clk) disable iff (!presetn)
       control_q.max_payload <= SizeCodeMax && control_q.max_read_request <= SizeCodeMax);
+  a_lane_fields_nonzero :
+  assert property (@(posedge clk) disable iff (!presetn)
+      control_q.max_width != WidthNone && control_q.stable_blocks != '0
+      && control_q.repair_time_us != '0 && control_q.lane_error_window_us != '0
+      && control_q.run_recovery_window_us != '0);
   a_cpl_timeout_range :
   assert property (@(posedge clk) disable iff (!presetn)
       control_q.cpl_timeout_us >= CplTimeoutMin && control_q.cpl_timeout_us <= CplTimeoutMax);

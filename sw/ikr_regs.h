@@ -63,6 +63,15 @@
 #define IKR_ROUND_TRIP                   0x06Cu
 #define IKR_HEADER_LOG(word)             (0x070u + 4u * (word))
 #define IKR_ERROR_COUNT(error)           (0x080u + 4u * (error))
+#define IKR_ERROR_COUNT16                0x0C0u
+#define IKR_ERROR_SEVERITY1              0x0C4u
+#define IKR_LANE_CONTROL                 0x0C8u
+#define IKR_LANE_COMMAND                 0x0CCu
+#define IKR_REPAIR_TIME                  0x0D0u
+#define IKR_LANE_ERROR                   0x0D4u
+#define IKR_LANE_RECOVERY                0x0D8u
+#define IKR_LANE_STATUS                  0x0DCu
+#define IKR_LANE_CORRECTED(pair)         (0x0E0u + 4u * (pair))
 
 /* PORT_CONTROL */
 #define IKR_PORT_CONTROL_ENABLE          (1u << 0)
@@ -90,14 +99,15 @@
 #define IKR_CPL_TIMEOUT_MIN              50u
 #define IKR_CPL_TIMEOUT_MAX              50000u
 #define IKR_STARVATION_TIMEOUT_RESET     10u
-#define IKR_ACK_TIMEOUT_RESET            1000u
+#define IKR_ACK_TIMEOUT_RESET            0u
+#define IKR_ACK_TIMEOUT_AUTOMATIC        0u
 #define IKR_NAK_TIMEOUT_RESET            0u
 #define IKR_NAK_TIMEOUT_MASK             0x0000FFFFu
 #define IKR_NAK_TIMEOUT_AUTOMATIC        0u
 #define IKR_NAK_REPEAT_SHIFT             16
 #define IKR_NAK_REPEAT_MASK              0x00FF0000u
 #define IKR_NAK_REPEAT_RESET             32u
-#define IKR_RECOVERY_TIMEOUT_RESET       4000u
+#define IKR_RECOVERY_TIMEOUT_RESET       8000u
 #define IKR_RECOVERY_RUN_RESET           8u
 #define IKR_FLOOD_LIMIT_RESET            16u
 
@@ -126,17 +136,24 @@
 #define IKR_ERR_REPLAY                   13u
 #define IKR_ERR_RECOVERY                 14u
 #define IKR_ERR_REPLAY_STALL             15u
-#define IKR_ERR_COUNT                    16u
+#define IKR_ERR_WIDTH_CHANGE             16u
+#define IKR_ERR_COUNT                    17u
 
 #define IKR_SEVERITY_CORRECTABLE         0u
 #define IKR_SEVERITY_ADVISORY            1u
 #define IKR_SEVERITY_NON_FATAL           2u
 #define IKR_SEVERITY_UNCORRECTABLE       3u
-#define IKR_SEVERITY_SHIFT(error)        (2u * (error))
+
+/* Errors 0 to 15 in ERROR_SEVERITY, error 16 in bits 1:0 of ERROR_SEVERITY1 */
+#define IKR_SEVERITY_REG(error)          ((error) < 16u ? IKR_ERROR_SEVERITY : IKR_ERROR_SEVERITY1)
+#define IKR_SEVERITY_SHIFT(error)        (2u * ((error) % 16u))
 #define IKR_SEVERITY_MASK(error)         (3u << IKR_SEVERITY_SHIFT(error))
 
+#define IKR_ERROR_MASK_BITS              0x0001FFFFu
 #define IKR_ERROR_MASK_RESET             0x0000F800u
 #define IKR_ERROR_SEVERITY_RESET         0x003BFEA7u
+#define IKR_ERROR_SEVERITY1_RESET        0x00000000u
+#define IKR_ERROR_STATUS_BITS            0x0001FFFFu
 
 /* LINK_STATUS */
 #define IKR_LINK_STATUS_STATE_MASK       0x00000007u
@@ -169,6 +186,59 @@
 #define IKR_CREDIT_HEADER_MASK           0x00FF0000u
 
 #define IKR_ERROR_COUNT_MAX              0xFFFFu
+
+/* Width codes of LANE_CONTROL and LANE_STATUS */
+#define IKR_WIDTH_NONE                   0u
+#define IKR_WIDTH_X2                     1u
+#define IKR_WIDTH_X4                     2u
+#define IKR_WIDTH_X8                     3u
+
+/* LANE_CONTROL; MAX_WIDTH and STABLE_BLOCKS store 1 for a write of 0 */
+#define IKR_LANE_CONTROL_MAX_WIDTH_MASK  0x00000003u
+#define IKR_LANE_CONTROL_REPAIR_ENABLE   (1u << 4)
+#define IKR_LANE_CONTROL_STABLE_BLOCKS_SHIFT 8
+#define IKR_LANE_CONTROL_STABLE_BLOCKS_MASK  0x0000FF00u
+#define IKR_LANE_CONTROL_RESET           0x00001013u
+
+/* LANE_COMMAND, pulses */
+#define IKR_LANE_COMMAND_RETRAIN         (1u << 0)
+#define IKR_LANE_COMMAND_CLEAR_COUNTS    (1u << 1)
+
+/* REPAIR_TIME; a write of 0 stores 1 */
+#define IKR_REPAIR_TIME_US_MASK          0x0000FFFFu
+#define IKR_REPAIR_TIME_RESET            1000u
+
+/* LANE_ERROR; LIMIT 0 turns the trigger off, WINDOW_US stores 1 for a write of 0 */
+#define IKR_LANE_ERROR_LIMIT_MASK        0x0000FFFFu
+#define IKR_LANE_ERROR_WINDOW_US_SHIFT   16
+#define IKR_LANE_ERROR_WINDOW_US_MASK    0xFFFF0000u
+#define IKR_LANE_ERROR_RESET             0x006403E8u
+
+/* LANE_RECOVERY; LIMIT 0 never makes a lane test long, WINDOW_US stores 1 for a write of 0 */
+#define IKR_LANE_RECOVERY_LIMIT_MASK     0x0000000Fu
+#define IKR_LANE_RECOVERY_WINDOW_US_SHIFT 16
+#define IKR_LANE_RECOVERY_WINDOW_US_MASK 0xFFFF0000u
+#define IKR_LANE_RECOVERY_RESET          0x27100004u
+
+/* LANE_STATUS */
+#define IKR_LANE_STATUS_WIDTH_MASK       0x00000003u
+#define IKR_LANE_STATUS_GROUP_SHIFT      2
+#define IKR_LANE_STATUS_GROUP_MASK       0x0000000Cu
+#define IKR_LANE_STATUS_OLD_WIDTH_SHIFT  4
+#define IKR_LANE_STATUS_OLD_WIDTH_MASK   0x00000030u
+#define IKR_LANE_STATUS_LANE_TEST        (1u << 6)
+#define IKR_LANE_STATUS_LONG_TEST        (1u << 7)
+#define IKR_LANE_STATUS_RECEIVE_MASK_SHIFT 8
+#define IKR_LANE_STATUS_RECEIVE_MASK_MASK  0x0000FF00u
+#define IKR_LANE_STATUS_PARTNER_MASK_SHIFT 16
+#define IKR_LANE_STATUS_PARTNER_MASK_MASK  0x00FF0000u
+#define IKR_LANE_STATUS_BAD_LANES_SHIFT  24
+#define IKR_LANE_STATUS_BAD_LANES_MASK   0xFF000000u
+
+/* LANE_CORRECTED01 to LANE_CORRECTED67: lane 2k in bits 15:0, lane 2k+1 in bits 31:16 */
+#define IKR_LANE_CORRECTED_SHIFT(lane)   (16u * ((lane) % 2u))
+#define IKR_LANE_CORRECTED_MASK(lane)    (0xFFFFu << IKR_LANE_CORRECTED_SHIFT(lane))
+#define IKR_LANE_CORRECTED_REG(lane)     IKR_LANE_CORRECTED((lane) / 2u)
 
 static inline uint32_t ikr_port_reg(uint32_t port, uint32_t offset)
 {
