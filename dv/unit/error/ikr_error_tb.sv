@@ -61,7 +61,7 @@ module ikr_error_tb;
     reports = '0;
   endtask
 
-  task automatic control_pulse(input string which, input logic [15:0] bits = '0);
+  task automatic control_pulse(input string which, input logic [ErrorCount-1:0] bits = '0);
     @(negedge clk);
     if (which == "release") control.release_port = 1;
     if (which == "log") control.header_log_clear = 1;
@@ -78,8 +78,8 @@ module ikr_error_tb;
 
   initial begin
     control = '0;
-    control.error_mask = 16'hF800;
-    control.error_severity = 32'h003B_FEA7;
+    control.error_mask = 17'h0_F800;
+    control.error_severity = 34'h0_003B_FEA7;
     reports = '0;
     master_idle = 0;
     tracker_idle = 0;
@@ -163,9 +163,27 @@ module ikr_error_tb;
     control.error_clear = 0;
     settle();
     check(error_status[ErrCplStatus], "event beats clear");
-    control_pulse("clear", 16'hFFFF);
+    control_pulse("clear", '1);
     settle();
     check(error_status == 0 && !irq, "all cleared, irq low");
+
+    // width change: correctable and unmasked at reset, so status and interrupt but no containment
+    pulse(2, ErrWidthChange);
+    settle();
+    check(error_status == 17'h1_0000 && irq && error_counters[ErrWidthChange] == 1 && !contained,
+          "width change sets status 16 and irq");
+    control_pulse("clear", 17'h0_FFFF);
+    settle();
+    check(error_status[ErrWidthChange], "bits 15:0 leave status 16");
+    control_pulse("clear", 17'h1_0000);
+    settle();
+    check(error_status == 0 && !irq, "W1C of status 16");
+    @(negedge clk);
+    control.error_mask[ErrWidthChange] = 1;
+    pulse(2, ErrWidthChange);
+    settle();
+    check(error_status == 0 && !irq && error_counters[ErrWidthChange] == 2, "masked width change");
+    control.error_mask = 17'h0_F800;
 
     // masking a set bit drops irq
     pulse(5, ErrCplLength);
@@ -175,8 +193,8 @@ module ikr_error_tb;
     control.error_mask[ErrCplLength] = 1;
     settle();
     check(!irq && error_status[ErrCplLength], "mask drops irq, keeps status");
-    control.error_mask = 16'hF800;
-    control_pulse("clear", 16'hFFFF);
+    control.error_mask = 17'h0_F800;
+    control_pulse("clear", '1);
 
     // release while not contained is ignored
     control_pulse("release");
@@ -230,6 +248,17 @@ module ikr_error_tb;
     control_pulse("release");
     settle(12);
     check(!contained, "second release");
+
+    // error 16 made uncorrectable through bits 33:32 of the severity vector contains
+    release_cycles = 0;
+    control.error_severity[33:32] = SeverityUncorrectable;
+    pulse(1, ErrWidthChange);
+    settle(8);
+    check(contained && quiesced, "uncorrectable width change contains");
+    control.error_severity[33:32] = SeverityCorrectable;
+    control_pulse("release");
+    settle(12);
+    check(!contained && release_cycles == 4, "release after width change");
 
     // non-fatal severity for a normally uncorrectable error
     control.error_severity[2*ErrMalformed+:2] = SeverityNonFatal;
