@@ -1,4 +1,5 @@
-// Flit layer unit testbench: packer to receiver loopback through a lossy channel, and vectors
+// Flit layer unit testbench: packer to receiver loopback through a lossy channel at each width,
+// and vectors
 module ikr_flit_tb;
   import ikr_pkg::*;
   import ikr_flit_tb_pkg::*;
@@ -16,6 +17,7 @@ module ikr_flit_tb;
   typedef struct {
     flit_bytes_t   bytes;
     channel_mode_e mode;
+    ikr_fec_fix_t  fix;
   } sent_flit_t;
 
   logic clk = 1'b0;
@@ -79,13 +81,15 @@ module ikr_flit_tb;
   logic training_enable;
   ikr_training_set_t training_set_tx;
   logic training_sent;
-  logic [BeatWidth-1:0] tx_pipe_data;
-  logic tx_pipe_valid;
-  logic tx_pipe_start;
+  logic beat_strobe;
+  logic strobe_first;
+  logic [BeatWidth-1:0] tx_wire_beat;
+  logic tx_wire_valid;
+  logic tx_wire_start;
 
-  logic [BeatWidth-1:0] rx_pipe_data;
-  logic rx_pipe_valid;
-  logic rx_pipe_start;
+  logic [BeatWidth-1:0] rx_wire_beat;
+  logic rx_wire_valid;
+  logic rx_wire_start;
   logic flit_valid;
   logic flit_half;
   logic [WideWidth-1:0] flit_data;
@@ -93,6 +97,7 @@ module ikr_flit_tb;
   logic flit_good;
   logic training_valid;
   ikr_training_set_t training_set_rx;
+  ikr_fec_fix_t fec_fix;
   logic hold_available;
   logic hold_read_enable;
   logic hold_read_half;
@@ -140,9 +145,11 @@ module ikr_flit_tb;
       .training_enable      (training_enable),
       .training_set         (training_set_tx),
       .training_sent        (training_sent),
-      .pipe_data            (tx_pipe_data),
-      .pipe_data_valid      (tx_pipe_valid),
-      .pipe_start_flit      (tx_pipe_start)
+      .beat_strobe          (beat_strobe),
+      .strobe_first         (strobe_first),
+      .tx_beat              (tx_wire_beat),
+      .tx_beat_valid        (tx_wire_valid),
+      .tx_beat_start        (tx_wire_start)
   );
 
   ikr_flit_receiver #(
@@ -151,9 +158,9 @@ module ikr_flit_tb;
       .clk             (clk),
       .rst_n           (rst_n),
       .link_state      (LinkL0),
-      .pipe_data       (rx_pipe_data),
-      .pipe_data_valid (rx_pipe_valid),
-      .pipe_start_flit (rx_pipe_start),
+      .rx_beat         (rx_wire_beat),
+      .rx_beat_valid   (rx_wire_valid),
+      .rx_beat_start   (rx_wire_start),
       .flit_valid      (flit_valid),
       .flit_half       (flit_half),
       .flit_data       (flit_data),
@@ -161,6 +168,7 @@ module ikr_flit_tb;
       .flit_good       (flit_good),
       .training_valid  (training_valid),
       .training_set    (training_set_rx),
+      .fec_fix         (fec_fix),
       .hold_available  (hold_available),
       .hold_read_enable(hold_read_enable),
       .hold_read_half  (hold_read_half),
@@ -174,6 +182,43 @@ module ikr_flit_tb;
       .tlp_beat        (rx_beat),
       .report          (report)
   );
+
+  // ---------------------------------------------------------------------------
+  // Beat strobe of the lane unit: every 1, 2 or 4 cycles at x8, x4 and x2
+  // ---------------------------------------------------------------------------
+  // A new period and a pause of the strobes take effect only at a flit boundary, as in the lane
+  // unit, which stops its strobes after the last beat of a flit.
+  int strobe_period = 1;
+  int pause_percent = 0;
+  int strobe_wait = 0;
+  int strobe_count = 0;
+  logic [1:0] strobe_index;
+  int current_period = 1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_strobe  <= 1'b0;
+      strobe_first <= 1'b0;
+      strobe_index <= '0;
+      strobe_wait  = 0;
+      strobe_count = 0;
+    end else if (strobe_wait != 0) begin
+      beat_strobe  <= 1'b0;
+      strobe_first <= 1'b0;
+      strobe_wait--;
+    end else if (strobe_count % 4 == 0 && $urandom_range(99) < pause_percent) begin
+      beat_strobe  <= 1'b0;
+      strobe_first <= 1'b0;
+      strobe_wait = $urandom_range(12);
+    end else begin
+      if (strobe_count % 4 == 0) current_period = strobe_period;
+      beat_strobe  <= 1'b1;
+      strobe_first <= (strobe_count % 4 == 0);
+      strobe_index <= 2'(strobe_count % 4);
+      strobe_count++;
+      strobe_wait = current_period - 1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // TLP source: header, then its beats back to back
@@ -334,6 +379,21 @@ module ikr_flit_tb;
 
   control_record_t control_records[$];
 
+  // The packer samples link control at the strobe of beat 3, so the fields change in the cycle
+  // after it. A slot sends a flit when transmit_enable is high at its first strobe.
+  logic control_change;
+  bit slot_sending = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_change <= 1'b0;
+      slot_sending = 0;
+    end else begin
+      if (beat_strobe && strobe_first) slot_sending = transmit_enable;
+      control_change <= beat_strobe && strobe_index == 2'd3 && slot_sending;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       control_ack <= '0;
@@ -341,7 +401,7 @@ module ikr_flit_tb;
       control_nak_offset <= '0;
       update_class <= ClassNone;
       update_credit <= '0;
-    end else if (tx_pipe_start) begin
+    end else if (control_change) begin
       control_record_t record;
       record.control = '0;
       record.control.ack = control_ack;
@@ -381,11 +441,13 @@ module ikr_flit_tb;
   int tx_nop_flits = 0;
   int tx_training_flits = 0;
   channel_mode_e pending_mode;
+  ikr_fec_fix_t pending_fix;
   longint first_start_cycle = -1;
   longint first_burst_cycle = -1;
   longint first_beat3_cycle = -1;
   longint rx_beat3_cycles[$];
   int rx_input_beat = 0;
+  int tx_gap = 0;
 
   function automatic ikr_link_control_t control_from(const ref flit_bytes_t flit);
     logic [47:0] value;
@@ -394,19 +456,23 @@ module ikr_flit_tb;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && tx_pipe_valid) begin
-      if (tx_pipe_start) begin
+    if (rst_n && tx_wire_valid) begin
+      if (tx_wire_start) begin
         check(tx_beat_count == 0, "start of flit after four beats");
         tx_beat_count = 0;
+      end else begin
+        expect_always(tx_beat_count != 0, "start mark on the first beat of a flit");
       end
-      destripe(tx_flit, tx_pipe_data, tx_beat_count);
+      put_beat(tx_flit, tx_wire_beat, tx_beat_count);
       tx_beat_count++;
+      tx_gap = 0;
       if (tx_beat_count == 4) begin
         tx_beat_count = 0;
         check_sent_flit();
       end
-    end else if (rst_n) begin
-      expect_always(tx_beat_count == 0, "no gap inside a transmitted flit");
+    end else if (rst_n && tx_beat_count != 0) begin
+      tx_gap++;
+      expect_always(tx_gap < 4, "beats of a flit at most four cycles apart");
     end
   end
 
@@ -463,11 +529,12 @@ module ikr_flit_tb;
     end
     sent.bytes = tx_flit;
     sent.mode  = pending_mode;
+    sent.fix   = pending_fix;
     sent_flits.push_back(sent);
   endtask
 
   // ---------------------------------------------------------------------------
-  // Channel: byte errors on the PIPE beats, random gaps
+  // Channel: byte errors on the beats, random gaps
   // ---------------------------------------------------------------------------
   typedef struct {
     logic [BeatWidth-1:0] data;
@@ -487,6 +554,7 @@ module ikr_flit_tb;
     int pick = $urandom_range(99);
     error_positions = '0;
     pending_mode = ModeClean;
+    pending_fix = '0;
     if (pick < uncorrectable_percent) begin
       int first = $urandom_range(FlitBytes - 1);
       int second = (first + 3 * $urandom_range(1, 80)) % 255;
@@ -502,27 +570,29 @@ module ikr_flit_tb;
     end else if (pick < uncorrectable_percent + error_percent) begin
       int start = $urandom_range(FlitBytes - 3);
       int length = $urandom_range(1, 3);
-      for (int k = 0; k < length; k++) error_positions[start+k] = 1;
+      for (int k = 0; k < length; k++) begin
+        error_positions[start+k] = 1;
+        pending_fix.valid[(start+k)%3] = Cfg.fec_enable;
+        pending_fix.position[(start+k)%3] = 8'(start + k);
+      end
       pending_mode = ModeCorrectable;
       injected_correctable++;
     end
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && tx_pipe_valid) begin
+    if (rst_n && tx_wire_valid) begin
       channel_beat_t item;
       automatic logic [BeatWidth-1:0] error_beat = '0;
-      if (tx_pipe_start) begin
+      if (tx_wire_start) begin
         channel_beat = 0;
         choose_errors();
       end
       for (int m = 0; m < 64; m++) begin
-        if (error_positions[64*channel_beat+m]) begin
-          error_beat[64*(m%8)+8*(m/8)+:8] = 8'($urandom_range(1, 255));
-        end
+        if (error_positions[64*channel_beat+m]) error_beat[8*m+:8] = 8'($urandom_range(1, 255));
       end
-      item.data  = tx_pipe_data ^ error_beat;
-      item.start = tx_pipe_start;
+      item.data  = tx_wire_beat ^ error_beat;
+      item.start = tx_wire_start;
       channel_queue.push_back(item);
       channel_beat++;
     end
@@ -530,18 +600,18 @@ module ikr_flit_tb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_pipe_valid <= 1'b0;
-      rx_pipe_start <= 1'b0;
-      rx_pipe_data  <= '0;
+      rx_wire_valid <= 1'b0;
+      rx_wire_start <= 1'b0;
+      rx_wire_beat  <= '0;
     end else if (channel_queue.size() != 0 && $urandom_range(99) >= gap_percent) begin
       automatic channel_beat_t item = channel_queue.pop_front();
-      rx_pipe_valid <= 1'b1;
-      rx_pipe_start <= item.start;
-      rx_pipe_data  <= item.data;
+      rx_wire_valid <= 1'b1;
+      rx_wire_start <= item.start;
+      rx_wire_beat  <= item.data;
     end else begin
-      rx_pipe_valid <= 1'b0;
-      rx_pipe_start <= $urandom_range(1);
-      rx_pipe_data  <= {16{32'($urandom)}};
+      rx_wire_valid <= 1'b0;
+      rx_wire_start <= $urandom_range(1);
+      rx_wire_beat  <= {16{32'($urandom)}};
     end
   end
 
@@ -551,6 +621,7 @@ module ikr_flit_tb;
   flit_bytes_t rx_flit;
   bit rx_first_good;
   bit rx_first_corrected;
+  ikr_fec_fix_t rx_first_fix;
   ikr_link_control_t rx_first_control;
   typedef byte unsigned region_t[FlitBytes];
   region_t hold_queue[$];
@@ -560,8 +631,8 @@ module ikr_flit_tb;
 
   // Last beat of each flit at the receiver input
   always @(posedge clk) begin
-    if (rst_n && rx_pipe_valid) begin
-      rx_input_beat = rx_pipe_start ? 1 : rx_input_beat + 1;
+    if (rst_n && rx_wire_valid) begin
+      rx_input_beat = rx_wire_start ? 1 : rx_input_beat + 1;
       if (rx_input_beat == 4) rx_beat3_cycles.push_back(cycle);
     end
   end
@@ -585,10 +656,12 @@ module ikr_flit_tb;
         check(training_valid == (flit_good && flit_control.flit_type == FlitTraining),
               "training_valid for good training flits");
         rx_first_corrected = report.events[ErrFecCorrected];
+        rx_first_fix = fec_fix;
         if (report.events[ErrFecCorrected]) rx_corrected++;
       end else begin
         check(flit_good == rx_first_good && flit_control == rx_first_control,
               "control and good steady over the burst");
+        check(fec_fix.valid == '0, "corrected positions once per flit");
         check_received_flit();
       end
     end
@@ -605,9 +678,16 @@ module ikr_flit_tb;
     sent = sent_flits.pop_front();
     if (sent.mode == ModeUncorrectable) begin
       check(!rx_first_good, "two errors in one codeword fail the CRC");
+      check(rx_first_fix.valid == '0, "no corrected positions for a failed flit");
     end else begin
       check(rx_first_good, "clean or correctable flit passes");
       check(rx_first_corrected == (sent.mode == ModeCorrectable), "correction event as injected");
+      check(rx_first_fix.valid == sent.fix.valid, "corrected codewords as injected");
+      for (int c = 0; c < 3; c++) begin
+        if (sent.fix.valid[c]) begin
+          check(rx_first_fix.position[c] == sent.fix.position[c], "corrected byte position");
+        end
+      end
       check(rx_flit == sent.bytes, "corrected flit equals the sent flit");
       check(control == control_from(sent.bytes), "received link control");
     end
@@ -747,42 +827,43 @@ module ikr_flit_tb;
   logic [1:0][BeatWidth-1:0] vector_encoder_data;
   logic [1:0] vector_encoder_valid;
   logic [1:0] vector_encoder_start;
-  logic [BeatWidth-1:0] vector_pipe_data;
-  logic vector_pipe_valid;
-  logic vector_pipe_start;
+  logic [BeatWidth-1:0] vector_wire_beat;
+  logic vector_wire_valid;
+  logic vector_wire_start;
   logic [1:0] vector_flit_valid;
   logic [1:0] vector_flit_half;
   logic [1:0][WideWidth-1:0] vector_flit_data;
   logic [1:0] vector_flit_good;
   logic [1:0] vector_corrected;
   logic [1:0] vector_uncorrectable;
+  ikr_fec_fix_t [1:0] vector_fix;
 
   ikr_flit_encoder #(
       .Cfg(Cfg)
   ) u_vector_encoder (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .beat_valid     (vector_beat_valid),
-      .beat_start     (vector_beat_start),
-      .beat_index     (vector_beat_index),
-      .beat_data      (vector_beat_data),
-      .pipe_data      (vector_encoder_data[0]),
-      .pipe_data_valid(vector_encoder_valid[0]),
-      .pipe_start_flit(vector_encoder_start[0])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (vector_beat_valid),
+      .beat_start   (vector_beat_start),
+      .beat_index   (vector_beat_index),
+      .beat_data    (vector_beat_data),
+      .tx_beat      (vector_encoder_data[0]),
+      .tx_beat_valid(vector_encoder_valid[0]),
+      .tx_beat_start(vector_encoder_start[0])
   );
 
   ikr_flit_encoder #(
       .Cfg(LiteCfg)
   ) u_vector_encoder_lite (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .beat_valid     (vector_beat_valid),
-      .beat_start     (vector_beat_start),
-      .beat_index     (vector_beat_index),
-      .beat_data      (vector_beat_data),
-      .pipe_data      (vector_encoder_data[1]),
-      .pipe_data_valid(vector_encoder_valid[1]),
-      .pipe_start_flit(vector_encoder_start[1])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (vector_beat_valid),
+      .beat_start   (vector_beat_start),
+      .beat_index   (vector_beat_index),
+      .beat_data    (vector_beat_data),
+      .tx_beat      (vector_encoder_data[1]),
+      .tx_beat_valid(vector_encoder_valid[1]),
+      .tx_beat_start(vector_encoder_start[1])
   );
 
   for (genvar build = 0; build < 2; build++) begin : g_vector_decoder
@@ -795,9 +876,9 @@ module ikr_flit_tb;
         .clk               (clk),
         .rst_n             (rst_n),
         .link_state        (LinkL0),
-        .pipe_data         (vector_pipe_data),
-        .pipe_data_valid   (vector_pipe_valid),
-        .pipe_start_flit   (vector_pipe_start),
+        .rx_beat           (vector_wire_beat),
+        .rx_beat_valid     (vector_wire_valid),
+        .rx_beat_start     (vector_wire_start),
         .flit_valid        (vector_flit_valid[build]),
         .flit_half         (vector_flit_half[build]),
         .flit_data         (vector_flit_data[build]),
@@ -806,6 +887,7 @@ module ikr_flit_tb;
         .training_valid    (unused_training_valid),
         .training_set      (unused_training_set),
         .fec_corrected     (vector_corrected[build]),
+        .fec_fix           (vector_fix[build]),
         .flit_uncorrectable(vector_uncorrectable[build])
     );
   end
@@ -814,6 +896,7 @@ module ikr_flit_tb;
     flit_bytes_t bytes;
     bit good;
     bit corrected;
+    ikr_fec_fix_t fix;
   } decoded_t;
 
   decoded_t encoder_expect[2][$];
@@ -822,6 +905,7 @@ module ikr_flit_tb;
   int encoder_beat[2] = '{0, 0};
   flit_bytes_t decoder_flit[2];
   bit decoder_corrected[2];
+  ikr_fec_fix_t decoder_fix[2];
   int vector_clean = 0;
   int vector_damaged = 0;
   bit vectors_done = 0;
@@ -830,12 +914,7 @@ module ikr_flit_tb;
     for (int build = 0; build < 2; build++) begin
       if (rst_n && vector_encoder_valid[build]) begin
         if (vector_encoder_start[build]) encoder_beat[build] = 0;
-        for (int lane = 0; lane < 8; lane++) begin
-          for (int j = 0; j < 8; j++) begin
-            encoder_flit[build][64*encoder_beat[build]+8*j+lane] =
-                vector_encoder_data[build][64*lane+8*j+:8];
-          end
-        end
+        put_beat(encoder_flit[build], vector_encoder_data[build], encoder_beat[build]);
         encoder_beat[build]++;
         if (encoder_beat[build] == 4) begin
           decoded_t expected;
@@ -851,6 +930,7 @@ module ikr_flit_tb;
         end
         if (!vector_flit_half[build]) begin
           decoder_corrected[build] = vector_corrected[build];
+          decoder_fix[build] = vector_fix[build];
           check(vector_uncorrectable[build] == !vector_flit_good[build],
                 "vector uncorrectable event");
         end else begin
@@ -862,15 +942,30 @@ module ikr_flit_tb;
                   "decoder of build %0d output flit", build));
             check(decoder_corrected[build] == expected.corrected, $sformatf(
                   "decoder of build %0d correction event", build));
+            check(decoder_fix[build] == expected.fix, $sformatf(
+                  "decoder of build %0d corrected positions", build));
+          end else begin
+            check(decoder_fix[build].valid == '0, $sformatf(
+                  "decoder of build %0d gives no positions for a failed flit", build));
           end
         end
       end
     end
   end
 
+  // Beats one, two or four cycles apart, as the strobe brings them at x8, x4 and x2
   task automatic drive_encoder(const ref flit_bytes_t flit);
+    int period = 1 << $urandom_range(2);
     for (int beat = 0; beat < 4; beat++) begin
       @(negedge clk);
+      if (beat != 0) begin
+        repeat (period - 1) begin
+          vector_beat_valid = 1'b0;
+          vector_beat_start = 1'b0;
+          vector_beat_data  = {16{32'($urandom)}};
+          @(negedge clk);
+        end
+      end
       vector_beat_valid = 1'b1;
       vector_beat_start = (beat == 0);
       vector_beat_index = 2'(beat);
@@ -889,17 +984,17 @@ module ikr_flit_tb;
       while ($urandom_range(
           3
       ) == 0) begin
-        vector_pipe_valid = 1'b0;
-        vector_pipe_start = 1'b0;
+        vector_wire_valid = 1'b0;
+        vector_wire_start = 1'b0;
         @(negedge clk);
       end
-      vector_pipe_valid = 1'b1;
-      vector_pipe_start = (beat == 0);
-      vector_pipe_data  = stripe(flit, beat);
+      vector_wire_valid = 1'b1;
+      vector_wire_start = (beat == 0);
+      vector_wire_beat  = flit_beat(flit, beat);
     end
     @(negedge clk);
-    vector_pipe_valid = 1'b0;
-    vector_pipe_start = 1'b0;
+    vector_wire_valid = 1'b0;
+    vector_wire_start = 1'b0;
     repeat (2) @(negedge clk);
   endtask
 
@@ -937,6 +1032,7 @@ module ikr_flit_tb;
         expected.bytes = flit;
         expected.good = 1;
         expected.corrected = 0;
+        expected.fix = '0;
         encoder_expect[0].push_back(expected);
         expected.bytes = lite;
         encoder_expect[1].push_back(expected);
@@ -958,6 +1054,13 @@ module ikr_flit_tb;
         expected.good = (fourth_text == "1");
         expected.corrected = 0;
         for (int c = 0; c < 3; c++) if (third_text[c] == "1") expected.corrected = 1;
+        expected.fix = '0;
+        foreach (flit[i]) begin
+          if (received[i] != flit[i]) begin
+            expected.fix.valid[i%3] = 1'b1;
+            expected.fix.position[i%3] = 8'(i);
+          end
+        end
         decoder_expect[0].push_back(expected);
 
         // The lite build takes the flit as received
@@ -966,6 +1069,7 @@ module ikr_flit_tb;
             {received[242], received[243], received[244], received[245], received[246],
              received[247], received[248], received[249]};
         expected.corrected = 0;
+        expected.fix = '0;
         decoder_expect[1].push_back(expected);
         drive_decoder(received);
         vector_damaged++;
@@ -1079,9 +1183,9 @@ module ikr_flit_tb;
     vector_beat_start = 1'b0;
     vector_beat_index = '0;
     vector_beat_data  = '0;
-    vector_pipe_valid = 1'b0;
-    vector_pipe_start = 1'b0;
-    vector_pipe_data  = '0;
+    vector_wire_valid = 1'b0;
+    vector_wire_start = 1'b0;
+    vector_wire_beat  = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -1115,9 +1219,9 @@ module ikr_flit_tb;
       first_burst_cycle = -1;
       first_sink_cycle = -1;
       wait_drained("idle write");
-      $display("latency: header taken to first PIPE beat %0d cycles",
+      $display("latency: header taken to first beat out %0d cycles",
                first_start_cycle - first_header_cycle);
-      $display("latency: last PIPE beat to flit burst %0d cycles, burst to header out %0d cycles",
+      $display("latency: last beat in to flit burst %0d cycles, burst to header out %0d cycles",
                first_burst_cycle - first_beat3_cycle, first_sink_cycle - first_burst_cycle);
 
       // A read request on the idle link
@@ -1128,7 +1232,7 @@ module ikr_flit_tb;
       first_header_cycle = -1;
       first_start_cycle  = -1;
       wait_drained("idle read request");
-      $display("latency: read request header taken to first PIPE beat %0d cycles",
+      $display("latency: read request header taken to first beat out %0d cycles",
                first_start_cycle - first_header_cycle);
 
       // A region closes only in the last cycle of a slot, so two short requests offered back to
@@ -1217,6 +1321,16 @@ module ikr_flit_tb;
     window_limit = 128;
     queue_tlps(tlp_total / 2, 20);
     wait_drained("mixed full window");
+
+    // x4 and x2: a beat every second and fourth cycle, with pauses at flit boundaries
+    pause_percent = 2;
+    for (int period = 2; period <= 4; period *= 2) begin
+      strobe_period = period;
+      queue_tlps(tlp_total / 4, 30);
+      wait_drained($sformatf("noisy with a beat every %0d cycles", period));
+    end
+    strobe_period = 1;
+    pause_percent = 0;
     error_percent = 0;
     uncorrectable_percent = 0;
     late_beat_percent = 0;

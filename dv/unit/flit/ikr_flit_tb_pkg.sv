@@ -84,21 +84,17 @@ package ikr_flit_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // PIPE lanes
+  // Beats in flit byte order, byte 64b+m at bits 8m+7:8m of beat b
   // ---------------------------------------------------------------------------
-  function automatic logic [BeatWidth-1:0] stripe(const ref flit_bytes_t flit, input int beat);
-    logic [BeatWidth-1:0] pipe;
-    for (int lane = 0; lane < 8; lane++) begin
-      for (int j = 0; j < 8; j++) pipe[64*lane+8*j+:8] = flit[64*beat+8*j+lane];
-    end
-    return pipe;
+  function automatic logic [BeatWidth-1:0] flit_beat(const ref flit_bytes_t flit, input int beat);
+    logic [BeatWidth-1:0] data;
+    for (int m = 0; m < BeatBytes; m++) data[8*m+:8] = flit[BeatBytes*beat+m];
+    return data;
   endfunction
 
-  function automatic void destripe(ref flit_bytes_t flit, input logic [BeatWidth-1:0] pipe,
+  function automatic void put_beat(ref flit_bytes_t flit, input logic [BeatWidth-1:0] data,
                                    input int beat);
-    for (int lane = 0; lane < 8; lane++) begin
-      for (int j = 0; j < 8; j++) flit[64*beat+8*j+lane] = pipe[64*lane+8*j+:8];
-    end
+    for (int m = 0; m < BeatBytes; m++) flit[BeatBytes*beat+m] = data[8*m+:8];
   endfunction
 
   // ---------------------------------------------------------------------------
