@@ -162,8 +162,9 @@ module ikr_replay_engine
   endfunction
 
   automatic_ack_timeout_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(automatic_ack_timeout) == expected_ack_timeout(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> int'(automatic_ack_timeout) == expected_ack_timeout(
       $past(round_trip), $past(nak_limit)
   ));
   ack_timer_always_on :

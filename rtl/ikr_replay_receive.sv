@@ -523,7 +523,9 @@ module ikr_replay_receive
   endfunction
 
   automatic_timeout_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(automatic_timeout) == expected_timeout(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> int'(automatic_timeout) == expected_timeout(
       $past(round_trip), $past(width)
   ));
   timeout_never_zero :

@@ -32,6 +32,7 @@ module ikr_replay_tb
   // ---------------------------------------------------------------------------
   ikr_port_control_t                      control              [Sides];
   logic                                   link_up              [Sides];
+  ikr_width_e                             width                [Sides];
   logic                                   recovery_exit        [Sides];
   logic                                   replay_write_valid   [Sides];
   logic              [      SeqWidth-1:0] replay_write_sequence[Sides];
@@ -78,6 +79,7 @@ module ikr_replay_tb
         .clk                  (clk),
         .rst_n                (rst_n),
         .control              (control[side]),
+        .width                (width[side]),
         .link_up              (link_up[side]),
         .recovery_exit        (recovery_exit[side]),
         .replay_write_valid   (replay_write_valid[side]),
@@ -168,7 +170,7 @@ module ikr_replay_tb
   int                               repeat_naks          [Sides];
   int                               lose_naks            [Sides];
   logic                             lose_nak_named       [Sides];
-  logic [SeqWidth-1:0]              lose_nak_sequence    [Sides];
+  logic              [SeqWidth-1:0] lose_nak_sequence    [Sides];
   int                               resends              [Sides]                            [256];
   int                               resend_total         [Sides];
   int                               replay_events        [Sides];
@@ -667,6 +669,7 @@ module ikr_replay_tb
       control[side] = '0;
       control[side].ack_timeout = 16'd1000;
       control[side].nak_timeout = 16'd800;
+      width[side] = WidthX8;
       link_up[side] = 1'b1;
       recovery_exit[side] = 1'b0;
       replay_write_valid[side] = 1'b0;
@@ -1048,6 +1051,76 @@ module ikr_replay_tb
       fail("ack timer never expired while acks repeated");
     end
     finish_test();
+  endtask
+
+  // Cycles from the only new flit to the expiry of the ack timer, with every ack lost
+  task automatic ack_expiry_delay(int ack_timeout, int nak_timeout, ikr_width_e lanes,
+                                  output longint delay);
+    longint start;
+    reset_all();
+    control[0].ack_timeout = 16'(ack_timeout);
+    control[0].nak_timeout = 16'(nak_timeout);
+    width[0] = lanes;
+    width[1] = lanes;
+    blackout[1] = 1'b1;
+    tx_budget[0] = 1;
+    while (!new_flit_sent[0] && cycle < 1000) begin
+      @(negedge clk);
+    end
+    start = cycle;
+    while (expiry_log[0].size() == 0 && cycle - start < 5000) begin
+      @(negedge clk);
+    end
+    delay = (expiry_log[0].size() != 0) ? expiry_log[0][0] - start : -1;
+    blackout[1] = 1'b0;
+    drain(20000);
+  endtask
+
+  // ACK_TIMEOUT 0 before the first round-trip sample: the larger of 1,000 and 400 + N + 64, where
+  // N is the NAK timeout in effect, 800 + hold depth x (flit cycles - 4) when automatic. Each
+  // case is compared with a run at the same timeout written as a number.
+  task automatic test_ack_timeout_automatic();
+    typedef struct {
+      int nak_timeout;
+      ikr_width_e lanes;
+    } ack_case_t;
+    ack_case_t cases[$] = '{
+        '{800, WidthX8},
+        '{100, WidthX8},
+        '{0, WidthX8},
+        '{0, WidthX4},
+        '{0, WidthX2}
+    };
+    foreach (cases[i]) begin
+      longint automatic_delay;
+      longint written_delay;
+      int flit_cycles;
+      int nak_in_effect;
+      int expected;
+      flit_cycles = (cases[i].lanes == WidthX2) ? 16 : (cases[i].lanes == WidthX4) ? 8 : 4;
+      nak_in_effect = (cases[i].nak_timeout != 0) ? cases[i].nak_timeout :
+          800 + int'(Cfg.hold_depth) * (flit_cycles - 4);
+      expected = 400 + nak_in_effect + 64;
+      if (expected < 1000) expected = 1000;
+      test_name = $sformatf(
+          "ack_timeout_automatic_nak_%0d_x%0d",
+          cases[i].nak_timeout,
+          ikr_width_lanes(
+              cases[i].lanes
+          )
+      );
+      ack_expiry_delay(expected, cases[i].nak_timeout, cases[i].lanes, written_delay);
+      ack_expiry_delay(0, cases[i].nak_timeout, cases[i].lanes, automatic_delay);
+      if (written_delay < 0 || automatic_delay != written_delay) begin
+        fail($sformatf(
+             "expiry after %0d cycles, %0d with ACK_TIMEOUT %0d",
+             automatic_delay,
+             written_delay,
+             expected
+             ));
+      end
+      finish_test();
+    end
   endtask
 
   // Resends from A start while A is still being written
@@ -1453,6 +1526,7 @@ module ikr_replay_tb
     test_hold_overflow();
     test_ack_timeout();
     test_ack_timeout_repeated_ack();
+    test_ack_timeout_automatic();
     test_recovery();
     test_stale_control();
     test_nop_full_window();
