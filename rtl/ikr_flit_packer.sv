@@ -1,9 +1,9 @@
 // Transmit side of the flit layer. The lane unit's beat strobe divides time into four-beat flit
 // slots, one beat every 1, 2 or 4 cycles with the width, and at the start of each slot we pick what
 // the slot carries: nothing, a training flit, a resend from the replay engine, a new payload flit
-// from the region builder, or a NOP flit. New payload flits are copied to the replay engine as they
-// leave the selection stage. Link control is sampled at beat 3, so every flit carries the newest
-// ack and credit update, and the encoder then adds CRC and FEC.
+// from the region builder, or a NOP flit. A new payload flit is copied to the replay engine on the
+// four cycles from its slot start. Link control is sampled at beat 3, so every flit carries the
+// newest ack and credit update, and the encoder then adds CRC and FEC.
 module ikr_flit_packer
   import ikr_pkg::*;
   import ikr_flit_pkg::*;

@@ -50,7 +50,6 @@ module ikr_reg_port
   localparam int unsigned RegHeaderLog = 'h1C;
   localparam int unsigned HeaderLogWords = HeaderWidth / ApbDataWidth;
   localparam int unsigned RegErrorCount = 'h20;
-  localparam int unsigned CounterIndexWidth = $clog2(ErrorCount);
   localparam int unsigned RegErrorSeverityHigh = 'h31;
   localparam int unsigned RegLaneControl = 'h32;
   localparam int unsigned RegLaneCommand = 'h33;
@@ -224,7 +223,9 @@ module ikr_reg_port
       default: begin
         // Header log words in wire order, then the error counters
         if (int'(word) >= RegErrorCount && int'(word) < RegErrorCount + ErrorCount) begin
-          value[15:0] = stat.error_counters[CounterIndexWidth'(word)];
+          for (int error = 0; error < ErrorCount; error++) begin
+            if (int'(word) == RegErrorCount + error) value[15:0] = stat.error_counters[error];
+          end
         end else if (int'(word) >= RegHeaderLog && int'(word) < RegHeaderLog + HeaderLogWords) begin
           unique case (word[1:0])
             2'd0: value = stat.header_log[127:96];
