@@ -1,4 +1,29 @@
-// One direction of the lane bundle: latency in flits and byte errors
+// One direction of the link: a flit stage with its faults, then eight lanes delayed cycle by cycle
+
+typedef enum int {
+  LaneGood,
+  LaneIdle,
+  LaneUnlocked,
+  LaneGarbage,
+  LaneNoisy
+} ikr_lane_fault_e;
+
+// What a transmitter puts on the lanes in one cycle
+typedef struct {
+  bit [BeatWidth-1:0] data;
+  bit data_valid;
+  bit start_flit;
+} ikr_lane_cycle_t;
+
+// What the receiver sees in one cycle
+typedef struct {
+  bit [BeatWidth-1:0] data;
+  bit data_valid;
+  bit start_flit;
+  bit [LaneCount-1:0] valid;
+  bit [LaneCount-1:0] elec_idle;
+  bit active;  // the transmitter is out of reset and electrical idle
+} ikr_lane_view_t;
 
 class ikr_channel;
   typedef struct {
@@ -13,16 +38,31 @@ class ikr_channel;
     int cause;
   } record_t;
 
+  // Flits wait this long in the flit stage, so that a wire tap sees each of them for a cycle. The
+  // lanes take the rest of the latency.
+  localparam int unsigned FlitDwell = 2;
+
   string name;
   bit fec_enable = 1'b1;
 
   // Knobs, per 10,000 flits except where named
-  int unsigned latency_flits = 8;
+  int unsigned latency_flits = 8;  // flit times at x8, four cycles each, at every width
   int unsigned correctable_rate = 0;  // one to three consecutive bytes
   int unsigned uncorrectable_rate = 0;  // four to sixteen consecutive bytes
   int unsigned burst_rate = 0;  // a run of uncorrectable flits
   int unsigned burst_flits_max = 4;
   bit stuck_off = 1'b0;  // drop every flit, as a cut cable
+  int unsigned lock_cycles = 16;
+
+  // Lane faults
+  ikr_lane_fault_e lane_fault[LaneCount];
+  int unsigned bit_error_ppm[LaneCount];
+  int unsigned lane_burst_rate[LaneCount];  // per 10,000 cycles
+  int unsigned lane_burst_bytes[LaneCount];
+  int unsigned lane_burst_left[LaneCount];
+  longint unsigned next_bit_error[LaneCount];  // bits of the lane until its next noise error
+  int unsigned lock_count[LaneCount];
+  int unsigned corrupted_bytes[LaneCount];
 
   // Counters
   int unsigned flits;
@@ -31,6 +71,7 @@ class ikr_channel;
   int unsigned dropped_flits;
 
   entry_t pipeline[$];
+  ikr_lane_cycle_t in_flight[$];
   int unsigned burst_left;
 
   // Deliberate loss of one payload flit: its first copy and then its resends, as a test asks
@@ -48,6 +89,11 @@ class ikr_channel;
 
   function new(string name);
     this.name = name;
+    foreach (lane_fault[lane]) lane_fault[lane] = LaneGood;
+  endfunction
+
+  function int unsigned latency_cycles();
+    return FlitBeats * latency_flits;
   endfunction
 
   // Error rate of about one uncorrectable flit in 100, with correctable noise and bursts
@@ -147,6 +193,9 @@ class ikr_channel;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Flit stage
+  // ---------------------------------------------------------------------------
   // The cause is the sender's own reason for the flit, kept with its record
   function void push(ikr_flit_t flit, longint unsigned now, int cause = 0);
     entry_t entry;
@@ -167,7 +216,7 @@ class ikr_channel;
     if (keep_records)
       records.push_back('{control: ikr_flit_codec::get_control(flit),
                         uncorrectable: uncorrectable_flits != lost_before, cause: cause});
-    entry.due = now + FlitBeats * latency_flits;
+    entry.due = now + FlitDwell;
     pipeline.push_back(entry);
   endfunction
 
@@ -178,8 +227,114 @@ class ikr_channel;
     return 1'b1;
   endfunction
 
+  // Flits that never go out, because their sender switched to a lane test, leave no record
+  function void drop_waiting();
+    int unsigned waiting = pipeline.size();
+    if (keep_records) repeat (waiting) if (records.size() != 0) void'(records.pop_back());
+    dropped_flits += waiting;
+    pipeline.delete();
+  endfunction
+
   function void flush();
     pipeline.delete();
+    in_flight.delete();
     burst_left = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  function void set_lane_fault(int unsigned lane, ikr_lane_fault_e fault, int unsigned ppm);
+    lane_fault[lane] = fault;
+    bit_error_ppm[lane] = fault == LaneNoisy ? ppm : 0;
+    next_bit_error[lane] = draw_bit_gap(bit_error_ppm[lane]);
+  endfunction
+
+  function void set_lane_bursts(int unsigned lane, int unsigned rate, int unsigned bytes);
+    lane_burst_rate[lane]  = bytes == 0 ? 0 : rate;
+    lane_burst_bytes[lane] = bytes;
+    lane_burst_left[lane]  = 0;
+  endfunction
+
+  function void heal_lane(int unsigned lane);
+    set_lane_fault(lane, LaneGood, 0);
+    set_lane_bursts(lane, 0, 0);
+  endfunction
+
+  function void clear_lane_counts();
+    foreach (corrupted_bytes[lane]) corrupted_bytes[lane] = 0;
+  endfunction
+
+  // Bits to the next error at a rate in parts per million, a geometric draw
+  function longint unsigned draw_bit_gap(int unsigned ppm);
+    real uniform;
+    if (ppm == 0) return 0;
+    if (ppm >= 1000000) return 0;
+    uniform = real'($urandom_range(32'hFFFF_FFFE, 1)) / 4294967296.0;
+    return longint'($floor($ln(uniform) / $ln(1.0 - real'(ppm) / 1.0e6)));
+  endfunction
+
+  // Damage one lane's word of a valid cycle; returns the bytes changed
+  function bit [LaneWidth-1:0] damage(int unsigned lane, bit [LaneWidth-1:0] word);
+    bit [LaneWidth-1:0] result = word;
+    case (lane_fault[lane])
+      LaneUnlocked, LaneGarbage: result = {$urandom(), $urandom()};
+      LaneNoisy: begin
+        int unsigned position = 0;
+        if (bit_error_ppm[lane] >= 1000000) result = ~word;
+        else
+          while (bit_error_ppm[lane] != 0 && position + next_bit_error[lane] < LaneWidth) begin
+            position += int'(next_bit_error[lane]);
+            result[position] ^= 1'b1;
+            position++;
+            next_bit_error[lane] = draw_bit_gap(bit_error_ppm[lane]);
+          end
+        if (bit_error_ppm[lane] != 0 && bit_error_ppm[lane] < 1000000)
+          next_bit_error[lane] -= longint'(LaneWidth - position);
+      end
+      default: ;
+    endcase
+    if (lane_burst_rate[lane] != 0) begin
+      if (lane_burst_left[lane] == 0 && $urandom_range(9999) < lane_burst_rate[lane])
+        lane_burst_left[lane] = lane_burst_bytes[lane];
+      for (int b = 0; b < LaneBytes && lane_burst_left[lane] != 0; b++) begin
+        result[8*b+:8] ^= 8'($urandom_range(255, 1));
+        lane_burst_left[lane]--;
+      end
+    end
+    return result;
+  endfunction
+
+  // One cycle of the lanes: the transmitter's cycle goes in, the one from the latency before comes
+  // out with the faults of each lane. Lock and electrical idle follow the transmitter at once.
+  function ikr_lane_view_t carry(ikr_lane_cycle_t sent, bit active);
+    ikr_lane_view_t view;
+    ikr_lane_cycle_t out;
+    int unsigned delay;
+    delay = latency_cycles() > FlitDwell ? latency_cycles() - FlitDwell : 1;
+    in_flight.push_back(sent);
+    out = '{data: '0, data_valid: 0, start_flit: 0};
+    while (in_flight.size() > delay) out = in_flight.pop_front();
+
+    view.data_valid = active && out.data_valid;
+    view.start_flit = active && out.start_flit;
+    view.data = view.data_valid ? out.data : '0;
+    view.active = active;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      bit locking = active && !(lane_fault[lane] inside {LaneIdle, LaneUnlocked});
+      if (!locking) lock_count[lane] = 0;
+      else if (lock_count[lane] < lock_cycles) lock_count[lane]++;
+      view.elec_idle[lane] = !active || lane_fault[lane] == LaneIdle;
+      view.valid[lane] = locking && lock_count[lane] >= lock_cycles;
+      if (lane_fault[lane] == LaneIdle) view.data[LaneWidth*lane+:LaneWidth] = '0;
+      else if (view.data_valid && (lane_fault[lane] != LaneGood || lane_burst_rate[lane] != 0)) begin
+        bit [LaneWidth-1:0] word = view.data[LaneWidth*lane+:LaneWidth];
+        bit [LaneWidth-1:0] changed = damage(lane, word);
+        for (int b = 0; b < LaneBytes; b++)
+        if (changed[8*b+:8] != word[8*b+:8]) corrupted_bytes[lane]++;
+        view.data[LaneWidth*lane+:LaneWidth] = changed;
+      end
+    end
+    return view;
   endfunction
 endclass

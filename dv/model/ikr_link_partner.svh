@@ -1,4 +1,4 @@
-// Link partner: training, replay, acks and NAKs, credits, TLP packing and unpacking
+// Link partner: lanes, training, replay, acks and NAKs, credits, TLP packing and unpacking
 
 typedef enum int {
   PartnerDetect,
@@ -47,6 +47,8 @@ class ikr_link_partner;
   bit fec_enable = 1'b1;
   ikr_partner_knobs knobs;
   ikr_channel rx_channel;
+  ikr_channel tx_channel;
+  ikr_partner_lanes lanes;
   ikr_completer completer;
   ikr_requester requester;
   ikr_partner_observer observer;
@@ -56,6 +58,9 @@ class ikr_link_partner;
   localparam int unsigned TsRun = 8;
   localparam int unsigned Ts2Sent = 16;
   localparam int unsigned L0Ts2Limit = 128;
+  localparam int unsigned LockStepCycles = 2048;
+  localparam int unsigned DetectTestCycles = 16384;
+  localparam int unsigned QuietCycles = 64;
   int unsigned ts_run;  // consecutive counted TS1 or TS2
   int unsigned ts2_run;  // consecutive counted TS2
   bit ts2_reached;
@@ -74,6 +79,11 @@ class ikr_link_partner;
   int unsigned l0_entries;
   int unsigned recovery_entries;
   int unsigned disabled_seen;
+  longint unsigned now_cycle;
+  longint unsigned lock_started;
+  longint unsigned quiet_until;
+  int unsigned failed_run;  // consecutive failed flits in L0
+  int unsigned link_downs;
 
   // Transmit side
   ikr_tlp tx_queue[ClassCount][$];
@@ -137,7 +147,27 @@ class ikr_link_partner;
     this.requester = requester;
     replay_tx = new();
     replay_rx = new();
+    lanes = new(this, knobs);
+    lanes.rx_channel = rx_channel;
     reset_link();
+  endfunction
+
+  function void set_tx_channel(ikr_channel channel);
+    tx_channel = channel;
+    lanes.tx_channel = channel;
+  endfunction
+
+  // Lane count of the width in use, 0 before the first lane test ends
+  function int unsigned width();
+    return ikr_width_lanes(lanes.choice.width);
+  endfunction
+
+  function int unsigned group();
+    return int'(lanes.choice.group);
+  endfunction
+
+  function bit in_lane_test();
+    return lanes.in_test;
   endfunction
 
   function void error(string what);
@@ -326,7 +356,7 @@ class ikr_link_partner;
     set = '0;
     set.kind = kind;
     set.link_number = link_number;
-    set.lane_count = 8'(LaneCount);
+    set.lane_count = 8'(width());
     set.control.from_detect = state inside {PartnerPolling, PartnerConfig};
     set.posted = knobs.own_credit[ClassPosted];
     set.non_posted = knobs.own_credit[ClassNonPosted];
@@ -423,19 +453,28 @@ class ikr_link_partner;
   // ---------------------------------------------------------------------------
   function void receive_due(longint unsigned now);
     ikr_flit_t flit;
-    while (rx_channel.pop(now, flit)) receive_flit(flit, now);
+    while (rx_channel.pop(now, flit)) if (!lanes.in_test) receive_flit(flit, now);
   endfunction
 
   function void receive_flit(ikr_flit_t flit, longint unsigned now);
     ikr_codeword_status_e status[FecCodewords];
     ikr_link_control_t control;
+    ikr_flit_t sent;
+    int unsigned positions[$];
+    sent = flit;
     if (!ikr_flit_codec::decode(flit, fec_enable, status)) begin
       uncorrectable_flits++;
       if (observer != null) observer.flit_lost(port);
       break_runs();
+      failed_run++;
+      if (state == PartnerL0 && knobs.recovery_run != 0 && failed_run >= knobs.recovery_run)
+        start_recovery(lanes.run_recovery(now));
       return;
     end
+    failed_run = 0;
     foreach (status[i]) if (status[i] == CodewordCorrected) corrected_flits++;
+    for (int i = 0; i < FlitBytes; i++) if (sent[i] != flit[i]) positions.push_back(i);
+    if (positions.size() != 0) lanes.corrected(positions, now);
     if (observer != null) observer.flit_seen(port, flit, status);
     control = ikr_flit_codec::get_control(flit);
 
@@ -561,19 +600,19 @@ class ikr_link_partner;
     // Disable or a restart from detect takes the link down
     if (set.control.disable_link) begin
       disabled_seen++;
-      if (state != PartnerPolling) begin
-        link_lost();
-        state = PartnerPolling;
-      end
+      if (state != PartnerPolling) link_lost();
       return;
     end
     if (restarted) begin
       link_lost();
-      state = PartnerPolling;
+      return;
     end
-    if (state == PartnerL0) start_recovery();
+    if (state == PartnerL0) begin
+      start_recovery();
+      return;
+    end
 
-    counted = set.lane_count == 8'(LaneCount) && !set.control.hot_reset &&
+    counted = set.lane_count == 8'(width()) && !set.control.hot_reset &&
         (state == PartnerPolling || set.link_number == link_number);
     if (!counted) begin
       break_runs();
@@ -610,7 +649,7 @@ class ikr_link_partner;
     control = ikr_flit_codec::get_control(flit);
     if (!(set.kind inside {TrainingTs1, TrainingTs2}))
       error($sformatf("training set of kind %02h", set.kind));
-    if (set.lane_count != 8'(LaneCount))
+    if (!(set.lane_count inside {8'd2, 8'd4, 8'd8}))
       error($sformatf("training lane count %0d", set.lane_count));
     if (set.control.hot_reset || set.control.reserved != 0)
       error($sformatf("training control bits %08b", set.control));
@@ -652,14 +691,18 @@ class ikr_link_partner;
     if (state == PartnerRecoveryConfig && !ts2_reached) begin
       state = PartnerRecoveryLock;
       reset_training();
+      lock_started = now_cycle;
     end
   endfunction
 
-  function void start_recovery();
+  // Every recovery begins with a lane test
+  function void start_recovery(bit long_request = 0);
     recovery_entries++;
     replay_tx.abandon_sample();
     state = PartnerRecoveryLock;
     reset_training();
+    failed_run = 0;
+    lanes.start_test(0, long_request, now_cycle);
   endfunction
 
   function void enter_l0(longint unsigned now);
@@ -670,6 +713,8 @@ class ikr_link_partner;
     trained_once = 1;
     l0_ts2_count = 0;
     l0_flit_seen = 0;
+    failed_run = 0;
+    lanes.entered_l0(now);
     replay_tx.ack_progress = now;
     if (from_detect) begin
       design_initial[ClassPosted] = design_training.posted;
@@ -759,7 +804,97 @@ class ikr_link_partner;
     if (active == design_transmitting) return;
     design_transmitting = active;
     if (!active) link_lost();
-    else if (state == PartnerDetect) state = PartnerPolling;
+    else if (state == PartnerDetect) train_from_detect();
+  endfunction
+
+  function void train_from_detect();
+    state = PartnerPolling;
+    reset_training();
+    lanes.start_test(1, 0, now_cycle);
+  endfunction
+
+  // Detect quiet: nothing sent for a while, then training from detect again
+  function void go_quiet();
+    trained_once = 0;
+    partner_seen_in_l0 = 0;
+    reset_link();
+    lanes.stop_test();
+    state = PartnerDetect;
+    quiet_until = now_cycle + QuietCycles;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lanes, every cycle
+  // ---------------------------------------------------------------------------
+  function ikr_lane_cycle_t transmit_cycle(longint unsigned now, bit gap);
+    return lanes.transmit(now, gap);
+  endfunction
+
+  function void receive_cycle(const ref ikr_lane_view_t view, input longint unsigned now);
+    now_cycle = now;
+    lanes.receive(view, now);
+    timers(now);
+  endfunction
+
+  function void timers(longint unsigned now);
+    if (state == PartnerDetect) begin
+      if (design_transmitting && now >= quiet_until) train_from_detect();
+      return;
+    end
+    if (lanes.in_test) begin
+      if (lanes.test_from_detect && now - lanes.test_started >= DetectTestCycles) go_quiet();
+      return;
+    end
+    if (state inside {PartnerPolling, PartnerRecoveryLock} && now - lock_started >= LockStepCycles) begin
+      reset_training();
+      lanes.start_test(state == PartnerPolling, 0, now);
+    end
+    if (state == PartnerL0 && knobs.start_lane_test) begin
+      knobs.start_lane_test = 0;
+      start_recovery();
+    end
+    lanes.repair_step(now);
+  endfunction
+
+  function void lane_test_done(longint unsigned now);
+    reset_training();
+    lock_started = now;
+  endfunction
+
+  function void lane_test_failed(bit from_detect);
+    if (!from_detect) link_downs++;
+    go_quiet();
+  endfunction
+
+  // A good LT1 on an active lane: the design began a lane test
+  function void lane_test_seen(longint unsigned now);
+    case (state)
+      PartnerL0: start_recovery();
+      PartnerPolling, PartnerConfig: train_from_detect();
+      PartnerRecoveryLock, PartnerRecoveryConfig: begin
+        state = PartnerRecoveryLock;
+        reset_training();
+        lanes.start_test(0, 0, now);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void lanes_some_lost(longint unsigned now);
+    lane_test_seen(now);
+  endfunction
+
+  function void lanes_all_lost(longint unsigned now);
+    link_downs++;
+    go_quiet();
+  endfunction
+
+  function void lane_marked(longint unsigned now);
+    if (state == PartnerL0) start_recovery();
+  endfunction
+
+  function void repair_due(longint unsigned now);
+    if (state == PartnerL0) start_recovery();
   endfunction
 
   function void reset_training();
@@ -775,6 +910,6 @@ class ikr_link_partner;
     trained_once = 0;
     partner_seen_in_l0 = 0;
     reset_link();
-    if (design_transmitting) state = PartnerPolling;
+    if (design_transmitting) train_from_detect();
   endfunction
 endclass

@@ -3,6 +3,7 @@ package ikr_model_pkg;
   import ikr_pkg::*;
 
   typedef class ikr_link_partner;
+  typedef class ikr_partner_lanes;
 
   // Model checks that fail count here, so the test verdict sees them
   int unsigned ikr_model_errors;
@@ -22,5 +23,6 @@ package ikr_model_pkg;
   `include "ikr_replay_tx.svh"
   `include "ikr_replay_rx.svh"
   `include "ikr_link_partner.svh"
+  `include "ikr_partner_lanes.svh"
   `include "ikr_pipe_phy.svh"
 endpackage

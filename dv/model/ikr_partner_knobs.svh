@@ -25,10 +25,23 @@ class ikr_partner_knobs;
   bit withhold_credits = 1'b0;  // advertise finite credit and never return it
   bit freeze_acks = 1'b0;  // keep sending the same ack
   bit send_training_in_l0 = 1'b0;  // force the design into recovery
+  bit start_lane_test = 1'b0;  // enter recovery with a lane test at the next L0 cycle
+
+  // Lanes, as the lane registers of the design; times in cycles of 2.5 ns
+  int unsigned max_width = 8;  // lane count offered in the next lane test
+  bit repair_enable = 1'b1;
+  int unsigned repair_time_cycles = 400000;
+  int unsigned stable_blocks = 16;
+  int unsigned lane_error_limit = 1000;  // corrected symbols of a lane in a window, 0 off
+  int unsigned lane_error_window_cycles = 40000;
+  int unsigned recovery_run = 8;  // consecutive failed flits in L0, 0 off
+  int unsigned run_recovery_limit = 4;  // run-started recoveries before a long lane test, 0 off
+  int unsigned run_recovery_window_cycles = 4000000;
 
   function new();
     foreach (own_credit[c]) own_credit[c] = '0;
     void'($value$plusargs("partner_nak_repeat=%d", nak_repeat));
     void'($value$plusargs("partner_nak_timeout=%d", nak_timeout));
+    void'($value$plusargs("partner_max_width=%d", max_width));
   endfunction
 endclass

@@ -1,4 +1,4 @@
-// PIPE PHY model: striping, data valid gaps, lock, electrical idle and PHY status
+// PIPE PHY model: lanes both ways, data valid gaps, lock, electrical idle and PHY status
 
 class ikr_pipe_phy;
   virtual ikr_pipe_if vif;
@@ -13,22 +13,20 @@ class ikr_pipe_phy;
   int unsigned status_cycles = 8;
   bit link_down = 1'b0;  // lose lock and go to electrical idle on every lane
 
-  // Transmit side capture
-  ikr_flit_t capture;
-  int capture_beat = -1;
+  // Lane faults per direction, to_port = 1 for the partner's transmit lanes
+  int unsigned corrupted_bytes[2][LaneCount];
+
+  // Design transmit checks
   int unsigned misaligned_beats;
   int unsigned transmit_gaps;
   int unsigned unknown_beats;
 
   // Receive side drive
-  ikr_flit_t driving;
-  int drive_beat = -1;
-  int unsigned slot_beats;
-  int unsigned lock_count;
   int unsigned status_count;
   logic last_phy_reset_n;
   logic [1:0] last_power_down;
   bit status_pulse;
+  bit was_active;
 
   longint unsigned cycle;
 
@@ -39,46 +37,47 @@ class ikr_pipe_phy;
     this.to_partner = to_partner;
     this.from_partner = from_partner;
     this.partner = partner;
+    partner.set_tx_channel(from_partner);
   endfunction
 
-  function void drive_idle();
-    vif.rx.data <= '0;
-    vif.rx.data_valid <= 1'b0;
-    vif.rx.start_flit <= 1'b0;
+  function ikr_channel lanes_of(bit to_port);
+    return to_port ? from_partner : to_partner;
   endfunction
 
-  // Sample the design's transmit beat
-  function void sample_tx();
-    ikr_pipe_tx_t tx;
-    tx = vif.tx;
-    // PHY reset or electrical idle ends the transmit stream, so a flit it cut is dropped
-    if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1) capture_beat = -1;
-    if (tx.phy_reset_n === 1'b1 && tx.elec_idle === 1'b0 && tx.data_valid !== 1'b1 && capture_beat > 0) begin
-      transmit_gaps++;
-      if (transmit_gaps <= 4)
-        ikr_model_error($sformatf(
-                        "%s: transmit data valid low inside a flit, beat %0d", name, capture_beat));
-    end
-    if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1 || tx.data_valid !== 1'b1) return;
+  function void set_lane_fault(bit to_port, int unsigned lane, ikr_lane_fault_e fault,
+                               int unsigned bit_error_ppm = 0);
+    lanes_of(to_port).set_lane_fault(lane, fault, bit_error_ppm);
+  endfunction
+
+  function void set_lane_bursts(bit to_port, int unsigned lane,
+                                int unsigned bursts_per_10000_cycles, int unsigned burst_bytes);
+    lanes_of(to_port).set_lane_bursts(lane, bursts_per_10000_cycles, burst_bytes);
+  endfunction
+
+  function void heal_lane(bit to_port, int unsigned lane);
+    lanes_of(to_port).heal_lane(lane);
+  endfunction
+
+  function void clear_lane_counts();
+    to_partner.clear_lane_counts();
+    from_partner.clear_lane_counts();
+    foreach (corrupted_bytes[d, lane]) corrupted_bytes[d][lane] = 0;
+  endfunction
+
+  // The design's transmit cycle, as the lanes carry it
+  function ikr_lane_cycle_t sample_tx(bit active);
+    ikr_pipe_tx_t tx = vif.tx;
+    ikr_lane_cycle_t sent = '{data: '0, data_valid: 0, start_flit: 0};
+    if (!active || tx.data_valid !== 1'b1) return sent;
     if ($isunknown({tx.data, tx.start_flit})) begin
       unknown_beats++;
       if (unknown_beats <= 4)
         ikr_model_error($sformatf("%s: transmit beat with unknown bits", name));
     end
-    if (tx.start_flit === 1'b1) begin
-      if (capture_beat > 0) misaligned_beats++;
-      capture_beat = 0;
-    end
-    if (capture_beat < 0) begin
-      misaligned_beats++;
-      return;
-    end
-    ikr_flit_codec::unstripe(capture, capture_beat, tx.data);
-    capture_beat++;
-    if (capture_beat == FlitBeats) begin
-      capture_beat = -1;
-      to_partner.push(capture, cycle);
-    end
+    sent.data = tx.data;
+    sent.data_valid = 1;
+    sent.start_flit = tx.start_flit === 1'b1;
+    return sent;
   endfunction
 
   // PHY status: high in PHY reset, then a pulse on each power state change
@@ -103,50 +102,51 @@ class ikr_pipe_phy;
 
   // One clock of the model
   function void step();
+    bit design_active;
     bit active;
     bit gap;
-    ikr_flit_t built;
+    ikr_lane_view_t view;
+    ikr_lane_cycle_t sent;
     cycle++;
-    partner.design_activity(vif.tx.phy_reset_n === 1'b1 && vif.tx.elec_idle === 1'b0 && !link_down);
-    sample_tx();
-    drive_status();
+
+    // Design to partner
+    design_active = vif.tx.phy_reset_n === 1'b1 && vif.tx.elec_idle === 1'b0 && !link_down;
+    partner.now_cycle = cycle;
+    partner.design_activity(design_active);
+    to_partner.lock_cycles = lock_cycles;
+    view = to_partner.carry(sample_tx(design_active), design_active);
+    partner.receive_cycle(view, cycle);
     partner.receive_due(cycle);
+    drive_status();
 
+    // Partner to design; a gap holds every lane back a cycle
     active = partner.transmitting() && !link_down && vif.tx.phy_reset_n === 1'b1;
-    if (!active) begin
-      lock_count = 0;
-      drive_beat = -1;
-      vif.rx.elec_idle <= '1;
-      vif.rx.valid <= '0;
-      drive_idle();
-      return;
-    end
-    vif.rx.elec_idle <= '0;
-    if (lock_count < lock_cycles) lock_count++;
-    vif.rx.valid <= (lock_count >= lock_cycles) ? '1 : '0;
+    sent = '{data: '0, data_valid: 0, start_flit: 0};
+    if (active) begin
+      gap  = $urandom_range(999) < gap_rate;
+      sent = partner.transmit_cycle(cycle, gap);
+    end else if (was_active) partner.lanes.transmit_stopped();
+    was_active = active;
+    from_partner.lock_cycles = lock_cycles;
+    view = from_partner.carry(sent, active);
+    vif.rx.data <= view.data;
+    vif.rx.data_valid <= view.data_valid;
+    vif.rx.start_flit <= view.start_flit;
+    vif.rx.valid <= view.valid;
+    vif.rx.elec_idle <= view.elec_idle;
 
-    // The partner makes one flit per four beats that are not gaps
-    gap = $urandom_range(999) < gap_rate;
-    if (gap) begin
-      drive_idle();
-      return;
+    misaligned_beats = partner.lanes.misaligned_cycles;
+    transmit_gaps = partner.lanes.transmit_gaps;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      corrupted_bytes[0][lane] = to_partner.corrupted_bytes[lane];
+      corrupted_bytes[1][lane] = from_partner.corrupted_bytes[lane];
     end
-    if (slot_beats == 0) begin
-      built = partner.build_flit(cycle);
-      from_partner.push(built, cycle, int'(partner.built_cause));
-    end
-    slot_beats = (slot_beats + 1) % FlitBeats;
+  endfunction
 
-    if (drive_beat < 0 && from_partner.pop(cycle, driving)) drive_beat = 0;
-    if (drive_beat < 0) begin
-      drive_idle();
-      return;
-    end
-    vif.rx.data <= ikr_flit_codec::stripe(driving, drive_beat);
-    vif.rx.data_valid <= 1'b1;
-    vif.rx.start_flit <= drive_beat == 0;
-    drive_beat = (drive_beat + 1) % FlitBeats;
-    if (drive_beat == 0) drive_beat = -1;
+  function void drive_idle();
+    vif.rx.data <= '0;
+    vif.rx.data_valid <= 1'b0;
+    vif.rx.start_flit <= 1'b0;
   endfunction
 
   task run();

@@ -260,8 +260,9 @@ class ikr_tests;
     end
   endtask
 
-  // Two model partners back to back over noisy channels, no design
-  task model_loopback();
+  // Two model partners back to back over noisy channels, no design. A width below x8 comes from
+  // the cap of side 0 or from lanes that fail, and both sides must end at the width expected.
+  task model_loopback(int unsigned max_width = 8, bit lane_faults = 0);
     ikr_partner_knobs knobs[2];
     ikr_channel channel[2];
     ikr_completer completer[2];
@@ -270,6 +271,10 @@ class ikr_tests;
     int unsigned count;
     longint unsigned now;
     bit clean;
+    ikr_lane_cycle_t sent[2];
+    ikr_lane_view_t view;
+    int unsigned expected_width;
+    int unsigned expected_group;
     if (!$value$plusargs("count=%d", count)) count = 200;
     clean = $test$plusargs("clean");
     for (int side = 0; side < 2; side++) begin
@@ -277,6 +282,7 @@ class ikr_tests;
       knobs[side].selective = env.cfg.selective_replay;
       knobs[side].own_credit[ClassPosted] = '{header: 8'd64, data: 12'h700};
       knobs[side].own_credit[ClassNonPosted] = '{header: 8'd32, data: 12'h010};
+      knobs[side].max_width = side == 0 ? max_width : 8;
       channel[side] = new($sformatf("loop%0d", side));
       channel[side].fec_enable = env.cfg.fec_enable;
       if (!clean) channel[side].set_noisy();
@@ -296,7 +302,18 @@ class ikr_tests;
           requester[side]
       );
       partner[side].fec_enable = env.cfg.fec_enable;
-      partner[side].design_activity(1);
+      partner[side].set_tx_channel(channel[side]);
+    end
+    for (int side = 0; side < 2; side++) partner[side].design_activity(1);
+
+    // Side 1 never receives lane 5 and side 0 gets noise on lane 1, which leaves x2 on lanes 2 and 3
+    expected_width = max_width;
+    expected_group = 0;
+    if (lane_faults) begin
+      channel[0].set_lane_fault(5, LaneIdle, 0);
+      channel[1].set_lane_fault(1, LaneGarbage, 0);
+      expected_width = 2;
+      expected_group = 1;
     end
 
     // Writes both ways, reads from side 0
@@ -312,13 +329,28 @@ class ikr_tests;
 
     for (now = 1; now < 400000; now++) begin
       @(posedge env.pipe_vif[0].clk);
-      if (now % longint'(FlitBeats) == 0)
-        for (int side = 0; side < 2; side++) channel[side].push(partner[side].build_flit(now), now);
-      for (int side = 0; side < 2; side++) partner[side].receive_due(now);
-      if (now > 1000 && partner[0].idle() && partner[1].idle() && requester[0].reads_outstanding() == 0 &&
+      for (int side = 0; side < 2; side++) sent[side] = partner[side].transmit_cycle(now, 0);
+      for (int side = 0; side < 2; side++) begin
+        view = channel[side].carry(sent[side], 1);
+        partner[1-side].receive_cycle(view, now);
+        partner[1-side].receive_due(now);
+      end
+      if (now > 1000 && partner[0].link_up() && partner[1].link_up() && partner[0].idle() &&
+          partner[1].idle() && requester[0].reads_outstanding() == 0 &&
           completer[0].pending.size() == 0 && completer[1].pending.size() == 0)
         break;
     end
+
+    for (int side = 0; side < 2; side++)
+    if (partner[side].width() != expected_width || partner[side].group() != expected_group)
+      error($sformatf(
+            "side %0d ended at x%0d group %0d, x%0d group %0d expected",
+            side,
+            partner[side].width(),
+            partner[side].group(),
+            expected_width,
+            expected_group
+            ));
 
     // Writes arrive once and in order, reads return memory
     for (int side = 0; side < 2; side++) begin
@@ -358,7 +390,7 @@ class ikr_tests;
       error($sformatf("%0d of %0d reads finished", requester[0].finished.size(), count / 2));
     for (int side = 0; side < 2; side++)
       $display(
-          "loop%0d: %0d cycles, state %s, %0d payload flits sent, %0d resent, %0d received, %0d uncorrectable, %0d corrected, NAKs %0d sent, %0d received, recovery %0d",
+          "loop%0d: %0d cycles, state %s, %0d payload flits sent, %0d resent, %0d received, %0d uncorrectable, %0d corrected, NAKs %0d sent, %0d received, recovery %0d, x%0d after %0d lane tests",
           side,
           now,
           partner[side].state.name(),
@@ -369,7 +401,9 @@ class ikr_tests;
           partner[side].corrected_flits,
           partner[side].naks_sent,
           partner[side].naks_received,
-          partner[side].recovery_entries
+          partner[side].recovery_entries,
+          partner[side].width(),
+          partner[side].lanes.lane_tests
       );
   endtask
 
@@ -709,6 +743,9 @@ class ikr_tests;
       "dma_write": dma_write();
       "host_read": host_read();
       "model_loopback": model_loopback();
+      "model_loopback_x4": model_loopback(4);
+      "model_loopback_x2": model_loopback(2);
+      "model_loopback_lanes": model_loopback(8, 1);
       "host_config": host_config();
       "dma_read": dma_read();
       "msi": msi();
