@@ -166,15 +166,28 @@ module ikr_lane_rx
     end
   end
 
+  // At x8 a lane test block has the shape of a whole flit. We drop the beat that would complete
+  // it when an active lane ended a good block with it, because the flit receiver would otherwise
+  // count each block as an uncorrectable flit. A real flit never holds a good block.
+  logic beat_ready;
+  logic flit_end;
+  ikr_lane_mask_t active_lanes;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_beat_valid <= 1'b0;
+      beat_ready    <= 1'b0;
+      flit_end      <= 1'b0;
       rx_beat_start <= 1'b0;
+      active_lanes  <= '0;
     end else begin
-      rx_beat_valid <= accept && (part == last_part);
+      beat_ready    <= accept && (part == last_part);
+      flit_end      <= accept && (cycle == last_cycle);
       rx_beat_start <= accept && (part == last_part) && (cycle <= 4'(last_part));
+      active_lanes  <= ikr_group_mask(active);
     end
   end
+
+  assign rx_beat_valid = beat_ready && !(flit_end && |(block_good & active_lanes));
 
 `ifndef SYNTHESIS
   // Cycles since the last beat, and beats of the flit so far
@@ -196,6 +209,8 @@ module ikr_lane_rx
 
   assign beat_cycles = lane_beat_cycles(active.width);
 
+
+
   start_is_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rx_beat_start |-> rx_beat_valid);
   beats_apart :
@@ -207,9 +222,12 @@ module ikr_lane_rx
       rx_beat_valid && !rx_beat_start |-> flit_beats < FlitBeats);
   flit_ends_with_beat_3 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && cycle == last_cycle && choice == active |=> rx_beat_valid && flit_beats == FlitBeats - 1);
+      accept && cycle == last_cycle && choice == active |=> beat_ready && flit_beats == FlitBeats - 1);
   blocks_in_step :
   assert property (@(posedge clk) disable iff (!rst_n) block_done == '0 || block_done == '1);
+  block_not_a_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_ready && !rx_beat_valid |-> flit_end && block_done != '0);
   results_in_step :
   assert property (@(posedge clk) disable iff (!rst_n) block_done == '0 |-> block_good == '0);
 `endif
