@@ -22,6 +22,8 @@ module ikr_lane_block_check
     output ikr_lane_block_t fields
 );
 
+  localparam block_cycle_t LastCycle = block_cycle_t'(LaneBlockCycles - 1);
+
   logic in_slot;
   block_cycle_t next_cycle;
   block_cycle_t cycle;
@@ -79,9 +81,8 @@ module ikr_lane_block_check
       done <= 1'b0;
       good <= 1'b0;
     end else begin
-      done <= cut || (accept && cycle == block_cycle_t'(LaneBlockLast));
-      good <= accept && cycle == block_cycle_t'(LaneBlockLast) && header_ok && lane_ok
-          && (lane_crc_wire(
+      done <= cut || (accept && cycle == LastCycle);
+      good <= accept && cycle == LastCycle && header_ok && lane_ok && (lane_crc_wire(
           crc_final
       ) == data[LaneWidth-1:8*LaneBlockTailBytes]);
     end

@@ -5,7 +5,6 @@ package ikr_lane_pkg;
   localparam int unsigned LaneCrcWidth = 32;
   localparam int unsigned LaneCrcBytes = LaneCrcWidth / 8;
   localparam int unsigned LaneBlockTailBytes = LaneBytes - LaneCrcBytes;
-  localparam int unsigned LaneBlockLast = LaneBlockCycles - 1;
   localparam int unsigned LaneBlockFieldWidth = 8 * LaneBlockFieldBytes;
 
   typedef logic [LaneCrcWidth-1:0] lane_crc_t;

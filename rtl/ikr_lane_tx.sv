@@ -31,6 +31,7 @@ module ikr_lane_tx
     output logic                 pipe_tx_start_flit
 );
 
+  localparam block_cycle_t LastCycle = block_cycle_t'(LaneBlockCycles - 1);
   localparam int unsigned GapCycles = 2;
   localparam int unsigned FlightWidth = $clog2(BeatLatency + 1);
   localparam int unsigned GapWidth = $clog2(GapCycles);
@@ -177,7 +178,7 @@ module ikr_lane_tx
   assign flit_now   = (hold_left != '0);
   assign block_now  = (mode == ModeBlocks);
   assign out_cycle  = (flit_now && hold_start) ? '0 : block_cycle;
-  assign block_last = (block_cycle == block_cycle_t'(LaneBlockLast));
+  assign block_last = (block_cycle == LastCycle);
   assign take_block = (out_cycle == '0) && (block_now || (flit_now && active.width != WidthX8));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,7 +226,7 @@ module ikr_lane_tx
 
       if (out_cycle == '0) begin
         block_word[lane] = lane_first_word(lane_block_for(block, 8'(lane)));
-      end else if (out_cycle == block_cycle_t'(LaneBlockLast)) begin
+      end else if (out_cycle == LastCycle) begin
         block_word[lane] = lane_last_word(crc[lane]);
       end else begin
         block_word[lane] = '0;
