@@ -166,9 +166,9 @@ module ikr_lane_rx
     end
   end
 
-  // At x8 a lane test block has the shape of a whole flit. We drop the beat that would complete
-  // it when an active lane ended a good block with it, because the flit receiver would otherwise
-  // count each block as an uncorrectable flit. A real flit never holds a good block.
+  // At x8 a lane test block has the shape of a whole flit, and the flit receiver would count each
+  // one as uncorrectable. We drop the beat that completes a flit when an active lane ended a good
+  // block with it. A real flit passes that check on a lane about once in 2^32, and replay resends it.
   logic beat_ready;
   logic flit_end;
   ikr_lane_mask_t active_lanes;

@@ -79,7 +79,7 @@ module ikr_lane_tx
   always_ff @(posedge clk) begin
     if (tx_beat_valid) begin
       hold <= tx_beat;
-    end else begin
+    end else if (hold_left > 3'd1) begin
       unique case (active.width)
         WidthX4: hold <= hold >> (BeatWidth / 2);
         WidthX2: hold <= hold >> (BeatWidth / 4);
@@ -250,7 +250,7 @@ module ikr_lane_tx
     end else begin
       pipe_tx_data <= out_word;
       pipe_tx_data_valid <= flit_now || block_now;
-      pipe_tx_start_flit <= (flit_now || block_now) && (out_cycle == '0) && (hold_start || block_now);
+      pipe_tx_start_flit <= (flit_now && hold_start) || (block_now && block_cycle == '0);
     end
   end
 
@@ -312,7 +312,9 @@ module ikr_lane_tx
   valid_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_tx_data_valid && !pipe_tx_start_flit |-> since_start != 0
-      && since_start < 4 * FlitBeats);
+      && since_start < ikr_flit_cycles(
+      WidthX2
+  ));
   gap_before_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(blocks_on) |-> !pipe_tx_data_valid);
   gap_after_blocks :
