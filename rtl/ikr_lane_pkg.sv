@@ -14,8 +14,8 @@ package ikr_lane_pkg;
   // ---------------------------------------------------------------------------
   // CRC-32/MPEG-2, byte 0 of the data at bits 7:0, each byte most significant bit first
   // ---------------------------------------------------------------------------
-  // The serial form only builds the maps below. Each CRC bit is then one XOR tree over the data
-  // and register bits that reach it, which synthesis balances, where the serial chain it would keep.
+  // Synthesis keeps a serial chain as written, and the transmitter's missed 400 MHz that way. So
+  // each CRC bit is one XOR tree over the bits that reach it, and the serial form only builds maps.
   function automatic lane_crc_t lane_crc_byte(lane_crc_t state, logic [7:0] data);
     lane_crc_t crc = state ^ {data, 24'h0};
     for (int bit_index = 0; bit_index < 8; bit_index++) begin
