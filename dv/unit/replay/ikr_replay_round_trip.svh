@@ -36,12 +36,17 @@
   endfunction
 
   // The automatic timeout as the Replay chapter gives it
-  function automatic int automatic_timeout_rule(int round_trip);
+  // Cycles of a flit at a width, from the table of Link training and recovery
+  function automatic int width_flit_cycles(ikr_width_e lanes);
+    return (lanes == WidthX2) ? 16 : (lanes == WidthX4) ? 8 : 4;
+  endfunction
+
+  function automatic int automatic_timeout_rule(int round_trip, int flit_cycles = CyclesPerFlit);
     int sum;
     if (round_trip == 0) begin
-      return FirstNakTimeout;
+      return FirstNakTimeout + int'(Cfg.hold_depth) * (flit_cycles - CyclesPerFlit);
     end
-    sum = round_trip + int'(Cfg.hold_depth) * CyclesPerFlit + 64;
+    sum = round_trip + int'(Cfg.hold_depth) * flit_cycles + 64;
     return (sum > 'hFFFF) ? 'hFFFF : sum;
   endfunction
 
@@ -185,7 +190,8 @@
            "side %0d round trip %0d below the channel's %0d", side, round_trip_expected[side],
            least_cycles));
     end
-    automatic_expected = automatic_timeout_rule(round_trip_expected[side]);
+    automatic_expected = automatic_timeout_rule(round_trip_expected[side],
+                                                width_flit_cycles(width[side]));
     if (automatic_timeout_dut(side) != automatic_expected) begin
       fail($sformatf(
            "side %0d automatic NAK timeout %0d, expected %0d", side, automatic_timeout_dut(side),
@@ -329,6 +335,33 @@
     finish_test();
   endtask
 
+  // The resend wait of the automatic NAK timeout grows with the cycles of a flit at x4 and x2.
+  // The channel still moves a flit every four cycles, so only the timeout sees the width.
+  task automatic test_round_trip_width(ikr_width_e lanes);
+    test_name = $sformatf("round_trip_width_x%0d", ikr_width_lanes(lanes));
+    reset_all();
+    round_trip_reset();
+    for (int side = 0; side < Sides; side++) begin
+      control[side].nak_timeout = '0;
+      width[side] = lanes;
+      channel_delay[side] = 4;
+      tx_budget[side] = 0;
+    end
+    wait_cycles(2);
+    for (int side = 0; side < Sides; side++) begin
+      if (automatic_timeout_dut(side) != automatic_timeout_rule(0, width_flit_cycles(lanes))) begin
+        fail($sformatf("side %0d automatic NAK timeout %0d before the first sample", side,
+                       automatic_timeout_dut(side)));
+      end
+      tx_budget[side] = 100;
+    end
+    drain(40000);
+    for (int side = 0; side < Sides; side++) begin
+      round_trip_check(side, channel_round_trip(4));
+    end
+    finish_test();
+  endtask
+
   task automatic test_round_trip();
     test_round_trip_clean(4);
     test_round_trip_clean(8);
@@ -337,4 +370,6 @@
     test_round_trip_nak_timer(4);
     test_round_trip_nak_timer(8);
     test_round_trip_entry();
+    test_round_trip_width(WidthX4);
+    test_round_trip_width(WidthX2);
   endtask
