@@ -1079,11 +1079,12 @@ module ikr_replay_tb
   // ACK_TIMEOUT 0 before the first round-trip sample: the larger of 1,000 and 400 + N + 64, where
   // N is the NAK timeout in effect, 800 + hold depth x (flit cycles - 4) when automatic. Each
   // case is compared with a run at the same timeout written as a number.
+  typedef struct {
+    int nak_timeout;
+    ikr_width_e lanes;
+  } ack_case_t;
+
   task automatic test_ack_timeout_automatic();
-    typedef struct {
-      int nak_timeout;
-      ikr_width_e lanes;
-    } ack_case_t;
     ack_case_t cases[$] = '{
         '{800, WidthX8},
         '{100, WidthX8},
