@@ -64,6 +64,7 @@ class ikr_partner_lanes;
   bit [LaneCount-1:0] slot_good;  // of the slot that ended in this cycle
   int rx_flit_cycle = -1;
   bit rx_flit_block;  // the flit in progress began as a good lane test block
+  bit rx_aligned;  // a start_flit seen since the receiver last switched
   ikr_flit_t rx_flit;
   ikr_width_e rx_width;
   int unsigned misaligned_cycles;
@@ -315,6 +316,7 @@ class ikr_partner_lanes;
     rx_width = decided.width;
     choice = decided;
     rx_flit_cycle = -1;
+    rx_aligned = 0;
     if (decided.width == WidthNone) begin
       in_test = 0;
       ending = 0;
@@ -333,6 +335,9 @@ class ikr_partner_lanes;
     tx_flit_cycle = -1;
     lt0_cycle = 0;
     if (long_test) run_recoveries = 0;
+    if (trace)
+      $display("%0t %s: lane test ended at x%0d group %0d, masks %02h and %02h", $time, partner.name,
+               lanes_of(choice.width), choice.group, frozen_mask, kept_mask);
     partner.lane_test_done(now);
   endfunction
 
@@ -558,11 +563,13 @@ class ikr_partner_lanes;
       end
       return;
     end
+    // The receiver switches in the middle of the design's block, whose rest is no fault
     if (view.start_flit) begin
       rx_flit_cycle = 0;
       rx_flit_block = 0;
+      rx_aligned = 1;
     end else if (rx_flit_cycle < 0) begin
-      misaligned_cycles++;
+      if (rx_aligned) misaligned_cycles++;
       return;
     end
     for (int k = 0; k < width_lanes; k++)
@@ -661,6 +668,9 @@ class ikr_partner_lanes;
       repair_since = now;
     end
     if (now - repair_since >= knobs.repair_time_cycles) begin
+      if (trace)
+        $display("%0t %s: repair due, views %02h and %02h", $time, partner.name, repair_view(),
+                 partner_view);
       repair_holding = 0;
       partner.repair_due(now);
     end

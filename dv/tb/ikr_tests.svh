@@ -260,9 +260,16 @@ class ikr_tests;
     end
   endtask
 
+  typedef enum int {
+    LoopClean,
+    LoopStaticFaults,
+    LoopDegradeRepair,
+    LoopMarkedLane
+  } ikr_loop_lanes_e;
+
   // Two model partners back to back over noisy channels, no design. A width below x8 comes from
   // the cap of side 0 or from lanes that fail, and both sides must end at the width expected.
-  task model_loopback(int unsigned max_width = 8, bit lane_faults = 0);
+  task model_loopback(int unsigned max_width = 8, ikr_loop_lanes_e lanes = LoopClean);
     ikr_partner_knobs knobs[2];
     ikr_channel channel[2];
     ikr_completer completer[2];
@@ -275,6 +282,8 @@ class ikr_tests;
     ikr_lane_view_t view;
     int unsigned expected_width;
     int unsigned expected_group;
+    int unsigned step;
+    longint unsigned step_cycle;
     if (!$value$plusargs("count=%d", count)) count = 200;
     clean = $test$plusargs("clean");
     for (int side = 0; side < 2; side++) begin
@@ -309,12 +318,27 @@ class ikr_tests;
     // Side 1 never receives lane 5 and side 0 gets noise on lane 1, which leaves x2 on lanes 2 and 3
     expected_width = max_width;
     expected_group = 0;
-    if (lane_faults) begin
+    if (lanes == LoopStaticFaults) begin
       channel[0].set_lane_fault(5, LaneIdle, 0);
       channel[1].set_lane_fault(1, LaneGarbage, 0);
       expected_width = 2;
       expected_group = 1;
     end
+
+    // Lane 3 corrects a symbol in about every other flit, far above the limit of side 1
+    if (lanes == LoopMarkedLane) begin
+      knobs[1].lane_error_limit = 20;
+      knobs[1].lane_error_window_cycles = 4000;
+      expected_width = 4;
+      expected_group = 1;
+    end
+    // The side that starts the repair counts the unused lanes good a round trip before the active
+    // ones, so the stable time must outlast the round trip or it freezes the unused lanes alone
+    if (lanes == LoopDegradeRepair)
+      for (int side = 0; side < 2; side++) begin
+        knobs[side].repair_time_cycles = 3000;
+        knobs[side].stable_blocks = 48;
+      end
 
     // Writes both ways, reads from side 0
     for (int unsigned i = 0; i < count; i++)
@@ -329,18 +353,26 @@ class ikr_tests;
 
     for (now = 1; now < 400000; now++) begin
       @(posedge env.pipe_vif[0].clk);
+      loop_lane_step(lanes, partner, channel, now, step, step_cycle);
       for (int side = 0; side < 2; side++) sent[side] = partner[side].transmit_cycle(now, 0);
       for (int side = 0; side < 2; side++) begin
         view = channel[side].carry(sent[side], 1);
         partner[1-side].receive_cycle(view, now);
         partner[1-side].receive_due(now);
       end
-      if (now > 1000 && partner[0].link_up() && partner[1].link_up() && partner[0].idle() &&
+      if (now > 1000 && partner[0].link_up() && partner[1].link_up() && step >= 4 && partner[0].idle() &&
           partner[1].idle() && requester[0].reads_outstanding() == 0 &&
           completer[0].pending.size() == 0 && completer[1].pending.size() == 0)
         break;
     end
 
+    if (lanes == LoopDegradeRepair)
+      for (int side = 0; side < 2; side++)
+      if (partner[side].lanes.width_changes != 2)
+        error($sformatf("side %0d changed width %0d times, 2 expected", side,
+                        partner[side].lanes.width_changes));
+    if (lanes == LoopMarkedLane && partner[1].lanes.bad_lanes != 8'h08)
+      error($sformatf("side 1 marked lanes %02h bad, lane 3 expected", partner[1].lanes.bad_lanes));
     for (int side = 0; side < 2; side++)
     if (partner[side].width() != expected_width || partner[side].group() != expected_group)
       error($sformatf(
@@ -406,6 +438,45 @@ class ikr_tests;
           partner[side].lanes.lane_tests
       );
   endtask
+
+  // Faults of the loopback once traffic flows: a lane that fails and heals, or a noisy lane
+  function void loop_lane_step(ikr_loop_lanes_e lanes, ikr_link_partner partner[2],
+                               ikr_channel channel[2], longint unsigned now, ref int unsigned step,
+                               ref longint unsigned step_cycle);
+    bit flowing = partner[0].link_up() && partner[1].link_up() &&
+        partner[1].payload_flits_received > 40;
+    case (lanes)
+      LoopDegradeRepair:
+      case (step)
+        0:
+        if (flowing) begin
+          channel[1].set_lane_fault(6, LaneIdle, 0);
+          step = 1;
+        end
+        1:
+        if (partner[0].link_up() && partner[0].width() == 4) begin
+          step_cycle = now;
+          step = 2;
+        end
+        2:
+        if (now - step_cycle > 500) begin
+          channel[1].heal_lane(6);
+          step = 3;
+        end
+        3:
+        if (partner[0].width() == 8 && partner[1].width() == 8 && partner[0].link_up() &&
+            partner[1].link_up())
+          step = 4;
+        default: ;
+      endcase
+      LoopMarkedLane:
+      if (step == 0 && flowing) begin
+        channel[0].set_lane_fault(3, LaneNoisy, 2000);
+        step = 3;
+      end else if (step == 3 && partner[1].lanes.bad_lanes != 0 && partner[1].link_up()) step = 4;
+      default: step = 4;
+    endcase
+  endfunction
 
   // Error status of a port per the error chapter; returns the status word
   task read_errors(int p, output bit [31:0] status, output bit contained,
@@ -745,7 +816,9 @@ class ikr_tests;
       "model_loopback": model_loopback();
       "model_loopback_x4": model_loopback(4);
       "model_loopback_x2": model_loopback(2);
-      "model_loopback_lanes": model_loopback(8, 1);
+      "model_loopback_lanes": model_loopback(8, LoopStaticFaults);
+      "model_loopback_degrade": model_loopback(8, LoopDegradeRepair);
+      "model_loopback_marked": model_loopback(8, LoopMarkedLane);
       "host_config": host_config();
       "dma_read": dma_read();
       "msi": msi();
