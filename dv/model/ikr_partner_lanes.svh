@@ -515,8 +515,8 @@ class ikr_partner_lanes;
     end
     if (slot_done) begin
       if (trace)
-        $display("%0t %s: slot good %02h in_test %0d frozen %0d mask %02h unchanged %0d lt2 sent %0d counts %p kept %0d %02h",
-                 $time, partner.name, good, in_test, frozen, receive_mask, unchanged_blocks, lt2_sent, lt2_count, kept_valid, kept_mask);
+        $display("%0t %s: blocks good %02h, lane test %0d, frozen %0d, mask %02h, LT2 sent %0d",
+                 $time, partner.name, good, in_test, frozen, receive_mask, lt2_sent);
       take_blocks(good, fields, now);
     end
 

@@ -264,7 +264,8 @@ class ikr_tests;
     LoopClean,
     LoopStaticFaults,
     LoopDegradeRepair,
-    LoopMarkedLane
+    LoopMarkedLane,
+    LoopLongTest
   } ikr_loop_lanes_e;
 
   // Two model partners back to back over noisy channels, no design. A width below x8 comes from
@@ -285,7 +286,7 @@ class ikr_tests;
     int unsigned step;
     longint unsigned step_cycle;
     if (!$value$plusargs("count=%d", count)) count = 200;
-    clean = $test$plusargs("clean");
+    clean = $test$plusargs("clean") || lanes == LoopLongTest;
     for (int side = 0; side < 2; side++) begin
       knobs[side] = new();
       knobs[side].selective = env.cfg.selective_replay;
@@ -334,6 +335,15 @@ class ikr_tests;
     end
     // The side that starts the repair counts the unused lanes good a round trip before the active
     // ones, so the stable time must outlast the round trip or it freezes the unused lanes alone
+    // Bursts on lane 2 fail a flit now and then, each failure starts a recovery of side 1, and the
+    // second of them makes a long lane test that leaves lane 2 out
+    if (lanes == LoopLongTest) begin
+      channel[0].set_lane_bursts(2, 20, 8);
+      knobs[1].recovery_run = 1;
+      knobs[1].run_recovery_limit = 2;
+      expected_width = 4;
+      expected_group = 1;
+    end
     if (lanes == LoopDegradeRepair)
       for (int side = 0; side < 2; side++) begin
         knobs[side].repair_time_cycles = 3000;
@@ -371,6 +381,10 @@ class ikr_tests;
       if (partner[side].lanes.width_changes != 2)
         error($sformatf("side %0d changed width %0d times, 2 expected", side,
                         partner[side].lanes.width_changes));
+    if (lanes == LoopLongTest)
+      for (int side = 0; side < 2; side++)
+      if (partner[side].lanes.long_tests == 0)
+        error($sformatf("side %0d ran no long lane test", side));
     if (lanes == LoopMarkedLane && partner[1].lanes.bad_lanes != 8'h08)
       error($sformatf("side 1 marked lanes %02h bad, lane 3 expected", partner[1].lanes.bad_lanes));
     for (int side = 0; side < 2; side++)
@@ -474,6 +488,9 @@ class ikr_tests;
         channel[0].set_lane_fault(3, LaneNoisy, 2000);
         step = 3;
       end else if (step == 3 && partner[1].lanes.bad_lanes != 0 && partner[1].link_up()) step = 4;
+      LoopLongTest:
+      if (partner[1].lanes.long_tests != 0 && partner[0].link_up() && partner[1].link_up())
+        step = 4;
       default: step = 4;
     endcase
   endfunction
@@ -819,6 +836,7 @@ class ikr_tests;
       "model_loopback_lanes": model_loopback(8, LoopStaticFaults);
       "model_loopback_degrade": model_loopback(8, LoopDegradeRepair);
       "model_loopback_marked": model_loopback(8, LoopMarkedLane);
+      "model_loopback_long": model_loopback(8, LoopLongTest);
       "host_config": host_config();
       "dma_read": dma_read();
       "msi": msi();
