@@ -151,14 +151,20 @@ class ikr_partner_lanes;
                                   output ikr_lane_block_t fields);
     bit [7:0] list[];
     bit [31:0] crc;
-    list = new[LaneBlockCrcOffset];
-    foreach (list[i]) list[i] = bytes[8*i+:8];
     for (int i = 0; i < LaneBlockFieldBytes; i++)
       fields[8*(LaneBlockFieldBytes-i)-1-:8] = bytes[8*i+:8];
-    for (int i = 0; i < 4; i++) crc[31-8*i-:8] = bytes[8*(LaneBlockCrcOffset+i)+:8];
-    if (crc != crc32(list, LaneBlockCrcOffset)) return 0;
     if (!(bytes[7:0] inside {LaneBlockLt0, LaneBlockLt1, LaneBlockLt2})) return 0;
-    return bytes[15:8] == 8'(lane);
+    if (bytes[15:8] != 8'(lane)) return 0;
+    list = new[LaneBlockCrcOffset];
+    foreach (list[i]) list[i] = bytes[8*i+:8];
+    for (int i = 0; i < 4; i++) crc[31-8*i-:8] = bytes[8*(LaneBlockCrcOffset+i)+:8];
+    return crc == crc32(list, LaneBlockCrcOffset);
+  endfunction
+
+  // Bytes 6 to 27 and flag bits 7:1 of a good block are zero
+  static function bit reserved_clear(bit [LaneBlockBytes*8-1:0] bytes);
+    return bytes[8*LaneBlockCrcOffset-1:8*LaneBlockFieldBytes] == '0 &&
+        bytes[8*LaneBlockFieldBytes-1:8*LaneBlockFieldBytes-7] == '0;
   endfunction
 
   static function int unsigned lanes_of(ikr_width_e width);
@@ -507,8 +513,12 @@ class ikr_partner_lanes;
         rx_slot_cycle++;
         if (rx_slot_cycle == LaneBlockCycles) begin
           slot_done = 1;
-          for (int lane = 0; lane < LaneCount; lane++)
-          good[lane] = rx_slot_ok[lane] && block_valid(rx_block[lane], lane, fields[lane]);
+          for (int lane = 0; lane < LaneCount; lane++) begin
+            good[lane] = rx_slot_ok[lane] && block_valid(rx_block[lane], lane, fields[lane]);
+            if (good[lane] && !reserved_clear(rx_block[lane]))
+              error($sformatf("lane %0d block %02h with reserved bits set", lane,
+                              rx_block[lane][7:0]));
+          end
           slot_good = good;
         end
       end
