@@ -170,6 +170,14 @@ class ikr_link_partner;
     return lanes.in_test;
   endfunction
 
+  function int unsigned lane_test_count();
+    return lanes.lane_tests;
+  endfunction
+
+  function int unsigned width_change_count();
+    return lanes.width_changes;
+  endfunction
+
   function void error(string what);
     protocol_errors++;
     ikr_model_error({name, ": ", what});
