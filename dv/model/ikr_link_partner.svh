@@ -57,7 +57,8 @@ class ikr_link_partner;
   ikr_partner_state_e state = PartnerDetect;
   localparam int unsigned TsRun = 8;
   localparam int unsigned Ts2Sent = 16;
-  localparam int unsigned L0Ts2Limit = 128;
+  localparam int unsigned Ts2TailFlits = 16;
+  localparam int unsigned Ts2TailCycles = 448;
   localparam int unsigned LockStepCycles = 2048;
   localparam int unsigned DetectTestCycles = 16384;
   localparam int unsigned QuietCycles = 64;
@@ -74,6 +75,7 @@ class ikr_link_partner;
   bit trained_once;
   bit partner_seen_in_l0;  // good payload or NOP flit in L0 or recovery since detect
   int unsigned l0_ts2_count;  // good TS2 in L0 before the partner's first payload or NOP flit
+  longint unsigned l0_entered;
   bit l0_flit_seen;
   ikr_training_set_t design_training;
   int unsigned l0_entries;
@@ -596,13 +598,14 @@ class ikr_link_partner;
     restarted = partner_seen_in_l0 && set.control.from_detect &&
         state inside {PartnerL0, PartnerRecoveryLock, PartnerRecoveryConfig};
 
-    // A TS2 in L0 is normally the tail of the other side's training. After 128 of them before its
-    // first payload or NOP flit the other side is taken to be stuck in its config step, and the
-    // TS2 acts as a TS1.
+    // A TS2 in L0 is normally the tail of the other side's training. One later than 16 flit times
+    // and 448 cycles, before its first payload or NOP flit, shows the other side stuck in its
+    // config step, and the TS2 acts as a TS1.
     if (state == PartnerL0 && set.kind == TrainingTs2 && !restarted) begin
       if (l0_flit_seen) return;
       l0_ts2_count++;
-      if (l0_ts2_count < L0Ts2Limit) return;
+      if (now - l0_entered <= Ts2TailFlits * ikr_flit_cycles(lanes.choice.width) + Ts2TailCycles)
+        return;
     end
 
     // Disable or a restart from detect takes the link down
@@ -720,6 +723,7 @@ class ikr_link_partner;
     l0_entries++;
     trained_once = 1;
     l0_ts2_count = 0;
+    l0_entered = now;
     l0_flit_seen = 0;
     failed_run = 0;
     lanes.entered_l0(now);
