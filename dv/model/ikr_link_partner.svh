@@ -430,16 +430,22 @@ class ikr_link_partner;
   endfunction
 
   // A fixed timeout from the knob, else the round trip, the longest resend wait and 64 cycles.
-  // Until the first sample after an entry to L0 the automatic timeout is 800 cycles.
+  // Until the first sample after an entry to L0 the automatic timeout is 800 cycles at x8, and
+  // longer by the slower resends at x4 and x2.
   function int unsigned nak_timeout();
     if (knobs.nak_timeout != 0) return knobs.nak_timeout;
-    if (replay_tx.round_trip == 0) return NakTimeoutUnmeasured;
+    if (replay_tx.round_trip == 0)
+      return NakTimeoutUnmeasured + replay_rx.window * (flit_cycles() - FlitBeats);
     return replay_tx.round_trip + resend_wait() + NakTimeoutMargin;
   endfunction
 
   // The resends of one burst queued ahead of a resend, one hold buffer of flits
   function int unsigned resend_wait();
-    return replay_rx.window * FlitBeats;
+    return replay_rx.window * flit_cycles();
+  endfunction
+
+  function int unsigned flit_cycles();
+    return ikr_flit_cycles(lanes.choice.width);
   endfunction
 
   // Timers and completions that fell due
