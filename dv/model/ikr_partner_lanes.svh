@@ -64,6 +64,7 @@ class ikr_partner_lanes;
   bit [LaneCount-1:0] slot_good;  // of the slot that ended in this cycle
   int rx_flit_cycle = -1;
   bit rx_flit_block;  // the flit in progress began as a good lane test block
+  bit rx_aligned;  // a start_flit seen since the receiver last switched
   ikr_flit_t rx_flit;
   ikr_width_e rx_width;
   int unsigned misaligned_cycles;
@@ -150,14 +151,20 @@ class ikr_partner_lanes;
                                   output ikr_lane_block_t fields);
     bit [7:0] list[];
     bit [31:0] crc;
-    list = new[LaneBlockCrcOffset];
-    foreach (list[i]) list[i] = bytes[8*i+:8];
     for (int i = 0; i < LaneBlockFieldBytes; i++)
       fields[8*(LaneBlockFieldBytes-i)-1-:8] = bytes[8*i+:8];
-    for (int i = 0; i < 4; i++) crc[31-8*i-:8] = bytes[8*(LaneBlockCrcOffset+i)+:8];
-    if (crc != crc32(list, LaneBlockCrcOffset)) return 0;
     if (!(bytes[7:0] inside {LaneBlockLt0, LaneBlockLt1, LaneBlockLt2})) return 0;
-    return bytes[15:8] == 8'(lane);
+    if (bytes[15:8] != 8'(lane)) return 0;
+    list = new[LaneBlockCrcOffset];
+    foreach (list[i]) list[i] = bytes[8*i+:8];
+    for (int i = 0; i < 4; i++) crc[31-8*i-:8] = bytes[8*(LaneBlockCrcOffset+i)+:8];
+    return crc == crc32(list, LaneBlockCrcOffset);
+  endfunction
+
+  // Bytes 6 to 27 and flag bits 7:1 of a good block are zero
+  static function bit reserved_clear(bit [LaneBlockBytes*8-1:0] bytes);
+    return bytes[8*LaneBlockCrcOffset-1:8*LaneBlockFieldBytes] == '0 &&
+        bytes[8*LaneBlockFieldBytes-1:8*LaneBlockFieldBytes-7] == '0;
   endfunction
 
   static function int unsigned lanes_of(ikr_width_e width);
@@ -315,6 +322,7 @@ class ikr_partner_lanes;
     rx_width = decided.width;
     choice = decided;
     rx_flit_cycle = -1;
+    rx_aligned = 0;
     if (decided.width == WidthNone) begin
       in_test = 0;
       ending = 0;
@@ -333,6 +341,9 @@ class ikr_partner_lanes;
     tx_flit_cycle = -1;
     lt0_cycle = 0;
     if (long_test) run_recoveries = 0;
+    if (trace)
+      $display("%0t %s: lane test ended at x%0d group %0d, masks %02h and %02h", $time, partner.name,
+               lanes_of(choice.width), choice.group, frozen_mask, kept_mask);
     partner.lane_test_done(now);
   endfunction
 
@@ -502,16 +513,20 @@ class ikr_partner_lanes;
         rx_slot_cycle++;
         if (rx_slot_cycle == LaneBlockCycles) begin
           slot_done = 1;
-          for (int lane = 0; lane < LaneCount; lane++)
-          good[lane] = rx_slot_ok[lane] && block_valid(rx_block[lane], lane, fields[lane]);
+          for (int lane = 0; lane < LaneCount; lane++) begin
+            good[lane] = rx_slot_ok[lane] && block_valid(rx_block[lane], lane, fields[lane]);
+            if (good[lane] && !reserved_clear(rx_block[lane]))
+              error($sformatf("lane %0d block %02h with reserved bits set", lane,
+                              rx_block[lane][7:0]));
+          end
           slot_good = good;
         end
       end
     end
     if (slot_done) begin
       if (trace)
-        $display("%0t %s: slot good %02h in_test %0d frozen %0d mask %02h unchanged %0d lt2 sent %0d counts %p kept %0d %02h",
-                 $time, partner.name, good, in_test, frozen, receive_mask, unchanged_blocks, lt2_sent, lt2_count, kept_valid, kept_mask);
+        $display("%0t %s: blocks good %02h, lane test %0d, frozen %0d, mask %02h, LT2 sent %0d",
+                 $time, partner.name, good, in_test, frozen, receive_mask, lt2_sent);
       take_blocks(good, fields, now);
     end
 
@@ -558,11 +573,13 @@ class ikr_partner_lanes;
       end
       return;
     end
+    // The receiver switches in the middle of the design's block, whose rest is no fault
     if (view.start_flit) begin
       rx_flit_cycle = 0;
       rx_flit_block = 0;
+      rx_aligned = 1;
     end else if (rx_flit_cycle < 0) begin
-      misaligned_cycles++;
+      if (rx_aligned) misaligned_cycles++;
       return;
     end
     for (int k = 0; k < width_lanes; k++)
@@ -661,6 +678,9 @@ class ikr_partner_lanes;
       repair_since = now;
     end
     if (now - repair_since >= knobs.repair_time_cycles) begin
+      if (trace)
+        $display("%0t %s: repair due, views %02h and %02h", $time, partner.name, repair_view(),
+                 partner_view);
       repair_holding = 0;
       partner.repair_due(now);
     end
