@@ -69,7 +69,8 @@ module ikr_lane_unit
   // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
-  assign tx_block = lane_test_active ? test_block : repair_block;
+  // Unused lanes keep sending LT0 while the last flits drain at the start of a lane test
+  assign tx_block = blocks_on ? test_block : repair_block;
 
   ikr_lane_tx #(
       .Cfg(Cfg)
