@@ -8,12 +8,22 @@ typedef enum int {
   LaneNoisy
 } ikr_lane_fault_e;
 
-// What a transmitter puts on the lanes in one cycle
+// What a transmitter puts on the lanes in one cycle; serial names a flit the tap took
 typedef struct {
   bit [BeatWidth-1:0] data;
   bit data_valid;
   bit start_flit;
+  int unsigned serial;
 } ikr_lane_cycle_t;
+
+function automatic ikr_lane_cycle_t ikr_lane_idle();
+  ikr_lane_cycle_t idle;
+  idle.data = '0;
+  idle.data_valid = 0;
+  idle.start_flit = 0;
+  idle.serial = 0;
+  return idle;
+endfunction
 
 // What the receiver sees in one cycle
 typedef struct {
@@ -23,12 +33,14 @@ typedef struct {
   bit [LaneCount-1:0] valid;
   bit [LaneCount-1:0] elec_idle;
   bit active;  // the transmitter is out of reset and electrical idle
+  int unsigned serial;
 } ikr_lane_view_t;
 
 class ikr_channel;
   typedef struct {
     ikr_flit_t flit;
     longint unsigned due;
+    int unsigned serial;
   } entry_t;
 
   // What the sender put on the wire, for the slot monitor
@@ -73,6 +85,15 @@ class ikr_channel;
   entry_t pipeline[$];
   ikr_lane_cycle_t in_flight[$];
   int unsigned burst_left;
+
+  // Transmit tap: flits as the design sent them, so that flit faults act where they always did
+  bit [BeatWidth-1:0] tap_cycles[$];
+  bit tap_open;
+  int unsigned tap_serial;
+  int unsigned next_serial;
+  ikr_flit_t sent_flits[int unsigned];
+  int unsigned sent_serials[$];
+  int unsigned damaged_flits;
 
   // Deliberate loss of one payload flit: its first copy and then its resends, as a test asks
   int unsigned lose_copies;
@@ -197,7 +218,8 @@ class ikr_channel;
   // Flit stage
   // ---------------------------------------------------------------------------
   // The cause is the sender's own reason for the flit, kept with its record
-  function void push(ikr_flit_t flit, longint unsigned now, int cause = 0);
+  function void push(ikr_flit_t flit, longint unsigned now, int cause = 0,
+                     int unsigned delay = FlitDwell, int unsigned serial = 0);
     entry_t entry;
     int unsigned lost_before;
     flits++;
@@ -216,7 +238,8 @@ class ikr_channel;
     if (keep_records)
       records.push_back('{control: ikr_flit_codec::get_control(flit),
                         uncorrectable: uncorrectable_flits != lost_before, cause: cause});
-    entry.due = now + FlitDwell;
+    entry.due = now + delay;
+    entry.serial = serial;
     pipeline.push_back(entry);
   endfunction
 
@@ -238,6 +261,8 @@ class ikr_channel;
   function void flush();
     pipeline.delete();
     in_flight.delete();
+    tap_cycles.delete();
+    tap_open = 0;
     burst_left = 0;
   endfunction
 
@@ -313,13 +338,14 @@ class ikr_channel;
     int unsigned delay;
     delay = latency_cycles() > FlitDwell ? latency_cycles() - FlitDwell : 1;
     in_flight.push_back(sent);
-    out = '{data: '0, data_valid: 0, start_flit: 0};
+    out = ikr_lane_idle();
     while (in_flight.size() > delay) out = in_flight.pop_front();
 
     view.data_valid = active && out.data_valid;
     view.start_flit = active && out.start_flit;
     view.data = view.data_valid ? out.data : '0;
     view.active = active;
+    view.serial = view.data_valid ? out.serial : 0;
     for (int lane = 0; lane < LaneCount; lane++) begin
       bit locking = active && !(lane_fault[lane] inside {LaneIdle, LaneUnlocked});
       if (!locking) lock_count[lane] = 0;
@@ -336,5 +362,70 @@ class ikr_channel;
       end
     end
     return view;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transmit tap
+  // ---------------------------------------------------------------------------
+  // A flit or block of the design ends at the next start_flit or the first cycle without data.
+  // Its length gives the width, and the lanes without good blocks give the group.
+  function void tap(ref ikr_lane_cycle_t sent, input bit active, input longint unsigned now);
+    if (tap_open && (!active || !sent.data_valid || sent.start_flit)) close_tap(now);
+    if (!active || !sent.data_valid) return;
+    if (sent.start_flit) begin
+      tap_open = 1;
+      tap_serial = ++next_serial;
+      sent.serial = tap_serial;
+      tap_cycles.delete();
+    end
+    if (!tap_open) return;
+    tap_cycles.push_back(sent.data);
+    if (tap_cycles.size() > 4 * FlitBeats) begin
+      tap_open = 0;
+      tap_cycles.delete();
+    end
+  endfunction
+
+  function void close_tap(longint unsigned now);
+    int unsigned cycles = tap_cycles.size();
+    int unsigned width_lanes;
+    int unsigned first;
+    ikr_flit_t flit;
+    tap_open = 0;
+    if (!(cycles inside {FlitBeats, 2 * FlitBeats, 4 * FlitBeats})) return;
+    if (cycles == FlitBeats && ikr_lane_blocks::any_good(tap_cycles, '1)) return;
+    width_lanes = LaneCount * FlitBeats / cycles;
+    first = 0;
+    for (int group = LaneCount / width_lanes - 1; group >= 0; group--) begin
+      ikr_lane_mask_t lanes = ikr_lane_mask_t'(((1 << width_lanes) - 1) << (width_lanes * group));
+      if (!ikr_lane_blocks::any_good(tap_cycles, lanes)) first = width_lanes * group;
+    end
+    for (int c = 0; c < cycles; c++)
+    for (int k = 0; k < width_lanes; k++)
+    for (int j = 0; j < LaneBytes; j++)
+    flit[8*width_lanes*c+j*width_lanes+k] = tap_cycles[c][LaneWidth*(first+k)+8*j+:8];
+
+    // Due when the flit's last cycle has crossed the latency, as before the lanes were modelled
+    sent_flits[tap_serial] = flit;
+    sent_serials.push_back(tap_serial);
+    if (sent_serials.size() > 256) sent_flits.delete(sent_serials.pop_front());
+    push(flit, now, 0, latency_cycles() > 2 ? latency_cycles() - 1 : FlitDwell, tap_serial);
+  endfunction
+
+  // The receiver's copy of a tapped flit, after the lanes: what they changed goes into the entry
+  function void damage_flit(int unsigned serial, const ref ikr_flit_t received);
+    ikr_flit_t sent;
+    bit changed;
+    if (serial == 0 || !sent_flits.exists(serial)) return;
+    sent = sent_flits[serial];
+    sent_flits.delete(serial);
+    for (int i = 0; i < FlitBytes; i++) if (sent[i] != received[i]) changed = 1;
+    if (!changed) return;
+    damaged_flits++;
+    foreach (pipeline[e])
+    if (pipeline[e].serial == serial) begin
+      for (int i = 0; i < FlitBytes; i++) pipeline[e].flit[i] ^= sent[i] ^ received[i];
+      return;
+    end
   endfunction
 endclass

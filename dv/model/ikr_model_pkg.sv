@@ -17,6 +17,7 @@ package ikr_model_pkg;
   `include "ikr_codec_vectors.svh"
   `include "ikr_tlp.svh"
   `include "ikr_partner_knobs.svh"
+  `include "ikr_lane_blocks.svh"
   `include "ikr_channel.svh"
   `include "ikr_completer.svh"
   `include "ikr_requester.svh"

@@ -11,6 +11,7 @@ class ikr_partner_lanes;
   ikr_partner_knobs knobs;
   ikr_channel tx_channel;  // own flits wait here before the transmit gearbox
   ikr_channel rx_channel;  // received flits go here
+  bit rx_from_wire = 1;  // else the channel's tap holds the flits and the lanes only damage them
 
   ikr_lane_choice_t choice;
 
@@ -65,6 +66,7 @@ class ikr_partner_lanes;
   int rx_flit_cycle = -1;
   bit rx_flit_block;  // the flit in progress began as a good lane test block
   bit rx_aligned;  // a start_flit seen since the receiver last switched
+  int unsigned rx_serial;
   ikr_flit_t rx_flit;
   ikr_width_e rx_width;
   int unsigned misaligned_cycles;
@@ -104,67 +106,19 @@ class ikr_partner_lanes;
   // ---------------------------------------------------------------------------
   // Blocks
   // ---------------------------------------------------------------------------
-  static function bit [31:0] crc32(const ref bit [7:0] bytes[], input int unsigned count);
-    bit [31:0] crc = LaneCrcInit;
-    for (int unsigned i = 0; i < count; i++) begin
-      crc ^= {bytes[i], 24'd0};
-      repeat (8) crc = crc[31] ? (crc << 1) ^ LaneCrcPolynomial : crc << 1;
-    end
-    return crc;
-  endfunction
-
   // The check value of CRC-32/MPEG-2 and the two blocks of the link chapter
   function void check_crc();
     bit [7:0] bytes[];
     bytes = new[9];
     foreach (bytes[i]) bytes[i] = 8'h31 + 8'(i);
-    if (crc32(bytes, 9) != 32'h0376_E6E7)
-      error($sformatf("lane CRC of \"123456789\" is %08h", crc32(bytes, 9)));
-    if (block_crc('{kind: LaneBlockLt1, lane: 3, link_number: 0, mask: 8'hFF, width_cap: 8,
+    if (ikr_lane_blocks::crc32(bytes, 9) != 32'h0376_E6E7)
+      error($sformatf("lane CRC of \"123456789\" is %08h", ikr_lane_blocks::crc32(bytes, 9)));
+    if (ikr_lane_blocks::block_crc('{kind: LaneBlockLt1, lane: 3, link_number: 0, mask: 8'hFF, width_cap: 8,
                     reserved: 0, long_test: 0}) != 32'hA894_2C1F)
       error("lane CRC of the LT1 example differs");
-    if (block_crc('{kind: LaneBlockLt0, lane: 5, link_number: 0, mask: 8'h0F, width_cap: 8,
+    if (ikr_lane_blocks::block_crc('{kind: LaneBlockLt0, lane: 5, link_number: 0, mask: 8'h0F, width_cap: 8,
                     reserved: 0, long_test: 0}) != 32'hACAC_DB7B)
       error("lane CRC of the LT0 example differs");
-  endfunction
-
-  static function bit [31:0] block_crc(ikr_lane_block_t fields);
-    bit [7:0] bytes[];
-    bytes = new[LaneBlockCrcOffset];
-    foreach (bytes[i]) bytes[i] = 8'd0;
-    for (int i = 0; i < LaneBlockFieldBytes; i++)
-      bytes[i] = fields[8*(LaneBlockFieldBytes-i)-1-:8];
-    return crc32(bytes, LaneBlockCrcOffset);
-  endfunction
-
-  // Block byte k at bits 8k+7:8k
-  static function bit [LaneBlockBytes*8-1:0] block_bytes(ikr_lane_block_t fields);
-    bit [LaneBlockBytes*8-1:0] bytes = '0;
-    bit [31:0] crc = block_crc(fields);
-    for (int i = 0; i < LaneBlockFieldBytes; i++)
-      bytes[8*i+:8] = fields[8*(LaneBlockFieldBytes-i)-1-:8];
-    for (int i = 0; i < 4; i++) bytes[8*(LaneBlockCrcOffset+i)+:8] = crc[31-8*i-:8];
-    return bytes;
-  endfunction
-
-  static function bit block_valid(bit [LaneBlockBytes*8-1:0] bytes, int unsigned lane,
-                                  output ikr_lane_block_t fields);
-    bit [7:0] list[];
-    bit [31:0] crc;
-    for (int i = 0; i < LaneBlockFieldBytes; i++)
-      fields[8*(LaneBlockFieldBytes-i)-1-:8] = bytes[8*i+:8];
-    if (!(bytes[7:0] inside {LaneBlockLt0, LaneBlockLt1, LaneBlockLt2})) return 0;
-    if (bytes[15:8] != 8'(lane)) return 0;
-    list = new[LaneBlockCrcOffset];
-    foreach (list[i]) list[i] = bytes[8*i+:8];
-    for (int i = 0; i < 4; i++) crc[31-8*i-:8] = bytes[8*(LaneBlockCrcOffset+i)+:8];
-    return crc == crc32(list, LaneBlockCrcOffset);
-  endfunction
-
-  // Bytes 6 to 27 and flag bits 7:1 of a good block are zero
-  static function bit reserved_clear(bit [LaneBlockBytes*8-1:0] bytes);
-    return bytes[8*LaneBlockCrcOffset-1:8*LaneBlockFieldBytes] == '0 &&
-        bytes[8*LaneBlockFieldBytes-1:8*LaneBlockFieldBytes-7] == '0;
   endfunction
 
   static function int unsigned lanes_of(ikr_width_e width);
@@ -378,7 +332,7 @@ class ikr_partner_lanes;
   // ---------------------------------------------------------------------------
   function ikr_lane_cycle_t transmit(longint unsigned now, bit gap);
     ikr_lane_cycle_t out;
-    out = '{data: '0, data_valid: 0, start_flit: 0};
+    out = ikr_lane_idle();
     if (gap) return out;
     if (tx_gap != 0) begin
       tx_gap--;
@@ -397,7 +351,7 @@ class ikr_partner_lanes;
   endfunction
 
   function ikr_lane_cycle_t transmit_block(longint unsigned now);
-    ikr_lane_cycle_t out;
+    ikr_lane_cycle_t out = ikr_lane_idle();
     out.data_valid = 1;
     out.start_flit = tx_block_cycle == 0;
     if (tx_block_cycle == 0) begin
@@ -410,7 +364,7 @@ class ikr_partner_lanes;
       for (int lane = 0; lane < LaneCount; lane++) begin
         ikr_lane_block_t fields = tx_block;
         fields.lane = 8'(lane);
-        tx_block_bytes[lane] = block_bytes(fields);
+        tx_block_bytes[lane] = ikr_lane_blocks::block_bytes(fields);
       end
     end
     for (int lane = 0; lane < LaneCount; lane++)
@@ -429,7 +383,7 @@ class ikr_partner_lanes;
     int unsigned cycles = ikr_flit_cycles(choice.width);
     int unsigned first = width_lanes * choice.group;
     ikr_flit_t built;
-    out = '{data: '0, data_valid: 0, start_flit: 0};
+    out = ikr_lane_idle();
     if (choice.width == WidthNone) return out;
 
     // One flit a slot; a lane test that began stops the building
@@ -469,7 +423,7 @@ class ikr_partner_lanes;
     fields.width_cap = 8'(lanes_of(own_cap()));
     for (int lane = 0; lane < LaneCount; lane++) begin
       fields.lane = 8'(lane);
-      lt0_bytes[lane] = block_bytes(fields);
+      lt0_bytes[lane] = ikr_lane_blocks::block_bytes(fields);
     end
   endfunction
 
@@ -514,8 +468,8 @@ class ikr_partner_lanes;
         if (rx_slot_cycle == LaneBlockCycles) begin
           slot_done = 1;
           for (int lane = 0; lane < LaneCount; lane++) begin
-            good[lane] = rx_slot_ok[lane] && block_valid(rx_block[lane], lane, fields[lane]);
-            if (good[lane] && !reserved_clear(rx_block[lane]))
+            good[lane] = rx_slot_ok[lane] && ikr_lane_blocks::valid(rx_block[lane], lane, fields[lane]);
+            if (good[lane] && !ikr_lane_blocks::reserved_clear(rx_block[lane]))
               error($sformatf("lane %0d block %02h with reserved bits set", lane,
                               rx_block[lane][7:0]));
           end
@@ -578,6 +532,7 @@ class ikr_partner_lanes;
       rx_flit_cycle = 0;
       rx_flit_block = 0;
       rx_aligned = 1;
+      rx_serial = view.serial;
     end else if (rx_flit_cycle < 0) begin
       if (rx_aligned) misaligned_cycles++;
       return;
@@ -591,7 +546,8 @@ class ikr_partner_lanes;
     if (rx_flit_cycle == LaneBlockCycles && (slot_good & active_mask()) != 0) rx_flit_block = 1;
     if (rx_flit_cycle < cycles) return;
     rx_flit_cycle = -1;
-    if (!rx_flit_block) rx_channel.push(rx_flit, now);
+    if (!rx_from_wire) rx_channel.damage_flit(rx_serial, rx_flit);
+    else if (!rx_flit_block) rx_channel.push(rx_flit, now);
   endfunction
 
   // Lost lanes start a recovery or go back to the lane test; every one lost is a link down

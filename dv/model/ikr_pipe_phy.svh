@@ -38,6 +38,7 @@ class ikr_pipe_phy;
     this.from_partner = from_partner;
     this.partner = partner;
     partner.set_tx_channel(from_partner);
+    partner.lanes.rx_from_wire = 0;
   endfunction
 
   function ikr_channel lanes_of(bit to_port);
@@ -67,7 +68,7 @@ class ikr_pipe_phy;
   // The design's transmit cycle, as the lanes carry it
   function ikr_lane_cycle_t sample_tx(bit active);
     ikr_pipe_tx_t tx = vif.tx;
-    ikr_lane_cycle_t sent = '{data: '0, data_valid: 0, start_flit: 0};
+    ikr_lane_cycle_t sent = ikr_lane_idle();
     if (!active || tx.data_valid !== 1'b1) return sent;
     if ($isunknown({tx.data, tx.start_flit})) begin
       unknown_beats++;
@@ -114,14 +115,16 @@ class ikr_pipe_phy;
     partner.now_cycle = cycle;
     partner.design_activity(design_active);
     to_partner.lock_cycles = lock_cycles;
-    view = to_partner.carry(sample_tx(design_active), design_active);
+    sent = sample_tx(design_active);
+    to_partner.tap(sent, design_active, cycle);
+    view = to_partner.carry(sent, design_active);
     partner.receive_cycle(view, cycle);
     partner.receive_due(cycle);
     drive_status();
 
     // Partner to design; a gap holds every lane back a cycle
     active = partner.transmitting() && !link_down && vif.tx.phy_reset_n === 1'b1;
-    sent = '{data: '0, data_valid: 0, start_flit: 0};
+    sent = ikr_lane_idle();
     if (active) begin
       gap  = $urandom_range(999) < gap_rate;
       sent = partner.transmit_cycle(cycle, gap);
