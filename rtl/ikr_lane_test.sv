@@ -107,6 +107,16 @@ module ikr_lane_test
     end
   end
 
+  // The partner's LT0 keep arriving for a round trip after our entry, so in the lane test they
+  // count for nothing, or we would freeze a mask before its LT1 arrive
+  ikr_lane_mask_t stale_lt0;
+
+  always_comb begin
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      stale_lt0[lane] = in_test && (block_fields[lane].kind == LaneBlockLt0);
+    end
+  end
+
   assign receive_live = lane_good & ~bad_lanes & ~dropped_q;
   assign mask_changed = (receive_live != mask_last_q);
 
@@ -125,7 +135,7 @@ module ikr_lane_test
         for (int lane = 0; lane < LaneCount; lane++) begin
           if (seen_event[lane]) begin
             good_count_q[lane] <= '0;
-          end else if (seen_good[lane] && !lane_good[lane]) begin
+          end else if (seen_good[lane] && !lane_good[lane] && !stale_lt0[lane]) begin
             good_count_q[lane] <= good_count_q[lane] + 1'b1;
           end
         end
