@@ -173,8 +173,12 @@ module ikr_lane_test
     end
   end
 
+  // After an unfreeze only the stable count freezes again. A partner LT2 would refreeze us at
+  // once on the old values, which the partner may already have counted toward its end.
+  logic refreezing_q;
+
   assign freeze = (phase_q == PhaseLt1) && !clear && (receive_live != '0)
-      && ((stable_q && !mask_changed) || (!long_q && (seen_lt2 != '0)));
+      && ((stable_q && !mask_changed) || (!long_q && !refreezing_q && (seen_lt2 != '0)));
 
   // ---------------------------------------------------------------------------
   // LT2 from the partner
@@ -234,7 +238,11 @@ module ikr_lane_test
     end
   end
 
-  assign unfreeze = check_valid_q && (phase_q == PhaseLt2) && check_event_q;
+  // Once every frozen lane has its run of LT2 the run stays reached, as the TS2 run of config
+  // does, because the partner's flits can follow its last LT2 within the same block time
+  logic run_reached_q;
+
+  assign unfreeze = check_valid_q && (phase_q == PhaseLt2) && check_event_q && !run_reached_q;
 
   always_comb begin
     for (int lane = 0; lane < LaneCount; lane++) begin
@@ -265,11 +273,11 @@ module ikr_lane_test
         sent_q <= sent_q + 1'b1;
       end
 
-      if (check_valid_q && check_new_q) begin
+      if (!run_reached_q && check_valid_q && check_new_q) begin
         kept_q <= check_values_q;
         kept_valid_q <= 1'b1;
         lt2_count_q <= '0;
-      end else if (check_valid_q) begin
+      end else if (!run_reached_q && check_valid_q) begin
         for (int lane = 0; lane < LaneCount; lane++) begin
           if (check_done_q[lane] && !check_match_q[lane]) begin
             lt2_count_q[lane] <= '0;
@@ -292,7 +300,27 @@ module ikr_lane_test
   ikr_lane_mask_t partner_status_q;
 
   assign all_counted = ((lt2_full | ~frozen_q) == '1);
-  assign finish = (phase_q == PhaseLt2) && !clear && !unfreeze && all_counted && sent_full;
+  assign finish = (phase_q == PhaseLt2) && !clear && !unfreeze && (all_counted || run_reached_q)
+      && sent_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_reached_q <= 1'b0;
+      refreezing_q  <= 1'b0;
+    end else begin
+      if (clear || !lane_test_active || phase_q != PhaseLt2) begin
+        run_reached_q <= 1'b0;
+      end else if (all_counted && kept_valid_q) begin
+        run_reached_q <= 1'b1;
+      end
+
+      if (clear || !lane_test_active) begin
+        refreezing_q <= 1'b0;
+      end else if (unfreeze) begin
+        refreezing_q <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,7 +399,13 @@ module ikr_lane_test
       phase_q inside {PhaseLt2, PhaseEnded} |-> frozen_q != '0);
   a_end_counted :
   assert property (@(posedge clk) disable iff (!rst_n) end_q |-> $past(
-      all_counted && sent_full && phase_q == PhaseLt2
+      (all_counted || run_reached_q) && sent_full && phase_q == PhaseLt2
+  ));
+  a_reached_was_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      run_reached_q
+  ) |-> $past(
+      all_counted && kept_valid_q
   ));
   a_choice_inside_masks :
   assert property (@(posedge clk) disable iff (!rst_n)
