@@ -36,6 +36,12 @@ typedef struct {
   int unsigned serial;
 } ikr_lane_view_t;
 
+// A test's view of every flit as it leaves the flit stage, which it may damage there. Toward the
+// partner that is its arrival, toward the design its entry into the partner's lanes.
+virtual class ikr_flit_arrival;
+  pure virtual function void arrive(ref ikr_flit_t flit, input longint unsigned now);
+endclass
+
 class ikr_channel;
   typedef struct {
     ikr_flit_t flit;
@@ -103,6 +109,8 @@ class ikr_channel;
   longint unsigned deliberate_loss_cycles[$];
   bit [SeqWidth-1:0] newest;  // newest payload sequence the sender has put on the wire
   bit newest_valid;
+
+  ikr_flit_arrival arrival;
 
   // Kept only while a monitor drains them
   bit keep_records = 1'b0;
@@ -247,6 +255,7 @@ class ikr_channel;
     if (pipeline.size() == 0 || pipeline[0].due > now) return 1'b0;
     flit = pipeline[0].flit;
     void'(pipeline.pop_front());
+    if (arrival != null) arrival.arrive(flit, now);
     return 1'b1;
   endfunction
 
@@ -262,7 +271,7 @@ class ikr_channel;
     pipeline.delete();
     in_flight.delete();
     tap_cycles.delete();
-    tap_open = 0;
+    tap_open   = 0;
     burst_left = 0;
   endfunction
 
@@ -390,7 +399,7 @@ class ikr_channel;
     int unsigned cycles = tap_cycles.size();
     int unsigned width_lanes;
     int unsigned first;
-    ikr_flit_t flit;
+    ikr_flit_t   flit;
     tap_open = 0;
     if (!(cycles inside {FlitBeats, 2 * FlitBeats, 4 * FlitBeats})) return;
     if (cycles == FlitBeats && ikr_lane_blocks::any_good(tap_cycles, '1)) return;

@@ -14,8 +14,7 @@ class ikr_lane_blocks;
     bit [7:0] bytes[];
     bytes = new[LaneBlockCrcOffset];
     foreach (bytes[i]) bytes[i] = 8'd0;
-    for (int i = 0; i < LaneBlockFieldBytes; i++)
-      bytes[i] = fields[8*(LaneBlockFieldBytes-i)-1-:8];
+    for (int i = 0; i < LaneBlockFieldBytes; i++) bytes[i] = fields[8*(LaneBlockFieldBytes-i)-1-:8];
     return crc32(bytes, LaneBlockCrcOffset);
   endfunction
 
@@ -24,17 +23,17 @@ class ikr_lane_blocks;
     bit [LaneBlockBytes*8-1:0] bytes = '0;
     bit [31:0] crc = block_crc(fields);
     for (int i = 0; i < LaneBlockFieldBytes; i++)
-      bytes[8*i+:8] = fields[8*(LaneBlockFieldBytes-i)-1-:8];
+    bytes[8*i+:8] = fields[8*(LaneBlockFieldBytes-i)-1-:8];
     for (int i = 0; i < 4; i++) bytes[8*(LaneBlockCrcOffset+i)+:8] = crc[31-8*i-:8];
     return bytes;
   endfunction
 
   static function bit valid(bit [LaneBlockBytes*8-1:0] bytes, int unsigned lane,
                             output ikr_lane_block_t fields);
-    bit [7:0] list[];
+    bit [ 7:0] list[];
     bit [31:0] crc;
     for (int i = 0; i < LaneBlockFieldBytes; i++)
-      fields[8*(LaneBlockFieldBytes-i)-1-:8] = bytes[8*i+:8];
+    fields[8*(LaneBlockFieldBytes-i)-1-:8] = bytes[8*i+:8];
     if (!(bytes[7:0] inside {LaneBlockLt0, LaneBlockLt1, LaneBlockLt2})) return 0;
     if (bytes[15:8] != 8'(lane)) return 0;
     list = new[LaneBlockCrcOffset];
@@ -50,13 +49,14 @@ class ikr_lane_blocks;
   endfunction
 
   // Some lane of the mask holds a good block in the first four cycles of a unit
-  static function bit any_good(const ref bit [BeatWidth-1:0] cycles[$], input ikr_lane_mask_t lanes);
+  static function bit any_good(const ref bit [BeatWidth-1:0] cycles[$],
+                               input ikr_lane_mask_t lanes);
     for (int lane = 0; lane < LaneCount; lane++) begin
       bit [LaneBlockBytes*8-1:0] bytes;
       ikr_lane_block_t fields;
       if (!lanes[lane]) continue;
       for (int c = 0; c < LaneBlockCycles; c++)
-        bytes[LaneWidth*c+:LaneWidth] = cycles[c][LaneWidth*lane+:LaneWidth];
+      bytes[LaneWidth*c+:LaneWidth] = cycles[c][LaneWidth*lane+:LaneWidth];
       if (valid(bytes, lane, fields)) return 1;
     end
     return 0;

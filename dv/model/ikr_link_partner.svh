@@ -729,9 +729,9 @@ class ikr_link_partner;
     l0_entries++;
     trained_once = 1;
     l0_ts2_count = 0;
-    l0_entered = now;
+    l0_entered   = now;
     l0_flit_seen = 0;
-    failed_run = 0;
+    failed_run   = 0;
     lanes.entered_l0(now);
     replay_tx.ack_progress = now;
     if (from_detect) begin

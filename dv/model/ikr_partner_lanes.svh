@@ -113,11 +113,29 @@ class ikr_partner_lanes;
     foreach (bytes[i]) bytes[i] = 8'h31 + 8'(i);
     if (ikr_lane_blocks::crc32(bytes, 9) != 32'h0376_E6E7)
       error($sformatf("lane CRC of \"123456789\" is %08h", ikr_lane_blocks::crc32(bytes, 9)));
-    if (ikr_lane_blocks::block_crc('{kind: LaneBlockLt1, lane: 3, link_number: 0, mask: 8'hFF, width_cap: 8,
-                    reserved: 0, long_test: 0}) != 32'hA894_2C1F)
+    if (ikr_lane_blocks::block_crc(
+            '{
+                kind: LaneBlockLt1,
+                lane: 3,
+                link_number: 0,
+                mask: 8'hFF,
+                width_cap: 8,
+                reserved: 0,
+                long_test: 0
+            }
+        ) != 32'hA894_2C1F)
       error("lane CRC of the LT1 example differs");
-    if (ikr_lane_blocks::block_crc('{kind: LaneBlockLt0, lane: 5, link_number: 0, mask: 8'h0F, width_cap: 8,
-                    reserved: 0, long_test: 0}) != 32'hACAC_DB7B)
+    if (ikr_lane_blocks::block_crc(
+            '{
+                kind: LaneBlockLt0,
+                lane: 5,
+                link_number: 0,
+                mask: 8'h0F,
+                width_cap: 8,
+                reserved: 0,
+                long_test: 0
+            }
+        ) != 32'hACAC_DB7B)
       error("lane CRC of the LT0 example differs");
   endfunction
 
@@ -162,13 +180,13 @@ class ikr_partner_lanes;
     lane_tests++;
     if (long_test) long_tests++;
     repair_holding = 0;
-    rx_flit_cycle = -1;
+    rx_flit_cycle  = -1;
     tx_channel.drop_waiting();
   endfunction
 
   function void stop_test();
     in_test = 0;
-    ending = 0;
+    ending  = 0;
   endfunction
 
   function void clear_lt2();
@@ -236,13 +254,14 @@ class ikr_partner_lanes;
         continue;
       end
       lt2_counting = 1;
-      if (!kept_valid || fields[lane].mask != kept_mask ||
-          ikr_lanes_width(fields[lane].width_cap) != kept_cap || fields[lane].long_test != kept_long) begin
+      if (!kept_valid || fields[lane].mask != kept_mask || ikr_lanes_width(
+              fields[lane].width_cap
+          ) != kept_cap || fields[lane].long_test != kept_long) begin
         foreach (lt2_count[other]) lt2_count[other] = 0;
         kept_valid = 1;
-        kept_mask = fields[lane].mask;
-        kept_cap = ikr_lanes_width(fields[lane].width_cap);
-        kept_long = fields[lane].long_test;
+        kept_mask  = fields[lane].mask;
+        kept_cap   = ikr_lanes_width(fields[lane].width_cap);
+        kept_long  = fields[lane].long_test;
       end
       lt2_count[lane]++;
     end
@@ -255,8 +274,7 @@ class ikr_partner_lanes;
     if (kind == LaneBlockLt2 && lt2_counting) lt2_sent++;
     if (!frozen) begin
       unchanged_blocks++;
-      if (receive_mask != 0 &&
-          unchanged_blocks >= (long_test ? LongFreezeBlocks : stable_blocks()))
+      if (receive_mask != 0 && unchanged_blocks >= (long_test ? LongFreezeBlocks : stable_blocks()))
         freeze();
     end
     check_end();
@@ -279,7 +297,7 @@ class ikr_partner_lanes;
     rx_aligned = 0;
     if (decided.width == WidthNone) begin
       in_test = 0;
-      ending = 0;
+      ending  = 0;
       failed_tests++;
       partner.lane_test_failed(test_from_detect);
     end
@@ -296,8 +314,17 @@ class ikr_partner_lanes;
     lt0_cycle = 0;
     if (long_test) run_recoveries = 0;
     if (trace)
-      $display("%0t %s: lane test ended at x%0d group %0d, masks %02h and %02h", $time, partner.name,
-               lanes_of(choice.width), choice.group, frozen_mask, kept_mask);
+      $display(
+          "%0t %s: lane test ended at x%0d group %0d, masks %02h and %02h",
+          $time,
+          partner.name,
+          lanes_of(
+              choice.width
+          ),
+          choice.group,
+          frozen_mask,
+          kept_mask
+      );
     partner.lane_test_done(now);
   endfunction
 
@@ -406,7 +433,7 @@ class ikr_partner_lanes;
     if (tx_flit_cycle == 0) lt0_cycle = 0;
     if (lt0_cycle == 0) build_lt0();
     for (int lane = 0; lane < LaneCount; lane++)
-    if (!active_mask()[lane])
+    if (!active_mask() [lane])
       out.data[LaneWidth*lane+:LaneWidth] = lt0_bytes[lane][LaneWidth*lt0_cycle+:LaneWidth];
     lt0_cycle = (lt0_cycle + 1) % LaneBlockCycles;
 
@@ -468,10 +495,11 @@ class ikr_partner_lanes;
         if (rx_slot_cycle == LaneBlockCycles) begin
           slot_done = 1;
           for (int lane = 0; lane < LaneCount; lane++) begin
-            good[lane] = rx_slot_ok[lane] && ikr_lane_blocks::valid(rx_block[lane], lane, fields[lane]);
+            good[lane] = rx_slot_ok[lane] &&
+                ikr_lane_blocks::valid(rx_block[lane], lane, fields[lane]);
             if (good[lane] && !ikr_lane_blocks::reserved_clear(rx_block[lane]))
-              error($sformatf("lane %0d block %02h with reserved bits set", lane,
-                              rx_block[lane][7:0]));
+              error($sformatf(
+                    "lane %0d block %02h with reserved bits set", lane, rx_block[lane][7:0]));
           end
           slot_good = good;
         end
@@ -479,8 +507,16 @@ class ikr_partner_lanes;
     end
     if (slot_done) begin
       if (trace)
-        $display("%0t %s: blocks good %02h, lane test %0d, frozen %0d, mask %02h, LT2 sent %0d",
-                 $time, partner.name, good, in_test, frozen, receive_mask, lt2_sent);
+        $display(
+            "%0t %s: blocks good %02h, lane test %0d, frozen %0d, mask %02h, LT2 sent %0d",
+            $time,
+            partner.name,
+            good,
+            in_test,
+            frozen,
+            receive_mask,
+            lt2_sent
+        );
       take_blocks(good, fields, now);
     end
 
@@ -589,7 +625,7 @@ class ikr_partner_lanes;
           partner.state == PartnerL0 && !bad_lanes[lane]) begin
         bad_lanes[lane] = 1;
         marks[lane]++;
-        good_since[lane] = now;
+        good_since[lane]   = now;
         window_count[lane] = 0;
         partner.lane_marked(now);
       end
@@ -609,7 +645,9 @@ class ikr_partner_lanes;
     ikr_lane_mask_t both;
     for (int lane = 0; lane < LaneCount; lane++)
     if (bad_lanes[lane] && !in_test && good_count[lane] >= LaneGoodBlocks &&
-        now - good_since[lane] >= hold_off(lane))
+        now - good_since[lane] >= hold_off(
+            lane
+        ))
       bad_lanes[lane] = 0;
 
     if (partner.state != PartnerL0 || in_test || choice.width == WidthX8 || !view_valid ||
@@ -617,8 +655,8 @@ class ikr_partner_lanes;
       repair_holding = 0;
       return;
     end
-    cap = own_cap() < partner_view_cap ? own_cap() : partner_view_cap;
-    both = repair_view() & partner_view;
+    cap   = own_cap() < partner_view_cap ? own_cap() : partner_view_cap;
+    both  = repair_view() & partner_view;
     wider = 0;
     for (int width = int'(choice.width) + 1; width <= int'(cap); width++) begin
       int unsigned count = 1 << width;
@@ -631,12 +669,17 @@ class ikr_partner_lanes;
     end
     if (!repair_holding) begin
       repair_holding = 1;
-      repair_since = now;
+      repair_since   = now;
     end
     if (now - repair_since >= knobs.repair_time_cycles) begin
       if (trace)
-        $display("%0t %s: repair due, views %02h and %02h", $time, partner.name, repair_view(),
-                 partner_view);
+        $display(
+            "%0t %s: repair due, views %02h and %02h",
+            $time,
+            partner.name,
+            repair_view(),
+            partner_view
+        );
       repair_holding = 0;
       partner.repair_due(now);
     end

@@ -124,7 +124,7 @@ class ikr_pipe_phy;
 
     // Partner to design; a gap holds every lane back a cycle
     active = partner.transmitting() && !link_down && vif.tx.phy_reset_n === 1'b1;
-    sent = ikr_lane_idle();
+    sent   = ikr_lane_idle();
     if (active) begin
       gap  = $urandom_range(999) < gap_rate;
       sent = partner.transmit_cycle(cycle, gap);

@@ -335,12 +335,11 @@ class ikr_tests;
     end
     // The side that starts the repair counts the unused lanes good a round trip before the active
     // ones, so the stable time must outlast the round trip or it freezes the unused lanes alone
-    // Bursts on lane 2 fail a flit now and then, each failure starts a recovery of side 1, and the
-    // second of them makes a long lane test that leaves lane 2 out
+    // Once traffic flows, bursts on lane 2 fail a flit now and then. The first failure starts a
+    // recovery of side 1 whose lane test is long, and a burst in it leaves lane 2 out.
     if (lanes == LoopLongTest) begin
-      channel[0].set_lane_bursts(2, 20, 8);
       knobs[1].recovery_run = 1;
-      knobs[1].run_recovery_limit = 2;
+      knobs[1].run_recovery_limit = 1;
       expected_width = 4;
       expected_group = 1;
     end
@@ -378,25 +377,28 @@ class ikr_tests;
 
     if (lanes == LoopDegradeRepair)
       for (int side = 0; side < 2; side++)
-      if (partner[side].lanes.width_changes != 2)
-        error($sformatf("side %0d changed width %0d times, 2 expected", side,
-                        partner[side].lanes.width_changes));
+        if (partner[side].lanes.width_changes != 2)
+          error($sformatf(
+                "side %0d changed width %0d times, 2 expected",
+                side,
+                partner[side].lanes.width_changes
+                ));
     if (lanes == LoopLongTest)
       for (int side = 0; side < 2; side++)
-      if (partner[side].lanes.long_tests == 0)
-        error($sformatf("side %0d ran no long lane test", side));
+        if (partner[side].lanes.long_tests == 0)
+          error($sformatf("side %0d ran no long lane test", side));
     if (lanes == LoopMarkedLane && partner[1].lanes.bad_lanes != 8'h08)
       error($sformatf("side 1 marked lanes %02h bad, lane 3 expected", partner[1].lanes.bad_lanes));
     for (int side = 0; side < 2; side++)
-    if (partner[side].width() != expected_width || partner[side].group() != expected_group)
-      error($sformatf(
-            "side %0d ended at x%0d group %0d, x%0d group %0d expected",
-            side,
-            partner[side].width(),
-            partner[side].group(),
-            expected_width,
-            expected_group
-            ));
+      if (partner[side].width() != expected_width || partner[side].group() != expected_group)
+        error($sformatf(
+              "side %0d ended at x%0d group %0d, x%0d group %0d expected",
+              side,
+              partner[side].width(),
+              partner[side].group(),
+              expected_width,
+              expected_group
+              ));
 
     // Writes arrive once and in order, reads return memory
     for (int side = 0; side < 2; side++) begin
@@ -489,7 +491,11 @@ class ikr_tests;
         step = 3;
       end else if (step == 3 && partner[1].lanes.bad_lanes != 0 && partner[1].link_up()) step = 4;
       LoopLongTest:
-      if (partner[1].lanes.long_tests != 0 && partner[0].link_up() && partner[1].link_up())
+      if (step == 0 && flowing) begin
+        channel[0].set_lane_bursts(2, 20, 8);
+        step = 3;
+      end else if (step == 3 && partner[1].lanes.long_tests != 0 && partner[0].link_up() &&
+                   partner[1].link_up())
         step = 4;
       default: step = 4;
     endcase
