@@ -286,7 +286,7 @@ class ikr_tests;
     int unsigned step;
     longint unsigned step_cycle;
     if (!$value$plusargs("count=%d", count)) count = 200;
-    clean = $test$plusargs("clean") || lanes == LoopLongTest;
+    clean = $test$plusargs("clean") || lanes inside {LoopMarkedLane, LoopLongTest};
     for (int side = 0; side < 2; side++) begin
       knobs[side] = new();
       knobs[side].selective = env.cfg.selective_replay;
@@ -327,6 +327,8 @@ class ikr_tests;
     end
 
     // Lane 3 corrects a symbol in about every other flit, far above the limit of side 1
+    if (lanes == LoopMarkedLane && !env.cfg.fec_enable)
+      error("the marked lane needs the FEC of the default build");
     if (lanes == LoopMarkedLane) begin
       knobs[1].lane_error_limit = 20;
       knobs[1].lane_error_window_cycles = 4000;
