@@ -35,6 +35,8 @@ class ikr_partner_lanes;
   int unsigned lt2_count[LaneCount];
   int unsigned lt2_sent;
   bit lt2_counting;
+  bit run_reached;  // every frozen lane had its run of LT2, which then stays reached
+  bit refreezing;  // back from LT2, so only the stable count freezes again
   ikr_lane_choice_t decided;
 
   // Readable by tests
@@ -172,6 +174,7 @@ class ikr_partner_lanes;
     test_started = now;
     receive_mask = '0;
     unchanged_blocks = 0;
+    refreezing = 0;
     foreach (good_count[lane]) begin
       good_count[lane] = 0;
       dropped[lane] = 0;
@@ -193,6 +196,7 @@ class ikr_partner_lanes;
     kept_valid = 0;
     lt2_sent = 0;
     lt2_counting = 0;
+    run_reached = 0;
     foreach (lt2_count[lane]) lt2_count[lane] = 0;
   endfunction
 
@@ -216,9 +220,11 @@ class ikr_partner_lanes;
     bit lt2_seen = 0;
 
     // In a long lane test a lane that was good and has an event is out until the end
+    // The partner's LT0 tail counts for nothing inside the lane test
     for (int lane = 0; lane < LaneCount; lane++) begin
-      if (good[lane]) good_count[lane]++;
-      else begin
+      if (good[lane]) begin
+        if (!(in_test && fields[lane].kind == LaneBlockLt0)) good_count[lane]++;
+      end else begin
         if (in_test && long_test && good_count[lane] >= LaneGoodBlocks) dropped[lane] = 1;
         good_count[lane] = 0;
       end
@@ -235,13 +241,18 @@ class ikr_partner_lanes;
       if (fields[lane].kind == LaneBlockLt2) lt2_seen = 1;
     end
     update_mask();
-    if (!frozen && lt2_seen && !long_test && receive_mask != 0) freeze();
+    if (!frozen && lt2_seen && !long_test && !refreezing && receive_mask != 0) freeze();
     if (!frozen) return;
+    if (run_reached) begin
+      check_end();
+      return;
+    end
 
     // A lane event on a frozen lane goes back to LT1
     for (int lane = 0; lane < LaneCount; lane++)
     if (frozen_mask[lane] && !good[lane]) begin
       frozen = 0;
+      refreezing = 1;
       clear_lt2();
       unchanged_blocks = 0;
       return;
@@ -285,9 +296,14 @@ class ikr_partner_lanes;
   endfunction
 
   function void check_end();
-    if (!frozen || !kept_valid || lt2_sent < Lt2Sent) return;
-    for (int lane = 0; lane < LaneCount; lane++)
-    if (frozen_mask[lane] && lt2_count[lane] < Lt2Run) return;
+    if (!frozen || !kept_valid) return;
+    if (!run_reached) begin
+      bit counted = 1;
+      for (int lane = 0; lane < LaneCount; lane++)
+      if (frozen_mask[lane] && lt2_count[lane] < Lt2Run) counted = 0;
+      run_reached = counted;
+    end
+    if (!run_reached || lt2_sent < Lt2Sent) return;
     decided = ikr_width_decision(frozen_mask, frozen_cap, kept_mask, kept_cap);
     partner_frozen_mask = kept_mask;
     ending = 1;
