@@ -24,5 +24,6 @@ package ikr_tb_pkg;
   `include "ikr_tests_meet.svh"
   `include "ikr_tests_uc3.svh"
   `include "ikr_tests_round_trip.svh"
+  `include "ikr_tests_lanes.svh"
   `include "ikr_coverage.svh"
 endpackage
