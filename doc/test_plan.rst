@@ -450,6 +450,179 @@ that window holds the flush, the release and the retraining.
 port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
 that it moved in the 12,000 cycles before, and port 1's reads must all return their data.
 
+Lane tests
+----------
+
+The lane tests check the lane unit on its own and the link's width under traffic. Expected widths
+and groups come from the testbench's own width rule, written from the table and rule of "Link
+training and recovery", section Width decision, and from the link partner model, which runs the
+same lane test from the chapter. The unit testbench also compares the package's decision function
+with that rule for every pair of masks and every pair of caps.
+
+Lane unit testbench
+~~~~~~~~~~~~~~~~~~~
+
+The ``lane`` testbench connects two ``ikr_lane_unit`` instances through a wire model that delays
+each direction by a set number of cycles and can break each lane: electrical idle, lost lock,
+random data, bit errors, or damage to every Nth lane test block. The testbench drives the link
+state inputs as the link state machine would and plays the packer, which answers each strobe with
+one beat of a numbered random flit after one to four cycles. A wire monitor rebuilds every flit
+from the active lanes by the byte mapping of section Flit bytes on the lanes and checks the LT0
+blocks on the other lanes, and a receive checker compares every beat with what the other side
+sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Check
+   * - Reference functions
+     - The testbench CRC gives the chapter's check value and the two block examples, and its width
+       rule gives the five rows of the width table.
+   * - Decision function
+     - ``ikr_width_decision`` equals the testbench rule for all 65,536 mask pairs at each of the
+       nine cap pairs.
+   * - Round trip
+     - Faults and caps force x8, x4 on groups 0 and 1 and x2 on groups 0 to 3. Both sides must end
+       the lane test at the predicted width and group with the predicted masks, after which 120
+       flits each way must arrive beat for beat and in order, with the strobe cadence of the width,
+       receive gaps of 1% on some runs and wire delays of 2 to 24 cycles.
+   * - Mask pairs
+     - Forty random pairs of working lanes and caps, then every first mask against a spread of
+       second masks, each ending at the predicted width, failing when no group is usable and not
+       ending when a side has no working lane.
+   * - Block checker
+     - Every seventh block of one lane with a changed byte, a valid cycle missing, a wrong lane
+       byte with a matching CRC or a wrong CRC. The lane never counts good, so it is out of the
+       frozen mask. A ``start_flit`` in the middle of every seventh block stops the lane test on
+       every lane until the cuts end.
+   * - ``lt1_seen``
+     - No pulse in L0 at x4 with LT0 and flits arriving, none for LT1 that arrive good only on
+       unused lanes, one for LT1 on the active lanes, and none on the side in its own lane test.
+   * - Lanes lost
+     - A lane lost for 3 cycles is not reported, one lost longer raises ``lanes_some_lost`` within
+       the wire delay plus 12 cycles, every lane raises ``lanes_all_lost`` alone, and unused lanes
+       at x4 raise nothing.
+   * - Corrected symbols
+     - Random FEC positions at x8, x4 on group 1 and x2 on group 2 count on lane ``w*g + (i mod
+       w)``. CLEAR_COUNTS clears the counters and they saturate at 0xFFFF. The lite build reads 0.
+   * - Marks and repair
+     - 18 corrected symbols on a lane with LIMIT 20 mark nothing, 42 mark it. The marked lane is out
+       of the next lane test, the repair is due between two and three REPAIR_TIME after L0 at x4,
+       and after a second mark between three and four.
+   * - Repair conditions
+     - A lane healed at x4 makes the repair due on both sides between one and two REPAIR_TIME
+       later, and never with REPAIR_ENABLE clear or with MAX_WIDTH 4 on one side.
+   * - Long lane test
+     - A long request on one side makes both tests long, and a lane with one failed block in fifty
+       is left out.
+   * - Freezing first
+     - Each side freezes first, with STABLE_BLOCKS of 2 against 200, at wire delays of 16 and 200
+       cycles (the 8- and 100-flit round trips). Both end at x8, no ``lt1_seen`` follows from the
+       LT2 tail, and flits pass (design review L1).
+   * - Changes in LT2
+     - A MAX_WIDTH write while the side sends LT2 leaves x8, and a frozen lane lost in LT2 sends
+       the side back to LT1 and ends at x4.
+
+Top-level lane tests
+~~~~~~~~~~~~~~~~~~~~
+
+The ``lane_`` tests run the random traffic of the traffic tests on both ports under the
+scoreboard, put faults on port 0's lanes through the PHY model and poll LINK_STATUS and
+LANE_STATUS until the port and its partner are in L0 at the width the faults and caps give. They
+then check WIDTH, GROUP, RECEIVE_MASK, PARTNER_MASK and OLD_WIDTH, ERROR_STATUS bit 16 and the
+rise of ERROR_COUNT16, and end with the traffic drained and every request checked. A lost lane is
+in electrical idle unless the table says otherwise, and REPAIR_TIME is 10 us where a test repairs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 54 18
+
+   * - Test
+     - Stimulus and expected result
+     - Review case
+   * - ``lane_port_rx_lost``, ``lane_partner_rx_lost``
+     - Port receive lane 5, or partner receive lane 2, lost at x8. The link ends at x4 on group 0
+       or 1, with one width change and OLD_WIDTH x8. Port 1 stays at x8.
+     -
+   * - ``lane_lost_both_groups``
+     - Port receive lane 1 and partner receive lane 6 lost together, ending at x2 on group 1.
+     -
+   * - ``lane_second_loss``
+     - Lane 5 lost, x4 on group 0, then partner receive lane 0 lost, x2 on group 1 with two
+       changes and OLD_WIDTH x4.
+     -
+   * - ``lane_no_pair``
+     - Port receive lanes 1, 3, 5 and 7 lost. The lane test finds no pair, the port reports
+       surprise link down and is contained. After the lanes heal and the release, the port trains
+       at x8 with no width change.
+     -
+   * - ``lane_repair_x4_rt8``, ``_rt100``, ``lane_repair_x2_rt8``, ``_rt100``
+     - Lanes lost and healed at x4 or x2 at the 8- and 100-flit round trips. The link returns to
+       x8 no earlier than REPAIR_TIME after the heal, with two recoveries in all.
+     - L3
+   * - ``lane_repair_off``
+     - REPAIR_ENABLE clear on both sides, the link stays at x4 for three REPAIR_TIME after the
+       heal.
+     -
+   * - ``lane_cap_no_repair``
+     - MAX_WIDTH 4 on the port with every lane good. The link trains at x4 and no recovery or
+       partner lane test follows in three REPAIR_TIME.
+     - minor
+   * - ``lane_retrain``
+     - RETRAIN at x8, then with MAX_WIDTH x2 twice, x4 and x8. Each lane test ends at the new
+       cap, with the width changes counted.
+     -
+   * - ``lane_max_width_in_lt2``
+     - MAX_WIDTH x2 written while the port sends LT2 after RETRAIN. The link stays at x8, and the
+       next RETRAIN goes to x2.
+     - minor
+   * - ``lane_lost_in_lt1``, ``_lt2``, ``_lock``, ``_config``
+     - Lane 5 lost at x8, then lane 1 lost in each step of that recovery, in either direction.
+       The link ends at x2 on group 1.
+     - L2, minor (LT2)
+   * - ``lane_lost_in_x2_recovery``
+     - Lane 0 lost in the lock step of a RETRAIN at x2. The link moves to group 1.
+     -
+   * - ``lane_noisy``
+     - Port receive lane 3 keeps lock with a bit error rate of 5e-3, in both builds. The link
+       ends at x4 on group 1.
+     - L4
+   * - ``lane_bursts``
+     - Port receive lane 3 gets bursts of 6 bytes at 2,500 per 10,000 cycles. The link ends at x4
+       on group 1.
+     - L4
+   * - ``lane_corrected_counts``
+     - Bit errors of 1e-4 on lane 2 at x8 and on lane 6 at x4 on group 1. LANE_CORRECTED of the
+       lane must lie within 5% below the bytes the channel changed, and the other lanes read 0.
+     -
+   * - ``lane_port_freezes_first_rt8``, ``_rt100``, ``lane_partner_freezes_first_rt8``, ``_rt100``
+     - STABLE_BLOCKS 2 on one side and 200 on the other, from detect and in a RETRAIN. One
+       recovery and one partner lane test for the RETRAIN, no surprise link down.
+     - L1
+   * - ``lane_ts2_lost_x2``, ``lane_ts2_lost_x2_detect``
+     - At x2 and the 100-flit round trip, every seventh TS2 of the port's config step is lost, in
+       a RETRAIN or in training from detect, so the partner never sees eight in a row. The link
+       returns to L0 at x2 without surprise link down.
+     - L5
+   * - ``lane_lost_resend_x2``
+     - At x2 and the 100-flit round trip, a posted write flit and its resend are lost. The port's
+       ack timer never expires (ERROR_COUNT15 unchanged).
+     - minor
+   * - ``lane_soft_reset_in_test``, ``lane_soft_reset_at_x4``
+     - Soft reset of port 0 in a lane test or at x4, with a write and a read in the first cycle
+       after the release, both answered SLVERR. The port trains at x4 with OLD_WIDTH cleared.
+     -
+   * - ``lane_presetn_in_test``, ``lane_presetn_at_x4``
+     - ``presetn`` alone in a lane test or at x4, with an APB read in the first cycle after it.
+       LANE_CONTROL reads its reset value and the link ends or stays at x4.
+     -
+   * - ``lane_other_port_rate``
+     - Port 1's rate over 12,000 cycles from port 0's lane loss, measured as in the error tests,
+       at least 95% of its rate before.
+     -
+
 Replay and FEC tests
 --------------------
 
@@ -545,7 +718,7 @@ Unit testbenches
 
 Each unit testbench runs its own cases in one list entry named after the bench (``make test
 ONLY='^arbiter$'``), and passes when its closing count shows cases passed and none failed. The
-replay testbench runs in both builds.
+replay and lane testbenches run in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -585,6 +758,9 @@ replay testbench runs in both builds.
    * - ``rx_path``
      - Receive queues and the DMA AXI4 master against an AXI memory: idle latency and containment,
        in which queued writes are dropped and counted and issued ones complete.
+   * - ``lane``
+     - Two lane units back to back through a wire with faults per lane, the link states driven by
+       the testbench (section Lane tests below).
 
 Repeat NAK tests
 ----------------
