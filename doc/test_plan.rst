@@ -510,7 +510,7 @@ sent.
    * - Marks and repair
      - 18 corrected symbols on a lane with LIMIT 20 mark nothing, 42 mark it. The marked lane is out
        of the next lane test, the repair is due between two and three REPAIR_TIME after L0 at x4,
-       and after a second mark between three and four.
+       and after a second mark between three and four (design review L8).
    * - Repair conditions
      - A lane healed at x4 makes the repair due on both sides between one and two REPAIR_TIME
        later, and never with REPAIR_ENABLE clear or with MAX_WIDTH 4 on one side.
@@ -522,8 +522,8 @@ sent.
        cycles (the 8- and 100-flit round trips). Both end at x8, no ``lt1_seen`` follows from the
        LT2 tail, and flits pass (design review L1).
    * - Changes in LT2
-     - A MAX_WIDTH write while the side sends LT2 leaves x8, and a frozen lane lost in LT2 sends
-       the side back to LT1 and ends at x4.
+     - A MAX_WIDTH write while the side sends LT2 leaves x8 (design review L9), and a frozen lane
+       lost in LT2 sends the side back to LT1 and ends at x4 (L6).
 
 Top-level lane tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -569,7 +569,7 @@ in electrical idle unless the table says otherwise, and REPAIR_TIME is 10 us whe
    * - ``lane_cap_no_repair``
      - MAX_WIDTH 4 on the port with every lane good. The link trains at x4 and no recovery or
        partner lane test follows in three REPAIR_TIME.
-     - minor
+     - L7
    * - ``lane_retrain``
      - RETRAIN at x8, then with MAX_WIDTH x2 twice, x4 and x8. Each lane test ends at the new
        cap, with the width changes counted.
@@ -577,11 +577,11 @@ in electrical idle unless the table says otherwise, and REPAIR_TIME is 10 us whe
    * - ``lane_max_width_in_lt2``
      - MAX_WIDTH x2 written while the port sends LT2 after RETRAIN. The link stays at x8, and the
        next RETRAIN goes to x2.
-     - minor
+     - L9
    * - ``lane_lost_in_lt1``, ``_lt2``, ``_lock``, ``_config``
      - Lane 5 lost at x8, then lane 1 lost in each step of that recovery, in either direction.
        The link ends at x2 on group 1.
-     - L2, minor (LT2)
+     - L2, L6 (LT2)
    * - ``lane_lost_in_x2_recovery``
      - Lane 0 lost in the lock step of a RETRAIN at x2. The link moves to group 1.
      -
@@ -609,7 +609,7 @@ in electrical idle unless the table says otherwise, and REPAIR_TIME is 10 us whe
    * - ``lane_lost_resend_x2``
      - At x2 and the 100-flit round trip, a posted write flit and its resend are lost. The port's
        ack timer never expires (ERROR_COUNT15 unchanged).
-     - minor
+     - L10
    * - ``lane_soft_reset_in_test``, ``lane_soft_reset_at_x4``
      - Soft reset of port 0 in a lane test or at x4, with a write and a read in the first cycle
        after the release, both answered SLVERR. The port trains at x4 with OLD_WIDTH cleared.
