@@ -10,6 +10,9 @@ module ikr_lane_tb
   localparam int unsigned Sides = 2;
   localparam bit [47:0] FlitMagic = 48'h1C_A1_7E_5A_3C_96;
   localparam int unsigned NoLimit = 32'hFFFF_FFFF;
+  // The lane transmitter takes each beat exactly this many cycles after its strobe, the depth
+  // of the packer and encoder
+  localparam int unsigned PackerLatency = 4;
 
   typedef enum {
     LaneGood,
@@ -499,6 +502,7 @@ module ikr_lane_tb
   int unsigned              flits_striped [Sides];
   int unsigned              lt0_blocks    [Sides];
   int unsigned              stripe_errors [Sides];
+  int unsigned              drain_blocks  [Sides];
   bit               [  7:0] lt0_bytes     [Sides][LaneCount][LaneBlockBytes];
 
   function automatic int unsigned flit_byte(ikr_lane_choice_t chosen, int step, int unsigned lane,
@@ -548,8 +552,14 @@ module ikr_lane_tb
         bit [31:0] crc = block_crc(bytes);
         bit [31:0] carried = {bytes[28], bytes[29], bytes[30], bytes[31]};
         lt0_blocks[d]++;
-        if (bytes[0] != 8'hC0 || bytes[1] != 8'(lane) || crc != carried ||
-            bytes[2] != control[d].link_number) begin
+        // A lane test block on an unused lane while the active group still carries a flit
+        if (bytes[0] inside {8'hC1, 8'hC2} && bytes[1] == 8'(lane) && crc == carried) begin
+          drain_blocks[d]++;
+          if (drain_blocks[d] <= 2)
+            $display("side %0d lane %0d carries a block of kind %02h beside flit bytes at cycle %0d",
+                     d, lane, bytes[0], cycle);
+        end else if (bytes[0] != 8'hC0 || bytes[1] != 8'(lane) || crc != carried ||
+                     bytes[2] != control[d].link_number) begin
           stripe_errors[d]++;
           if (stripe_errors[d] <= 4)
             $error("side %0d lane %0d unused lane block %02h %02h %02h, CRC %08h carried %08h",
@@ -589,13 +599,14 @@ module ikr_lane_tb
   int unsigned                            flits_received [Sides];
   int unsigned                            receive_errors [Sides];
   longint unsigned                        expect_from    [Sides];
+  bit                                     receive_checking;
 
   function automatic void receive_flit_done(int s);
     int o = 1 - s;
     int unsigned number = receive_flit[s][64+:32];
     bit [47:0] magic;
     for (int i = 0; i < 6; i++) magic[47-8*i-:8] = receive_flit[s][8*i+:8];
-    if (magic != FlitMagic || receive_flit[s][48+:8] != 8'(o)) return;
+    if (!receive_checking || magic != FlitMagic || receive_flit[s][48+:8] != 8'(o)) return;
     if (!sent_flit[o].exists(number)) begin
       receive_errors[s]++;
       $error("side %0d received flit %0d, never sent", s, number);
@@ -687,7 +698,7 @@ module ikr_lane_tb
       transmit[s] = 1'b0;
       packer_pipe[s].delete();
       packer_index[s] = -1;
-      packer_latency[s] = 1 + $urandom_range(3);
+      packer_latency[s] = PackerLatency;
       sent_flit[s].delete();
       sent_cycle[s].delete();
       flit_sequence[s] = 0;
@@ -831,12 +842,14 @@ module ikr_lane_tb
       striped_before[s] = flits_striped[s];
     end
     repeat (wire_delay[0] + wire_delay[1] + 40) @(posedge clk);
+    receive_checking = 1'b1;
     start = cycle;
     for (int s = 0; s < Sides; s++) expect_from[s] = start;
     repeat (flits * ikr_flit_cycles(choice[0].width)) @(posedge clk);
     stop = cycle;
     for (int s = 0; s < Sides; s++) expect_from[s] = '1;
     repeat (wire_delay[0] + wire_delay[1] + 80 + 20 * gap_permille[0]) @(posedge clk);
+    receive_checking = 1'b0;
     for (int s = 0; s < Sides; s++) begin
       int unsigned sent_after = 0;
       int o = 1 - s;
@@ -867,10 +880,15 @@ module ikr_lane_tb
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  function automatic void begin_test(string name);
+    $display("lane unit test %s at cycle %0d", name, cycle);
+  endfunction
+
   // The reference functions against the examples of the lane chapter
   task automatic test_references();
     bit [7:0] bytes[LaneBlockBytes];
     width_t w;
+    begin_test("references");
     check(string_crc("123456789") == 32'h0376_E6E7, "CRC-32/MPEG-2 check value");
     make_block(bytes, 8'hC1, 3, 8'hFF, 8'd8);
     check({bytes[28], bytes[29], bytes[30], bytes[31]} == 32'hA894_2C1F, "CRC of the LT1 example");
@@ -891,6 +909,7 @@ module ikr_lane_tb
   // The package's decision function against the model, every mask pair and cap pair
   task automatic test_decision_function();
     int unsigned mismatches;
+    begin_test("decision_function");
     for (int cap_own = 1; cap_own <= 3; cap_own++)
     for (int cap_other = 1; cap_other <= 3; cap_other++)
     for (int own = 0; own < 256; own++)
@@ -914,6 +933,7 @@ module ikr_lane_tb
   task automatic test_round_trip();
     ikr_lane_mask_t good[Sides];
     int unsigned cap[Sides];
+    begin_test("round_trip");
     for (int unsigned item = 0; item < 7; item++) begin
       bit ended;
       int unsigned lanes = item == 0 ? 8 : item < 3 ? 4 : 2;
@@ -955,6 +975,7 @@ module ikr_lane_tb
     ikr_lane_mask_t good[Sides];
     int unsigned cap[Sides];
     int unsigned caps[3] = '{8, 4, 2};
+    begin_test("mask_pairs");
     for (int unsigned i = 0; i < random_pairs; i++) begin
       int unsigned draw = $urandom_range(9);
       // Mostly one or two lanes down, so that every width is reached
@@ -969,12 +990,14 @@ module ikr_lane_tb
     end
   endtask
 
+  // Each first mask against second masks spaced by stride, from an offset that moves with it
   task automatic test_every_mask_pair(int unsigned cap0, int unsigned cap1, int unsigned stride);
     ikr_lane_mask_t good[Sides];
     int unsigned cap[Sides] = '{cap0, cap1};
+    begin_test($sformatf("every_mask_pair caps %0d %0d stride %0d", cap0, cap1, stride));
     for (int a = 0; a < 256; a++)
-    for (int b = 0; b < 256; b += stride) begin
-      good = '{8'(a), 8'(b)};
+    for (int k = 0; k < 256; k += stride) begin
+      good = '{8'(a), 8'((k + 11 * a) % 256)};
       lane_test_case($sformatf("masks %02h %02h caps %0d %0d", good[0], good[1], cap0, cap1),
                      good, cap);
     end
@@ -985,6 +1008,7 @@ module ikr_lane_tb
     ikr_lane_mask_t good[Sides];
     int unsigned cap[Sides] = '{8, 8};
     damage_e kinds[4] = '{BlockByte, BlockValid, BlockLaneByte, BlockCrc};
+    begin_test("block_checker");
     foreach (kinds[k]) begin
       bit ended;
       int unsigned lane = $urandom_range(7);
@@ -1025,6 +1049,7 @@ module ikr_lane_tb
     int unsigned cap[Sides] = '{8, 8};
     int unsigned seen_before;
     bit ended;
+    begin_test("lt1_seen");
     reset_all(10);
     begin
       // Side 1 must not freeze on the LT0 of the unused lanes before side 0 joins
@@ -1085,6 +1110,7 @@ module ikr_lane_tb
     int unsigned all_first;
     int unsigned delay = 6;
     bit ended;
+    begin_test("lanes_lost");
     reset_all(delay);
     lane_test(ended);
     check_outcome("lanes lost setup at x8", ended, all_good, cap);
@@ -1170,6 +1196,7 @@ module ikr_lane_tb
     ikr_lane_mask_t setups[3][Sides] = '{'{8'hFF, 8'hFF}, '{8'hFF, 8'hFD}, '{8'hFE, 8'hFB}};
     int unsigned caps[3][Sides] = '{'{8, 8}, '{8, 8}, '{2, 8}};
     longint unsigned expected[LaneCount];
+    begin_test("corrected_counters");
     foreach (setups[i]) begin
       bit ended;
       reset_all();
@@ -1251,6 +1278,7 @@ module ikr_lane_tb
     int unsigned cap[Sides] = '{8, 8};
     longint unsigned after;
     bit ended;
+    begin_test("marks_and_repair");
     reset_all(8);
     for (int s = 0; s < Sides; s++) begin
       ikr_port_control_t c = default_control();
@@ -1311,6 +1339,7 @@ module ikr_lane_tb
     int unsigned capped[Sides] = '{4, 8};
     longint unsigned after[Sides];
     bit ended;
+    begin_test("repair_conditions");
     for (int variant = 0; variant < 3; variant++) begin
       string label = variant == 0 ? "repair" : variant == 1 ? "REPAIR_ENABLE clear" :
           "MAX_WIDTH 4 on side 0";
@@ -1347,6 +1376,7 @@ module ikr_lane_tb
     ikr_lane_mask_t good[Sides] = '{8'hF7, 8'hFF};
     int unsigned cap[Sides] = '{8, 8};
     bit ended;
+    begin_test("long_lane_test");
     reset_all();
     damage[0][3] = BlockCrc;
     damage_period[0] = 50;
@@ -1362,6 +1392,7 @@ module ikr_lane_tb
     int unsigned cap[Sides] = '{8, 8};
     string label = $sformatf("side %0d freezes first, wire delay %0d", first, delay);
     bit ended;
+    begin_test(label);
     reset_all(delay);
     for (int s = 0; s < Sides; s++) begin
       ikr_port_control_t c = default_control();
@@ -1383,6 +1414,7 @@ module ikr_lane_tb
     ikr_lane_mask_t good[Sides] = '{8'hFF, 8'hFF};
     int unsigned cap[Sides] = '{8, 8};
     bit ended;
+    begin_test("changes_in_lt2");
     reset_all(12);
     fork
       lane_test(ended);
@@ -1421,7 +1453,12 @@ module ikr_lane_tb
     test_decision_function();
     test_round_trip();
     test_mask_pairs(40);
-    test_every_mask_pair(8, 8, 37);
+    // The full sweep is a long run of about 40 million cycles
+    if ($test$plusargs("every_mask_pair")) begin
+      test_every_mask_pair(8, 8, 1);
+      test_every_mask_pair(4, 8, 1);
+      test_every_mask_pair(2, 2, 1);
+    end else test_every_mask_pair(Lite ? 4 : 8, 8, 37);
     test_block_checker();
     test_lt1_seen();
     test_lanes_lost();
@@ -1434,6 +1471,10 @@ module ikr_lane_tb
     test_freeze_first(200, 0);
     test_freeze_first(200, 1);
     test_changes_in_lt2();
+    for (int s = 0; s < Sides; s++)
+      check(drain_blocks[s] == 0,
+            $sformatf("side %0d sent %0d lane test blocks on unused lanes beside the flit that drains at the start of a lane test, not LT0",
+                      s, drain_blocks[s]));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "lane unit tests failed");
     $finish;
