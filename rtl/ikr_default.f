@@ -38,8 +38,12 @@ rtl/ikr_host_rebuild.sv
 rtl/ikr_host_write_admit.sv
 rtl/ikr_host_write_split.sv
 rtl/ikr_lane_block_check.sv
+rtl/ikr_lane_errors.sv
+rtl/ikr_lane_repair.sv
 rtl/ikr_lane_rx.sv
+rtl/ikr_lane_test.sv
 rtl/ikr_lane_tx.sv
+rtl/ikr_lane_unit.sv
 rtl/ikr_link_training.sv
 rtl/ikr_order_queues.sv
 rtl/ikr_order_ram_fifo.sv
