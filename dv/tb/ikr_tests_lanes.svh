@@ -128,9 +128,9 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     end
   endtask
 
-  // Bring-up with mixed traffic on both ports
-  task lane_start(output bit ok, input int unsigned round_trip = 0);
-    if (round_trip != 0) set_round_trip(round_trip);
+  // Bring-up with mixed traffic on both ports, at the 8-flit round trip unless given
+  task lane_start(output bit ok, input int unsigned round_trip = 8);
+    set_round_trip(round_trip);
     bring_up(ok);
     if (!ok) return;
     backpressure();
@@ -150,7 +150,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
   endtask
 
   // Wait until a port and its partner are in L0 at the width the faults and caps give
-  task wait_width(int port, int unsigned max_cycles, output bit ok);
+  task wait_width(int port, int unsigned max_cycles, output bit ok, input bit any_group = 0);
     int unsigned lanes;
     int unsigned group;
     bit [31:0] link;
@@ -161,6 +161,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     while (env.host.cycle - start < longint'(max_cycles)) begin
       read_port(port, ikr_env::PortLinkStatus, link);
       read_lanes(port, status);
+      if (any_group) group = status.group;
       if (link[2:0] == 3'd3 && !status.lane_test && status.lanes == lanes &&
           (lanes == 8 || status.group == group) && env.partner[port].link_up() &&
           env.partner[port].width() == lanes && (lanes == 8 || env.partner[port].group() == group)) begin
@@ -175,8 +176,10 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
           env.partner[port].state.name(), env.partner[port].width(), env.partner[port].group()));
   endtask
 
-  // LANE_STATUS, error 16 and its counter against the faults applied so far
-  task check_lanes(string label, int port, int unsigned changes, int unsigned old_lanes);
+  // LANE_STATUS, error 16 and its counter against the faults applied so far. Without masks the
+  // group and the masks go unchecked.
+  task check_lanes(string label, int port, int unsigned changes, int unsigned old_lanes,
+                   bit masks = 1);
     int unsigned lanes;
     int unsigned group;
     int unsigned count;
@@ -189,11 +192,11 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     $display("%s: port %0d at x%0d group %0d, masks %02h %02h, old x%0d, %0d width changes",
              label, port, status.lanes, status.group, status.receive_mask, status.partner_mask,
              status.old_lanes, count - changes_before[port]);
-    if (status.lanes != lanes || (lanes != 8 && status.group != group))
+    if (status.lanes != lanes || (masks && lanes != 8 && status.group != group))
       error($sformatf("%s: port %0d at x%0d group %0d, expected x%0d group %0d", label, port,
                       status.lanes, status.group, lanes, group));
-    if (status.receive_mask != working[port][ToPort] ||
-        status.partner_mask != working[port][ToPartner])
+    if (masks && (status.receive_mask != working[port][ToPort] ||
+                  status.partner_mask != working[port][ToPartner]))
       error($sformatf("%s: port %0d RECEIVE_MASK %02h PARTNER_MASK %02h, expected %02h %02h", label,
                       port, status.receive_mask, status.partner_mask, working[port][ToPort],
                       working[port][ToPartner]));
@@ -589,6 +592,8 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
   // Every seventh TS2 of the port is lost on its way while the partner is in its config step,
   // so that the partner never sees eight in a row. Ends with the port's first flit that is not a
   // training flit; stuck tells whether the partner was still in its config step then.
+  bit ts2_done;
+
   task lose_ts2(bit from_detect, output int unsigned lost, output bit stuck);
     ikr_channel channel = env.downstream[Port];
     ikr_partner_state_e config_state = from_detect ? PartnerConfig : PartnerRecoveryConfig;
@@ -622,6 +627,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
       end
       @(posedge env.pipe_vif[0].clk);
     end
+    ts2_done = 1;
   endtask
 
   // Design review L5: TS2 lost at the end of a training or a recovery at x2 and the 100-flit
@@ -636,6 +642,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     lane_control(Port, 2);
     if (from_detect) begin
       set_round_trip(100);
+      ts2_done = 0;
       fork
         lose_ts2(1, lost, stuck);
       join_none
@@ -643,7 +650,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
       if (!ok) return;
       backpressure();
       start_traffic();
-      wait fork;
+      wait (ts2_done);
       baseline();
       recoveries_before[Port] = 0;
     end else begin
@@ -656,12 +663,14 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     $display("%s: %0d TS2 of the port lost, partner left in its config step: %0d", label, lost,
              stuck);
     if (!stuck || lost == 0) error($sformatf("%s: the partner was not left in its config step", label));
-    wait_width(Port, DegradeCycles, ok);
+    wait_width(Port, DegradeCycles, ok, 1);
     env.wait_cycles(SettleCycles);
     error_count(Port, ErrRecovery, count);
     if (recoveries(Port, count) < (from_detect ? 1 : 2) || recoveries(Port, count) > 3)
       error($sformatf("%s: %0d recoveries", label, recoveries(Port, count)));
-    check_lanes(label, Port, 0, 0);
+    // At x2 the frozen masks, and so the group, depend on when the LT0 of the unused lanes stop
+    // arriving, which other tests check, so only the width is checked here
+    check_lanes(label, Port, 0, 0, 0);
     lane_finish();
   endtask
 
