@@ -459,9 +459,26 @@ module ikr_lane_tb
   // ---------------------------------------------------------------------------
   // Link state, as the link state machine would keep it
   // ---------------------------------------------------------------------------
+  // With follow_link a side in flits starts its own lane test on lt1_seen or repair_due
+  bit follow_link;
+  bit started_here[Sides];
+
   always @(posedge clk) begin
     for (int s = 0; s < Sides; s++) begin
       if (!rst_n) continue;
+      if (started_here[s]) begin
+        lane_test_start[s] <= 1'b0;
+        started_here[s] = 1'b0;
+      end
+      if (follow_link && link_state[s] == LinkFlits &&
+          (lt1_seen[s] === 1'b1 || repair_due[s] === 1'b1)) begin
+        link_state[s] = LinkLaneTest;
+        transmit[s] = 1'b0;
+        lane_test_start[s] <= 1'b1;
+        lane_test_active[s] <= 1'b1;
+        link_in_l0[s] <= 1'b0;
+        started_here[s] = 1'b1;
+      end
       if (lane_test_done[s] === 1'b1) begin
         lane_test_active[s] <= 1'b0;
         link_state[s] = LinkFlits;
@@ -1371,6 +1388,38 @@ module ikr_lane_tb
     end
   endtask
 
+  // Design review L3: the lane test of a repair from x4, started by one side's repair_due and
+  // joined by the other on lt1_seen, must find x8 again
+  task automatic test_repair_lane_test(int unsigned delay);
+    ikr_lane_mask_t lane5_out[Sides] = '{8'hDF, 8'hFF};
+    ikr_lane_mask_t all_good[Sides] = '{8'hFF, 8'hFF};
+    int unsigned cap[Sides] = '{8, 8};
+    int unsigned done_before[Sides];
+    string label = $sformatf("repair lane test at wire delay %0d", delay);
+    bit ended;
+    begin_test(label);
+    reset_all(delay);
+    for (int s = 0; s < Sides; s++) begin
+      ikr_port_control_t c = default_control();
+      c.repair_time_us = 16'd20;
+      control[s] <= c;
+    end
+    break_lanes(lane5_out);
+    @(posedge clk);
+    lane_test(ended);
+    check_outcome({label, ", degraded"}, ended, lane5_out, cap);
+    heal_all();
+    enter_l0();
+    for (int s = 0; s < Sides; s++) done_before[s] = done_count[s];
+    follow_link = 1'b1;
+    for (int unsigned i = 0; i < 20000 && !(done_count[0] != done_before[0] &&
+                                            done_count[1] != done_before[1]); i++)
+      @(posedge clk);
+    follow_link = 1'b0;
+    ended = done_count[0] != done_before[0] && done_count[1] != done_before[1];
+    check_outcome(label, ended, all_good, cap);
+  endtask
+
   // A long lane test drops a lane that fails one block in fifty; the flag reaches the other side
   task automatic test_long_lane_test();
     ikr_lane_mask_t good[Sides] = '{8'hF7, 8'hFF};
@@ -1465,6 +1514,9 @@ module ikr_lane_tb
     test_corrected_counters();
     test_marks_and_repair();
     test_repair_conditions();
+    test_repair_lane_test(4);
+    test_repair_lane_test(16);
+    test_repair_lane_test(200);
     test_long_lane_test();
     test_freeze_first(16, 0);
     test_freeze_first(16, 1);
