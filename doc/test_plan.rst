@@ -489,9 +489,12 @@ sent.
        flits each way must arrive beat for beat and in order, with the strobe cadence of the width,
        receive gaps of 1% on some runs and wire delays of 2 to 24 cycles.
    * - Mask pairs
-     - Forty random pairs of working lanes and caps, then every first mask against a spread of
-       second masks, each ending at the predicted width, failing when no group is usable and not
-       ending when a side has no working lane.
+     - Forty random pairs of working lanes and caps, then every first mask against seven second
+       masks that together cover all 256, at caps 8 and 8 (4 and 8 in the lite build). Each lane
+       test must end at the predicted width, fail when no group is usable and not end when a side
+       has no working lane. With the plusarg ``+every_mask_pair`` the testbench runs all 65,536
+       pairs at the cap pairs 8 and 8, 4 and 8, and 2 and 2 instead, about 28.5 million cycles and
+       15 minutes. Its last run found every outcome as predicted.
    * - Block checker
      - Every seventh block of one lane with a changed byte, a valid cycle missing, a wrong lane
        byte with a matching CRC or a wrong CRC. The lane never counts good, so it is out of the
@@ -514,6 +517,10 @@ sent.
    * - Repair conditions
      - A lane healed at x4 makes the repair due on both sides between one and two REPAIR_TIME
        later, and never with REPAIR_ENABLE clear or with MAX_WIDTH 4 on one side.
+   * - Repair lane test
+     - At x4 with lane 5 healed, the first side whose repair is due starts the lane test and the
+       other joins on ``lt1_seen``, as the link would. It must end at x8 at wire delays of 4, 16
+       and 200 cycles (design review L3).
    * - Long lane test
      - A long request on one side makes both tests long, and a lane with one failed block in fifty
        is left out.
@@ -533,7 +540,8 @@ scoreboard, put faults on port 0's lanes through the PHY model and poll LINK_STA
 LANE_STATUS until the port and its partner are in L0 at the width the faults and caps give. They
 then check WIDTH, GROUP, RECEIVE_MASK, PARTNER_MASK and OLD_WIDTH, ERROR_STATUS bit 16 and the
 rise of ERROR_COUNT16, and end with the traffic drained and every request checked. A lost lane is
-in electrical idle unless the table says otherwise, and REPAIR_TIME is 10 us where a test repairs.
+in electrical idle unless the table says otherwise, REPAIR_TIME is 10 us where a test repairs, and
+the round trip is 8 flits unless the name gives another.
 
 .. list-table::
    :header-rows: 1
@@ -622,6 +630,14 @@ in electrical idle unless the table says otherwise, and REPAIR_TIME is 10 us whe
      - Port 1's rate over 12,000 cycles from port 0's lane loss, measured as in the error tests,
        at least 95% of its rate before.
      -
+
+Two disagreements with the chapter are listed as known issues. The lane transmitter sends LT1 on
+the unused lanes while the flit in progress drains at the start of a lane test, where the chapter
+asks for LT0 beside every flit. And LT0 still arriving on the unused lanes count as good blocks in
+a lane test that one side starts from L0 below x8, so the unused lanes reach their count of 8 a
+round trip before the active lanes and can stay unchanged for STABLE_BLOCKS. The lane test then
+freezes the unused group. This happens at the 100-flit round trip for a repair from x4 or x2, and
+at x2 already at the 8-flit round trip, where each side also drains a flit of 16 cycles.
 
 Replay and FEC tests
 --------------------
