@@ -233,7 +233,7 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Only LT1 restarts a lane test. LT2 and LT0 are ignored outside it.
      - Lane unit case freezing first at wire delays of 16 and 200 cycles; tests
        ``lane_port_freezes_first_rt8``, ``_rt100``, ``lane_partner_freezes_first_rt8`` and
-       ``_rt100`` (not yet run)
+       ``_rt100`` (pass)
    * - L2
      - After RETRAIN, P is in its config step when Q loses a receive lane and starts a lane test,
        and P keeps sending TS2. Or P in L0 takes Q as stuck in config and enters recovery with LT1,
@@ -241,16 +241,21 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Surprise link down and containment
      - LT1 on an active lane in polling, config, either recovery step or L0 takes the port to its
        lane test.
-     - Tests ``lane_lost_in_lt1``, ``_lt2``, ``_lock``, ``_config``, ``lane_lost_in_x2_recovery``
-       and ``lane_ts2_lost_x2_detect`` (not yet run)
+     - Tests ``lane_lost_in_lt1``, ``_lt2``, ``_lock``, ``_config`` and ``lane_ts2_lost_x2_detect``
+       (pass). Test ``lane_lost_in_x2_recovery`` keeps the link up but ends on lanes 2 and 3
+       instead of 0 and 1 (case L3, listed as a known issue)
    * - L3
      - At x4 with lane 5 healed, lanes 4 to 7 already hold eight good LT0 when the repair's lane
        test starts, so P freezes lanes 4 to 7 before lanes 0 to 3 turn good and the link stays at
        x4.
      - Repair never widens the link
-     - Every lane's good count is cleared on entry to the lane test.
-     - Tests ``lane_repair_x4_rt8``, ``_rt100``, ``lane_repair_x2_rt8`` and ``_rt100`` (not yet
-       run)
+     - Every lane's good count is cleared on entry to the lane test. This is not enough: LT0 that
+       still arrive on the unused lanes count as good blocks, so the unused group can stay
+       unchanged for STABLE_BLOCKS before the other side's LT1 reach the active lanes. No fix yet.
+     - Tests ``lane_repair_x4_rt8`` and ``lane_repair_x2_rt8`` (pass). Tests
+       ``lane_repair_x4_rt100`` and ``lane_repair_x2_rt100`` end at x4 on group 1 after repeated
+       repairs, and the lane unit's repair lane test does the same at a wire delay of 200 cycles
+       (listed as known issues)
    * - L4
      - A lane that keeps lock with a bit error rate of 1e-3 passes each short lane test and spoils
        a quarter of the flits at x8, and bursts of four bytes or more on one lane are uncorrectable
@@ -258,39 +263,39 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Recovery storm, throughput
      - Recoveries started by the uncorrectable-flit run count toward a limit, past which the next
        lane test is long and one failed block drops the lane.
-     - Tests ``lane_noisy`` in both builds and ``lane_bursts``; lane unit case long lane test
-       (not yet run)
+     - Tests ``lane_noisy`` in both builds and ``lane_bursts``, which end at x4 on group 1; lane
+       unit case long lane test (pass)
    * - L5
      - 128 TS2 take 2,048 cycles at x2, so a partner stuck in config after two lost TS2 reaches L0
        after RECOVERY_TIMEOUT.
      - Spurious link down
      - The stuck-partner limit is 16 flit times and 448 cycles, and RECOVERY_TIMEOUT resets to
        8,000 cycles from the longest recovery at x2.
-     - Tests ``lane_ts2_lost_x2`` and ``lane_ts2_lost_x2_detect`` (not yet run)
+     - Tests ``lane_ts2_lost_x2`` and ``lane_ts2_lost_x2_detect`` (pass)
    * - L6
      - A lane event on a lane of the frozen mask changed only that mask.
      - Width that a lane cannot carry
      - Lane events change only a mask that is not frozen, and a frozen lane that fails sends its
        side back to LT1.
-     - Lane unit case changes in LT2; test ``lane_lost_in_lt2`` (not yet run)
+     - Lane unit case changes in LT2; test ``lane_lost_in_lt2`` (pass)
    * - L7
      - Repair counted groups that the partner's cap does not allow.
      - Recovery storm
      - Repair counts only groups within both width caps.
-     - Lane unit case repair conditions; test ``lane_cap_no_repair`` (not yet run)
+     - Lane unit case repair conditions; test ``lane_cap_no_repair`` (pass)
    * - L8
      - A lane marked bad for errors passed LT0 and was marked again at once, every REPAIR_TIME.
      - Recovery storm
      - The hold-off of a lane doubles with each new mark, up to 16 times REPAIR_TIME.
-     - Lane unit case marks and repair (not yet run)
+     - Lane unit case marks and repair (passes)
    * - L9
      - MAX_WIDTH written during LT2 changed the cap that the two sides decide with.
      - Sides at different widths
      - The cap is frozen with the mask, and the LT2 must agree on both.
-     - Lane unit case changes in LT2; test ``lane_max_width_in_lt2`` (not yet run)
+     - Lane unit case changes in LT2; test ``lane_max_width_in_lt2`` (pass)
    * - L10
      - ACK_TIMEOUT's 1,000 cycles fall below the round trip plus the NAK timeout at x2, so a lost
        resend costs a second go-back.
      - Throughput
      - ACK_TIMEOUT of 0 follows the round trip like the NAK timeout.
-     - Test ``lane_lost_resend_x2`` (not yet run)
+     - Test ``lane_lost_resend_x2`` (passes)
