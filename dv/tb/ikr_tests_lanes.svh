@@ -6,7 +6,6 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
   localparam bit [15:0] PortLaneControl = 16'h0C8;
   localparam bit [15:0] PortLaneCommand = 16'h0CC;
   localparam bit [15:0] PortRepairTime = 16'h0D0;
-  localparam bit [15:0] PortLaneError = 16'h0D4;
   localparam bit [15:0] PortLaneStatus = 16'h0DC;
   localparam bit [15:0] PortLaneCorrected = 16'h0E0;
   localparam int unsigned ErrWidthChanged = 16;
@@ -393,7 +392,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     lane_finish();
   endtask
 
-  // Minor review case: MAX_WIDTH 4 on one side with every lane good never starts a repair
+  // Design review L7: MAX_WIDTH 4 on one side with every lane good never starts a repair
   task lane_cap_no_repair();
     bit ok;
     int unsigned count;
@@ -437,7 +436,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     lane_finish();
   endtask
 
-  // Minor review case: a MAX_WIDTH write during LT2 waits for the next lane test
+  // Design review L9: a MAX_WIDTH write during LT2 waits for the next lane test
   task lane_max_width_in_lt2();
     bit ok;
     bit seen;
@@ -460,8 +459,8 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
   // ---------------------------------------------------------------------------
   // Losses during training
   // ---------------------------------------------------------------------------
-  // Design review L2: a second lane lost at each step of the recovery that the first loss began.
-  // Lanes 1 and 5 out leave lanes 2 and 3 at x2.
+  // Design review L2 and L6 (in LT2): a second lane lost at each step of the recovery that the
+  // first loss began. Lanes 1 and 5 out leave lanes 2 and 3 at x2.
   task lane_lost_in_step(string step);
     bit ok;
     bit seen;
@@ -674,7 +673,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     lane_finish();
   endtask
 
-  // Minor review case: a lost resend at x2 and the 100-flit round trip is recovered by the NAK
+  // Design review L10: a lost resend at x2 and the 100-flit round trip is recovered by the NAK
   // timer, so the port's automatic ack timeout never goes back a second time
   task lane_lost_resend_x2();
     bit ok;
