@@ -263,8 +263,9 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Recovery storm, throughput
      - Recoveries started by the uncorrectable-flit run count toward a limit, past which the next
        lane test is long and one failed block drops the lane.
-     - Tests ``lane_noisy`` in both builds and ``lane_bursts``, which end at x4 on group 1; lane
-       unit case long lane test (pass)
+     - Tests ``lane_noisy`` in both builds and ``lane_bursts``, which end at x4 on group 1, and
+       ``lane_noisy_long``, in which a long lane test drops the lane; lane unit case long lane
+       test (pass)
    * - L5
      - 128 TS2 take 2,048 cycles at x2, so a partner stuck in config after two lost TS2 reaches L0
        after RECOVERY_TIMEOUT.

@@ -597,6 +597,11 @@ the round trip is 8 flits unless the name gives another.
      - Port receive lane 3 keeps lock with a bit error rate of 5e-3, in both builds. The link
        ends at x4 on group 1.
      - L4
+   * - ``lane_noisy_long``
+     - Lite build, port receive lane 3 with a bit error rate of 1e-4, RECOVERY_RUN 2 and
+       LANE_RECOVERY.LIMIT 1. The first recovery of a run is long, LONG_TEST reads 1 and the link
+       ends at x4 on group 1.
+     - L4
    * - ``lane_bursts``
      - Port receive lane 3 gets bursts of 6 bytes at 2,500 per 10,000 cycles. The link ends at x4
        on group 1.

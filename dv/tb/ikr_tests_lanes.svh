@@ -6,6 +6,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
   localparam bit [15:0] PortLaneControl = 16'h0C8;
   localparam bit [15:0] PortLaneCommand = 16'h0CC;
   localparam bit [15:0] PortRepairTime = 16'h0D0;
+  localparam bit [15:0] PortLaneRecovery = 16'h0D8;
   localparam bit [15:0] PortLaneStatus = 16'h0DC;
   localparam bit [15:0] PortLaneCorrected = 16'h0E0;
   localparam int unsigned ErrWidthChanged = 16;
@@ -520,6 +521,24 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     lane_finish();
   endtask
 
+  // Design review L4 in the lite build: a lane with a bit error rate of 1e-4 passes most short
+  // lane tests but fails one flit in 40 at x8. With RECOVERY_RUN 2 and LANE_RECOVERY.LIMIT 1 the
+  // first recovery of the run is long, and one failed block drops the lane.
+  task lane_noisy_long();
+    bit ok;
+    lane_status_t status;
+    env.write_register(port_reg(Port, PortRecoveryRun), 2);
+    env.write_register(port_reg(Port, PortLaneRecovery), {16'd10000, 16'd1});
+    lane_start(ok);
+    if (!ok) return;
+    fail_lane(Port, ToPort, 3, LaneNoisy, 100);
+    wait_width(Port, 4 * DegradeCycles, ok);
+    read_lanes(Port, status);
+    if (!status.long_test) error("the lane test that dropped the noisy lane was not long");
+    check_lanes("noisy lane 3 and a long lane test", Port, 1, 8);
+    lane_finish();
+  endtask
+
   // LANE_CORRECTED of the noisy lane against the bytes the channel changed
   task compare_corrected(string label, int unsigned lane, int unsigned cycles);
     bit [31:0] value;
@@ -891,6 +910,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
       "lane_lost_in_x2_recovery": lane_lost_in_x2_recovery();
       "lane_noisy": lane_bad_data(0);
       "lane_bursts": lane_bad_data(1);
+      "lane_noisy_long": lane_noisy_long();
       "lane_corrected_counts": lane_corrected_counts();
       "lane_port_freezes_first_rt8": lane_freeze_first(1, 8);
       "lane_port_freezes_first_rt100": lane_freeze_first(1, 100);
