@@ -635,7 +635,10 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
             env.partner[Port].state == config_state) begin
           ts2_seen++;
           if (ts2_seen % 7 == 0) begin
-            channel.corrupt_whole(channel.pipeline[index].flit);
+            // A copy, because a queue element cannot be passed by reference in every simulator
+            ikr_flit_t damaged = channel.pipeline[index].flit;
+            channel.corrupt_whole(damaged);
+            channel.pipeline[index].flit = damaged;
             lost++;
           end
         end else if (control.flit_type != FlitTraining && ts2_seen != 0) begin
