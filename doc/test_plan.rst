@@ -636,12 +636,10 @@ the round trip is 8 flits unless the name gives another.
        at least 95% of its rate before.
      -
 
-Two disagreements with the chapter are listed as known issues. The lane transmitter sends LT1 on
-the unused lanes while the flit in progress drains at the start of a lane test, where the chapter
-asks for LT0 beside every flit. And LT0 still arriving on the unused lanes count as good blocks in
-a lane test that one side starts from L0 below x8, so the unused lanes reach their count of 8 a
-round trip before the active lanes and can stay unchanged for STABLE_BLOCKS. The lane test then
-freezes the unused group. This happens at the 100-flit round trip for a repair from x4 or x2, and
+One disagreement with the chapter is listed as a known issue. LT0 still arriving on the unused
+lanes count as good blocks in a lane test that one side starts from L0 below x8, so the unused
+lanes reach their count of 8 a round trip before the active lanes and can stay unchanged for
+STABLE_BLOCKS. The lane test then freezes the unused group. This happens at the 100-flit round trip for a repair from x4 or x2, and
 at x2 already at the 8-flit round trip, where each side also drains a flit of 16 cycles.
 
 Replay and FEC tests
