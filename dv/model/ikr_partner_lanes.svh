@@ -11,6 +11,7 @@ class ikr_partner_lanes;
   ikr_partner_knobs knobs;
   ikr_channel tx_channel;  // own flits wait here before the transmit gearbox
   ikr_channel rx_channel;  // received flits go here
+  bit rx_from_wire = 1;  // else the channel's tap holds the flits and the lanes only damage them
 
   ikr_lane_choice_t choice;
 
@@ -65,6 +66,7 @@ class ikr_partner_lanes;
   int rx_flit_cycle = -1;
   bit rx_flit_block;  // the flit in progress began as a good lane test block
   bit rx_aligned;  // a start_flit seen since the receiver last switched
+  int unsigned rx_serial;
   ikr_flit_t rx_flit;
   ikr_width_e rx_width;
   int unsigned misaligned_cycles;
@@ -104,61 +106,37 @@ class ikr_partner_lanes;
   // ---------------------------------------------------------------------------
   // Blocks
   // ---------------------------------------------------------------------------
-  static function bit [31:0] crc32(const ref bit [7:0] bytes[], input int unsigned count);
-    bit [31:0] crc = LaneCrcInit;
-    for (int unsigned i = 0; i < count; i++) begin
-      crc ^= {bytes[i], 24'd0};
-      repeat (8) crc = crc[31] ? (crc << 1) ^ LaneCrcPolynomial : crc << 1;
-    end
-    return crc;
-  endfunction
-
   // The check value of CRC-32/MPEG-2 and the two blocks of the link chapter
   function void check_crc();
     bit [7:0] bytes[];
     bytes = new[9];
     foreach (bytes[i]) bytes[i] = 8'h31 + 8'(i);
-    if (crc32(bytes, 9) != 32'h0376_E6E7)
-      error($sformatf("lane CRC of \"123456789\" is %08h", crc32(bytes, 9)));
-    if (block_crc('{kind: LaneBlockLt1, lane: 3, link_number: 0, mask: 8'hFF, width_cap: 8,
-                    reserved: 0, long_test: 0}) != 32'hA894_2C1F)
+    if (ikr_lane_blocks::crc32(bytes, 9) != 32'h0376_E6E7)
+      error($sformatf("lane CRC of \"123456789\" is %08h", ikr_lane_blocks::crc32(bytes, 9)));
+    if (ikr_lane_blocks::block_crc(
+            '{
+                kind: LaneBlockLt1,
+                lane: 3,
+                link_number: 0,
+                mask: 8'hFF,
+                width_cap: 8,
+                reserved: 0,
+                long_test: 0
+            }
+        ) != 32'hA894_2C1F)
       error("lane CRC of the LT1 example differs");
-    if (block_crc('{kind: LaneBlockLt0, lane: 5, link_number: 0, mask: 8'h0F, width_cap: 8,
-                    reserved: 0, long_test: 0}) != 32'hACAC_DB7B)
+    if (ikr_lane_blocks::block_crc(
+            '{
+                kind: LaneBlockLt0,
+                lane: 5,
+                link_number: 0,
+                mask: 8'h0F,
+                width_cap: 8,
+                reserved: 0,
+                long_test: 0
+            }
+        ) != 32'hACAC_DB7B)
       error("lane CRC of the LT0 example differs");
-  endfunction
-
-  static function bit [31:0] block_crc(ikr_lane_block_t fields);
-    bit [7:0] bytes[];
-    bytes = new[LaneBlockCrcOffset];
-    foreach (bytes[i]) bytes[i] = 8'd0;
-    for (int i = 0; i < LaneBlockFieldBytes; i++)
-      bytes[i] = fields[8*(LaneBlockFieldBytes-i)-1-:8];
-    return crc32(bytes, LaneBlockCrcOffset);
-  endfunction
-
-  // Block byte k at bits 8k+7:8k
-  static function bit [LaneBlockBytes*8-1:0] block_bytes(ikr_lane_block_t fields);
-    bit [LaneBlockBytes*8-1:0] bytes = '0;
-    bit [31:0] crc = block_crc(fields);
-    for (int i = 0; i < LaneBlockFieldBytes; i++)
-      bytes[8*i+:8] = fields[8*(LaneBlockFieldBytes-i)-1-:8];
-    for (int i = 0; i < 4; i++) bytes[8*(LaneBlockCrcOffset+i)+:8] = crc[31-8*i-:8];
-    return bytes;
-  endfunction
-
-  static function bit block_valid(bit [LaneBlockBytes*8-1:0] bytes, int unsigned lane,
-                                  output ikr_lane_block_t fields);
-    bit [7:0] list[];
-    bit [31:0] crc;
-    list = new[LaneBlockCrcOffset];
-    foreach (list[i]) list[i] = bytes[8*i+:8];
-    for (int i = 0; i < LaneBlockFieldBytes; i++)
-      fields[8*(LaneBlockFieldBytes-i)-1-:8] = bytes[8*i+:8];
-    for (int i = 0; i < 4; i++) crc[31-8*i-:8] = bytes[8*(LaneBlockCrcOffset+i)+:8];
-    if (crc != crc32(list, LaneBlockCrcOffset)) return 0;
-    if (!(bytes[7:0] inside {LaneBlockLt0, LaneBlockLt1, LaneBlockLt2})) return 0;
-    return bytes[15:8] == 8'(lane);
   endfunction
 
   static function int unsigned lanes_of(ikr_width_e width);
@@ -202,13 +180,13 @@ class ikr_partner_lanes;
     lane_tests++;
     if (long_test) long_tests++;
     repair_holding = 0;
-    rx_flit_cycle = -1;
+    rx_flit_cycle  = -1;
     tx_channel.drop_waiting();
   endfunction
 
   function void stop_test();
     in_test = 0;
-    ending = 0;
+    ending  = 0;
   endfunction
 
   function void clear_lt2();
@@ -276,13 +254,14 @@ class ikr_partner_lanes;
         continue;
       end
       lt2_counting = 1;
-      if (!kept_valid || fields[lane].mask != kept_mask ||
-          ikr_lanes_width(fields[lane].width_cap) != kept_cap || fields[lane].long_test != kept_long) begin
+      if (!kept_valid || fields[lane].mask != kept_mask || ikr_lanes_width(
+              fields[lane].width_cap
+          ) != kept_cap || fields[lane].long_test != kept_long) begin
         foreach (lt2_count[other]) lt2_count[other] = 0;
         kept_valid = 1;
-        kept_mask = fields[lane].mask;
-        kept_cap = ikr_lanes_width(fields[lane].width_cap);
-        kept_long = fields[lane].long_test;
+        kept_mask  = fields[lane].mask;
+        kept_cap   = ikr_lanes_width(fields[lane].width_cap);
+        kept_long  = fields[lane].long_test;
       end
       lt2_count[lane]++;
     end
@@ -295,8 +274,7 @@ class ikr_partner_lanes;
     if (kind == LaneBlockLt2 && lt2_counting) lt2_sent++;
     if (!frozen) begin
       unchanged_blocks++;
-      if (receive_mask != 0 &&
-          unchanged_blocks >= (long_test ? LongFreezeBlocks : stable_blocks()))
+      if (receive_mask != 0 && unchanged_blocks >= (long_test ? LongFreezeBlocks : stable_blocks()))
         freeze();
     end
     check_end();
@@ -319,7 +297,7 @@ class ikr_partner_lanes;
     rx_aligned = 0;
     if (decided.width == WidthNone) begin
       in_test = 0;
-      ending = 0;
+      ending  = 0;
       failed_tests++;
       partner.lane_test_failed(test_from_detect);
     end
@@ -336,8 +314,17 @@ class ikr_partner_lanes;
     lt0_cycle = 0;
     if (long_test) run_recoveries = 0;
     if (trace)
-      $display("%0t %s: lane test ended at x%0d group %0d, masks %02h and %02h", $time, partner.name,
-               lanes_of(choice.width), choice.group, frozen_mask, kept_mask);
+      $display(
+          "%0t %s: lane test ended at x%0d group %0d, masks %02h and %02h",
+          $time,
+          partner.name,
+          lanes_of(
+              choice.width
+          ),
+          choice.group,
+          frozen_mask,
+          kept_mask
+      );
     partner.lane_test_done(now);
   endfunction
 
@@ -372,7 +359,7 @@ class ikr_partner_lanes;
   // ---------------------------------------------------------------------------
   function ikr_lane_cycle_t transmit(longint unsigned now, bit gap);
     ikr_lane_cycle_t out;
-    out = '{data: '0, data_valid: 0, start_flit: 0};
+    out = ikr_lane_idle();
     if (gap) return out;
     if (tx_gap != 0) begin
       tx_gap--;
@@ -391,7 +378,7 @@ class ikr_partner_lanes;
   endfunction
 
   function ikr_lane_cycle_t transmit_block(longint unsigned now);
-    ikr_lane_cycle_t out;
+    ikr_lane_cycle_t out = ikr_lane_idle();
     out.data_valid = 1;
     out.start_flit = tx_block_cycle == 0;
     if (tx_block_cycle == 0) begin
@@ -404,7 +391,7 @@ class ikr_partner_lanes;
       for (int lane = 0; lane < LaneCount; lane++) begin
         ikr_lane_block_t fields = tx_block;
         fields.lane = 8'(lane);
-        tx_block_bytes[lane] = block_bytes(fields);
+        tx_block_bytes[lane] = ikr_lane_blocks::block_bytes(fields);
       end
     end
     for (int lane = 0; lane < LaneCount; lane++)
@@ -423,7 +410,7 @@ class ikr_partner_lanes;
     int unsigned cycles = ikr_flit_cycles(choice.width);
     int unsigned first = width_lanes * choice.group;
     ikr_flit_t built;
-    out = '{data: '0, data_valid: 0, start_flit: 0};
+    out = ikr_lane_idle();
     if (choice.width == WidthNone) return out;
 
     // One flit a slot; a lane test that began stops the building
@@ -446,7 +433,7 @@ class ikr_partner_lanes;
     if (tx_flit_cycle == 0) lt0_cycle = 0;
     if (lt0_cycle == 0) build_lt0();
     for (int lane = 0; lane < LaneCount; lane++)
-    if (!active_mask()[lane])
+    if (!active_mask() [lane])
       out.data[LaneWidth*lane+:LaneWidth] = lt0_bytes[lane][LaneWidth*lt0_cycle+:LaneWidth];
     lt0_cycle = (lt0_cycle + 1) % LaneBlockCycles;
 
@@ -463,7 +450,7 @@ class ikr_partner_lanes;
     fields.width_cap = 8'(lanes_of(own_cap()));
     for (int lane = 0; lane < LaneCount; lane++) begin
       fields.lane = 8'(lane);
-      lt0_bytes[lane] = block_bytes(fields);
+      lt0_bytes[lane] = ikr_lane_blocks::block_bytes(fields);
     end
   endfunction
 
@@ -507,16 +494,29 @@ class ikr_partner_lanes;
         rx_slot_cycle++;
         if (rx_slot_cycle == LaneBlockCycles) begin
           slot_done = 1;
-          for (int lane = 0; lane < LaneCount; lane++)
-          good[lane] = rx_slot_ok[lane] && block_valid(rx_block[lane], lane, fields[lane]);
+          for (int lane = 0; lane < LaneCount; lane++) begin
+            good[lane] = rx_slot_ok[lane] &&
+                ikr_lane_blocks::valid(rx_block[lane], lane, fields[lane]);
+            if (good[lane] && !ikr_lane_blocks::reserved_clear(rx_block[lane]))
+              error($sformatf(
+                    "lane %0d block %02h with reserved bits set", lane, rx_block[lane][7:0]));
+          end
           slot_good = good;
         end
       end
     end
     if (slot_done) begin
       if (trace)
-        $display("%0t %s: slot good %02h in_test %0d frozen %0d mask %02h unchanged %0d lt2 sent %0d counts %p kept %0d %02h",
-                 $time, partner.name, good, in_test, frozen, receive_mask, unchanged_blocks, lt2_sent, lt2_count, kept_valid, kept_mask);
+        $display(
+            "%0t %s: blocks good %02h, lane test %0d, frozen %0d, mask %02h, LT2 sent %0d",
+            $time,
+            partner.name,
+            good,
+            in_test,
+            frozen,
+            receive_mask,
+            lt2_sent
+        );
       take_blocks(good, fields, now);
     end
 
@@ -568,6 +568,7 @@ class ikr_partner_lanes;
       rx_flit_cycle = 0;
       rx_flit_block = 0;
       rx_aligned = 1;
+      rx_serial = view.serial;
     end else if (rx_flit_cycle < 0) begin
       if (rx_aligned) misaligned_cycles++;
       return;
@@ -581,7 +582,8 @@ class ikr_partner_lanes;
     if (rx_flit_cycle == LaneBlockCycles && (slot_good & active_mask()) != 0) rx_flit_block = 1;
     if (rx_flit_cycle < cycles) return;
     rx_flit_cycle = -1;
-    if (!rx_flit_block) rx_channel.push(rx_flit, now);
+    if (!rx_from_wire) rx_channel.damage_flit(rx_serial, rx_flit);
+    else if (!rx_flit_block) rx_channel.push(rx_flit, now);
   endfunction
 
   // Lost lanes start a recovery or go back to the lane test; every one lost is a link down
@@ -623,7 +625,7 @@ class ikr_partner_lanes;
           partner.state == PartnerL0 && !bad_lanes[lane]) begin
         bad_lanes[lane] = 1;
         marks[lane]++;
-        good_since[lane] = now;
+        good_since[lane]   = now;
         window_count[lane] = 0;
         partner.lane_marked(now);
       end
@@ -643,7 +645,9 @@ class ikr_partner_lanes;
     ikr_lane_mask_t both;
     for (int lane = 0; lane < LaneCount; lane++)
     if (bad_lanes[lane] && !in_test && good_count[lane] >= LaneGoodBlocks &&
-        now - good_since[lane] >= hold_off(lane))
+        now - good_since[lane] >= hold_off(
+            lane
+        ))
       bad_lanes[lane] = 0;
 
     if (partner.state != PartnerL0 || in_test || choice.width == WidthX8 || !view_valid ||
@@ -651,8 +655,8 @@ class ikr_partner_lanes;
       repair_holding = 0;
       return;
     end
-    cap = own_cap() < partner_view_cap ? own_cap() : partner_view_cap;
-    both = repair_view() & partner_view;
+    cap   = own_cap() < partner_view_cap ? own_cap() : partner_view_cap;
+    both  = repair_view() & partner_view;
     wider = 0;
     for (int width = int'(choice.width) + 1; width <= int'(cap); width++) begin
       int unsigned count = 1 << width;
@@ -665,12 +669,17 @@ class ikr_partner_lanes;
     end
     if (!repair_holding) begin
       repair_holding = 1;
-      repair_since = now;
+      repair_since   = now;
     end
     if (now - repair_since >= knobs.repair_time_cycles) begin
       if (trace)
-        $display("%0t %s: repair due, views %02h and %02h", $time, partner.name, repair_view(),
-                 partner_view);
+        $display(
+            "%0t %s: repair due, views %02h and %02h",
+            $time,
+            partner.name,
+            repair_view(),
+            partner_view
+        );
       repair_holding = 0;
       partner.repair_due(now);
     end
