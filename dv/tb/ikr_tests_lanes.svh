@@ -607,9 +607,10 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     lane_finish();
   endtask
 
-  // Every seventh TS2 of the port is lost on its way while the partner is in its config step,
-  // so that the partner never sees eight in a row. Ends with the port's first flit that is not a
-  // training flit; stuck tells whether the partner was still in its config step then.
+  // Every seventh TS2 the port sends is lost on its way, so that the partner never sees eight in
+  // a row. Ends with the port's first flit that is not a training flit; stuck tells whether the
+  // partner was still in its config step just before that flit reached it. Flits enter the
+  // channel as the port sends them and are due at the partner a latency later.
   bit ts2_done;
 
   task lose_ts2(bit from_detect, output int unsigned lost, output bit stuck);
@@ -617,11 +618,11 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     ikr_partner_state_e config_state = from_detect ? PartnerConfig : PartnerRecoveryConfig;
     int unsigned scanned = channel.flits;
     int unsigned ts2_seen = 0;
-    bit done = 0;
+    longint unsigned due = 0;
     lost = 0;
     stuck = 0;
-    for (int unsigned i = 0; i < 4 * DegradeCycles && !done; i++) begin
-      while (scanned < channel.flits && !done) begin
+    for (int unsigned i = 0; i < 4 * DegradeCycles && due == 0; i++) begin
+      while (scanned < channel.flits && due == 0) begin
         int index = int'(channel.pipeline.size()) - int'(channel.flits - scanned);
         ikr_flit_t flit;
         ikr_codeword_status_e status[FecCodewords];
@@ -631,8 +632,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
         flit = channel.pipeline[index].flit;
         if (!ikr_flit_codec::decode(flit, env.cfg.fec_enable, status)) continue;
         control = ikr_flit_codec::get_control(flit);
-        if (control.flit_type == FlitTraining && flit[0] == 8'h02 && flit[3][7] == from_detect &&
-            env.partner[Port].state == config_state) begin
+        if (control.flit_type == FlitTraining && flit[0] == 8'h02 && flit[3][7] == from_detect) begin
           ts2_seen++;
           if (ts2_seen % 7 == 0) begin
             // A copy, because a queue element cannot be passed by reference in every simulator
@@ -641,13 +641,13 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
             channel.pipeline[index].flit = damaged;
             lost++;
           end
-        end else if (control.flit_type != FlitTraining && ts2_seen != 0) begin
-          stuck = env.partner[Port].state == config_state;
-          done = 1;
-        end
+        end else if (control.flit_type != FlitTraining && ts2_seen != 0)
+          due = channel.pipeline[index].due;
       end
       @(posedge env.pipe_vif[0].clk);
     end
+    while (due != 0 && env.phy[Port].cycle + 2 < due) @(posedge env.pipe_vif[0].clk);
+    stuck = due != 0 && env.partner[Port].state == config_state;
     ts2_done = 1;
   endtask
 
