@@ -615,9 +615,10 @@ the round trip is 8 flits unless the name gives another.
        recovery and one partner lane test for the RETRAIN, no surprise link down.
      - L1
    * - ``lane_ts2_lost_x2``, ``lane_ts2_lost_x2_detect``
-     - At x2 and the 100-flit round trip, every seventh TS2 of the port's config step is lost, in
-       a RETRAIN or in training from detect, so the partner never sees eight in a row. The link
-       returns to L0 at x2 without surprise link down.
+     - At x2 and the 100-flit round trip, every seventh TS2 the port sends is lost, in a RETRAIN
+       or in training from detect, so the partner is still in its config step when the port's
+       first payload or NOP flit reaches it. The link returns to L0 at x2 without surprise link
+       down, with the width checked and not the group.
      - L5
    * - ``lane_lost_resend_x2``
      - At x2 and the 100-flit round trip, a posted write flit and its resend are lost. The port's
