@@ -241,21 +241,21 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Surprise link down and containment
      - LT1 on an active lane in polling, config, either recovery step or L0 takes the port to its
        lane test.
-     - Tests ``lane_lost_in_lt1``, ``_lt2``, ``_lock``, ``_config`` and ``lane_ts2_lost_x2_detect``
-       (pass). Test ``lane_lost_in_x2_recovery`` keeps the link up but ends on lanes 2 and 3
-       instead of 0 and 1 (case L3, listed as a known issue)
+     - Tests ``lane_lost_in_lt1``, ``_lt2``, ``_lock``, ``_config``, ``lane_lost_in_x2_recovery``
+       and ``lane_ts2_lost_x2_detect`` (pass)
    * - L3
      - At x4 with lane 5 healed, lanes 4 to 7 already hold eight good LT0 when the repair's lane
        test starts, so P freezes lanes 4 to 7 before lanes 0 to 3 turn good and the link stays at
        x4.
      - Repair never widens the link
-     - Every lane's good count is cleared on entry to the lane test. This is not enough: LT0 that
-       still arrive on the unused lanes count as good blocks, so the unused group can stay
-       unchanged for STABLE_BLOCKS before the other side's LT1 reach the active lanes. No fix yet.
-     - Tests ``lane_repair_x4_rt8`` and ``lane_repair_x2_rt8`` (pass). Tests
-       ``lane_repair_x4_rt100`` and ``lane_repair_x2_rt100`` end at x4 on group 1 after repeated
-       repairs, and the lane unit's repair lane test does the same at a wire delay of 200 cycles
-       (listed as known issues)
+     - Every lane's good count is cleared on entry to the lane test. This is not enough at the
+       100-flit round trip: the LT0 and flits of the side still in L0 keep arriving for a round
+       trip and LT0 count as good blocks, so a side can freeze a mask without the healed group.
+       No fix yet.
+     - Tests ``lane_repair_x4_rt8`` and ``lane_repair_x2_rt8`` and the lane unit's repair lane
+       test at wire delays of 4, 16 and 200 cycles (pass). Test ``lane_repair_x4_rt100`` stays at
+       x4 and ``lane_repair_x2_rt100`` reaches x8 only through x4 after several repairs (listed as
+       known issues)
    * - L4
      - A lane that keeps lock with a bit error rate of 1e-3 passes each short lane test and spoils
        a quarter of the flits at x8, and bursts of four bytes or more on one lane are uncorrectable

@@ -637,11 +637,11 @@ the round trip is 8 flits unless the name gives another.
        at least 95% of its rate before.
      -
 
-One disagreement with the chapter is listed as a known issue. LT0 still arriving on the unused
-lanes count as good blocks in a lane test that one side starts from L0 below x8, so the unused
-lanes reach their count of 8 a round trip before the active lanes and can stay unchanged for
-STABLE_BLOCKS. The lane test then freezes the unused group. This happens at the 100-flit round trip for a repair from x4 or x2, and
-at x2 already at the 8-flit round trip, where each side also drains a flit of 16 cycles.
+One disagreement with the chapter is listed as a known issue. In a lane test that one side starts
+from L0 below x8, the other side's LT0 and flits keep arriving for a round trip, and LT0 count as
+good blocks. At the 100-flit round trip a side can then freeze a mask without the healed group, so
+``lane_repair_x4_rt100`` stays at x4 and ``lane_repair_x2_rt100`` reaches x8 only through x4 after
+several repairs.
 
 Replay and FEC tests
 --------------------
