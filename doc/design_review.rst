@@ -248,14 +248,12 @@ result on the design as it stands. Where part of a case has no test yet, the row
        test starts, so P freezes lanes 4 to 7 before lanes 0 to 3 turn good and the link stays at
        x4.
      - Repair never widens the link
-     - Every lane's good count is cleared on entry to the lane test. This is not enough at the
-       100-flit round trip: the LT0 and flits of the side still in L0 keep arriving for a round
-       trip and LT0 count as good blocks, so a side can freeze a mask without the healed group.
-       No fix yet.
-     - Tests ``lane_repair_x4_rt8`` and ``lane_repair_x2_rt8`` and the lane unit's repair lane
-       test at wire delays of 4, 16 and 200 cycles (pass). Test ``lane_repair_x4_rt100`` stays at
-       x4 and ``lane_repair_x2_rt100`` reaches x8 only through x4 after several repairs (listed as
-       known issues)
+     - Every lane's good count is cleared on entry to the lane test. That alone was not enough:
+       the LT0 of the side still in L0 keep arriving for a round trip, so a side could freeze a
+       mask without the healed group. In a lane test a good LT0 now neither raises nor clears a
+       good count.
+     - Tests ``lane_repair_x4_rt8``, ``_rt100``, ``lane_repair_x2_rt8``, ``_rt100`` and the lane
+       unit's repair lane test at wire delays of 4, 16 and 200 cycles (pass)
    * - L4
      - A lane that keeps lock with a bit error rate of 1e-3 passes each short lane test and spoils
        a quarter of the flits at x8, and bursts of four bytes or more on one lane are uncorrectable

@@ -637,11 +637,10 @@ the round trip is 8 flits unless the name gives another.
        at least 95% of its rate before.
      -
 
-One disagreement with the chapter is listed as a known issue. In a lane test that one side starts
-from L0 below x8, the other side's LT0 and flits keep arriving for a round trip, and LT0 count as
-good blocks. At the 100-flit round trip a side can then freeze a mask without the healed group, so
-``lane_repair_x4_rt100`` stays at x4 and ``lane_repair_x2_rt100`` reaches x8 only through x4 after
-several repairs.
+The repair tests at the 100-flit round trip first failed because LT0 counted as good blocks in
+the lane test. In a lane test that one side starts from L0 below x8, the other side's LT0 keep
+arriving for a round trip, and a side could freeze a mask without the healed group. The chapter
+now counts only LT1 and LT2 there (design review, case L3), and both tests pass.
 
 Replay and FEC tests
 --------------------
