@@ -22,8 +22,12 @@ SLANG          := slang --quiet
 
 .PHONY: all ci lint elab test regress mutants model tools-check-% clean
 
+# Each stage runs as its own make, so that its wall and processor time can be printed at the end
+CI_STAGES := lint elab test formal mutants coverage
+
 all: ci
-ci: lint elab test formal mutants coverage
+ci:
+	@python3 dv/scripts/ci_stages.py --make "$(MAKE)" $(CI_STAGES)
 
 tools-check-%:
 	@for tool in $(TOOLS_$*); do \
@@ -61,8 +65,8 @@ regress: tools-check-regress
 
 mutants: tools-check-test
 	@for tool in eqy slang; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
-	python3 dv/scripts/mutants.py run --sim "$(SIM_RUN)" --random-start "$(SIM_RANDOM_START)" \
-	  --logs $(BUILD)/mutants --ids '$(MUTANT_IDS)' --jobs $(JOBS)
+	python3 dv/scripts/mutants.py run --sim "$(SIM_RUN)" --cache-option "$(SIM_CACHE_OPTS)" \
+	  --random-start "$(SIM_RANDOM_START)" --logs $(BUILD)/mutants --ids '$(MUTANT_IDS)' --jobs $(JOBS)
 
 model:
 	$(MAKE) -C model
