@@ -15,6 +15,11 @@ FORMAL_TOP_SIMS := $(foreach test,$(FORMAL_TOP_TESTS),formal-top-$(test))
 
 .PHONY: formal formal-tools $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_TOP_SIMS)
 
+# Each checker run holds one core, as in make test, picked by the shell's process id from the
+# cores make may use
+FORMAL_CORES = $(shell python3 -c 'import os; print(*sorted(os.sched_getaffinity(0)))')
+FORMAL_SIM = set -- $(FORMAL_CORES); shift $$(( $$$$ % $$\# )); taskset --cpu-list $$1 $(SIM_RUN)
+
 formal: $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_TOP_SIMS)
 	@echo "formal: all proofs, covers and checker runs passed"
 
@@ -23,6 +28,7 @@ formal-tools:
 	@command -v yosys-abc > /dev/null || { echo "missing tool: yosys-abc"; exit 1; }
 	@test -n "$(SIM_RUN)" || { echo "SIM_RUN is not set"; exit 1; }
 	@command -v $(firstword $(SIM_RUN)) > /dev/null || { echo "missing tool: $(firstword $(SIM_RUN))"; exit 1; }
+	@command -v taskset > /dev/null || { echo "missing tool: taskset"; exit 1; }
 
 # Each run fails on a counterexample, an unreached cover, a timeout or an error. The work
 # folder is absolute because the proof scripts name their sources from the formal folder. A run
@@ -47,7 +53,7 @@ $(FORMAL_RUNS): formal-%: formal-tools
 $(FORMAL_SIMS): formal-sim-%: formal-tools
 	@mkdir -p $(FORMAL_BUILD)
 	@lite=$$( [ $* = lite ] && echo 1 || echo 0 ); \
-	  $(SIM_RUN) -f dv/unit/replay/files.f -f formal/ikr_replay_checkers.f --top ikr_replay_tb \
+	  $(FORMAL_SIM) -f dv/unit/replay/files.f -f formal/ikr_replay_checkers.f --top ikr_replay_tb \
 	    --seed 1 -GLite=$$lite > $(FORMAL_BUILD)/sim-$*.log 2>&1; status=$$?; \
 	  echo "formal-sim-$* $$(tail -n 1 $(FORMAL_BUILD)/sim-$*.log)"; \
 	  if [ $$status -ne 0 ]; then grep -iE "error|fail" $(FORMAL_BUILD)/sim-$*.log | head -20; exit 1; fi
@@ -57,7 +63,7 @@ formal-unit-tag_tracker: checkers := formal/ikr_tag_checkers.f
 formal-unit-arbiter: checkers := formal/ikr_tx_order_checkers.f
 $(FORMAL_UNIT_SIMS): formal-unit-%: formal-tools
 	@mkdir -p $(FORMAL_BUILD)
-	@$(SIM_RUN) -f dv/unit/$*/files.f -f $(checkers) --top ikr_$*_tb --seed 1 \
+	@$(FORMAL_SIM) -f dv/unit/$*/files.f -f $(checkers) --top ikr_$*_tb --seed 1 \
 	    > $(FORMAL_BUILD)/unit-$*.log 2>&1; status=$$?; \
 	  echo "formal-unit-$* $$(tail -n 1 $(FORMAL_BUILD)/unit-$*.log)"; \
 	  if [ $$status -ne 0 ]; then grep -iE "error|fail" $(FORMAL_BUILD)/unit-$*.log | head -20; exit 1; fi
@@ -67,7 +73,7 @@ $(FORMAL_TOP_SIMS): formal-top-%: formal-tools
 	@mkdir -p $(FORMAL_BUILD)
 	@test=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); \
 	  log=$(FORMAL_BUILD)/top-$$test-$$seed.log; \
-	  $(SIM_RUN) -f rtl/ikr_default.f -f dv/tb/files.f -f formal/ikr_port_checkers.f --top ikr_tb \
+	  $(FORMAL_SIM) -f rtl/ikr_default.f -f dv/tb/files.f -f formal/ikr_port_checkers.f --top ikr_tb \
 	    --seed $$seed +test=$$test > $$log 2>&1; status=$$?; \
 	  echo "formal-top-$$test-$$seed $$(grep -E '^TEST ' $$log | tail -n 1)"; \
 	  if [ $$status -ne 0 ] || ! grep -qE "^TEST $$test PASSED" $$log; then \

@@ -62,11 +62,11 @@ def main():
         def finished(index, future):
             test = runs[index]
             try:
-                _, _, ok, seconds, log_path = future.result()
+                _, _, ok, seconds, log_path, cpu_seconds = future.result()
             except Exception as problem:  # a run that cannot start is a failure too
-                ok, seconds, log_path = False, 0, f"not started: {problem}"
+                ok, seconds, log_path, cpu_seconds = False, 0, f"not started: {problem}", 0
             results.write(f"{'PASS' if ok else 'FAIL'} {test['name']} {test['build']} "
-                          f"{test['seed']} {seconds:.0f} {log_path}\n")
+                          f"{test['seed']} {seconds:.0f} {cpu_seconds:.0f} {log_path}\n")
             results.flush()
             if not ok:
                 failed.append(test)

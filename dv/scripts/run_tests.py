@@ -6,8 +6,10 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 UNIT_BUILDS = {"unit": [], "unit_lite": ["-GLite=1"]}
@@ -79,22 +81,68 @@ def passed(test, code, output):
         is not None and "FAILED" not in output
 
 
-def run(test, args):
+def run_measured(command, log_path, timeout, cwd=None):
+    """Exit code (-1 at the time limit, if one is given), output and processor seconds of one command."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,
+                                   start_new_session=True)
+    expired = threading.Event()
+    lock = threading.Lock()
+    reaped = False
+
+    def expire():
+        with lock:
+            if not reaped:
+                expired.set()
+                os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    try:
+        # wait4 instead of Popen.wait, because it also returns the processor time of the run
+        _, status, usage = os.wait4(process.pid, 0)
+        with lock:
+            reaped = True
+    finally:
+        if timer:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    with open(log_path, errors="replace") as log:
+        output = log.read()
+    code = process.returncode
+    if expired.is_set():
+        output += f"\nwall-clock limit of {timeout} s reached\n"
+        with open(log_path, "a") as log:
+            log.write(f"\nwall-clock limit of {timeout} s reached\n")
+        code = -1
+    return code, output, usage.ru_utime + usage.ru_stime
+
+
+def on_cpu(cpu, command):
+    # The simulator spreads helper threads over every core it may use, which cost about twice the
+    # processor time of a run held to one core for little gain in wall time
+    return command if cpu is None else ["taskset", "--cpu-list", str(cpu)] + command
+
+
+def run(test, args, cpu=None):
     label = f"{test['name']}[{test['build']},{test['seed']}]"
     log_path = os.path.join(args.logs, label.replace("[", "_").replace("]", "").replace(",", "_") + ".log")
     start = time.time()
-    try:
-        result = subprocess.run(command_for(test, args), stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=args.timeout, text=True)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
-            else (expired.stdout or "")
-        output += f"\nwall-clock limit of {args.timeout} s reached\n"
-        code = -1
-    with open(log_path, "w") as log:
-        log.write(output)
-    return test, label, passed(test, code, output), time.time() - start, log_path
+    code, output, cpu_seconds = run_measured(on_cpu(cpu, command_for(test, args)), log_path, args.timeout)
+    return test, label, passed(test, code, output), time.time() - start, log_path, cpu_seconds
+
+
+def job_cpus(jobs):
+    """One core for each parallel job, from the cores this process may use, shared when too few.
+
+    The first core depends on the process id, so that runners started side by side on a shared
+    machine spread over its cores."""
+    if not shutil.which("taskset"):
+        sys.exit("missing tool: taskset")
+    cores = sorted(os.sched_getaffinity(0))
+    first = os.getpid() % len(cores)
+    return [cores[(first + slot) % len(cores)] for slot in range(jobs)]
 
 
 def run_all(tests, args, finished):
@@ -108,14 +156,17 @@ def run_all(tests, args, finished):
     waiting = {group[0]: group[1:] for group in groups.values()}
     ready = sorted(waiting)
     running = {}
+    free = job_cpus(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         while ready or running:
             while ready and len(running) < args.jobs:
                 index = ready.pop(0)
-                running[pool.submit(run, tests[index], args)] = index
+                cpu = free.pop(0)
+                running[pool.submit(run, tests[index], args, cpu)] = (index, cpu)
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                index = running.pop(future)
+                index, cpu = running.pop(future)
+                free.append(cpu)
                 ready = sorted(ready + waiting.pop(index, []))
                 finished(index, future)
 
@@ -154,26 +205,37 @@ def main():
     results = [None] * len(tests)
     counts = {"passed": 0, "failed": 0, "known": 0}
     printed = 0
+    cpu_total = 0.0
+    table = open(os.path.join(args.logs, "results.txt"), "w")
 
     def finished(index, future):
-        nonlocal printed
+        nonlocal printed, cpu_total
         results[index] = future.result()
         while printed < len(tests) and results[printed]:
-            test, label, ok, seconds, log_path = results[printed]
+            test, label, ok, seconds, log_path, cpu_seconds = results[printed]
             printed += 1
+            cpu_total += cpu_seconds
+            times = f"{seconds:.0f} s, {cpu_seconds:.0f} CPU s"
             if ok:
                 counts["passed"] += 1
+                verdict = "PASS"
                 note = "  (listed as a known issue, now passes)" if test["known"] else ""
-                print(f"PASS {label} {seconds:.0f} s{note}", flush=True)
+                print(f"PASS {label} {times}{note}", flush=True)
             elif test["known"]:
                 counts["known"] += 1
-                print(f"KNOWN {label} {seconds:.0f} s: {test['known']} ({log_path})", flush=True)
+                verdict = "KNOWN"
+                print(f"KNOWN {label} {times}: {test['known']} ({log_path})", flush=True)
             else:
                 counts["failed"] += 1
-                print(f"FAIL {label} {seconds:.0f} s ({log_path})", flush=True)
+                verdict = "FAIL"
+                print(f"FAIL {label} {times} ({log_path})", flush=True)
+            table.write(f"{verdict} {label} {seconds:.1f} {cpu_seconds:.1f}\n")
+            table.flush()
 
     run_all(tests, args, finished)
+    table.close()
     print(f"known issues failing as listed: {counts['known']}")
+    print(f"processor time of the runs: {cpu_total / 60:.1f} minutes")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     return 1 if counts["failed"] else 0
 
