@@ -2,8 +2,10 @@
 """Draw one-line RTL faults into the mutant table, and run them against their tests."""
 import argparse
 import concurrent.futures
+import copy
 import csv
 import os
+import queue
 import re
 import shutil
 import subprocess
@@ -171,6 +173,7 @@ def locate(lines, row):
 
 
 def run_one(row, args):
+    cpu = args.cpus.get()
     work = tempfile.mkdtemp(prefix="mutant_")
     try:
         for item in ("rtl", "dv", "Makefile", "tools"):
@@ -202,8 +205,12 @@ def run_one(row, args):
         runs = test_runs(row, args)
         if not runs:
             return "ERROR", f"a test of {row['test']} has no run in {args.list} that is not a known issue"
+        # The row's runs of one build share a compile in the copy's own cache
+        row_args = copy.copy(args)
+        if args.cache_option:
+            row_args.sim = f"{args.sim} {args.cache_option.replace('{dir}', os.path.join(work, 'cache'))}"
         for test in runs:
-            verdict, detail = run_test(row["id"], test, work, args)
+            verdict, detail = run_test(row["id"], test, work, row_args, cpu)
             if verdict != "PASSED":
                 return verdict, detail
         proof = os.path.abspath(os.path.join(args.repo, EQUIV, f"{row['id']}.eqy"))
@@ -226,6 +233,7 @@ def run_one(row, args):
         return "SURVIVED", f"{row['file']}:{index + 1} {row['new']}"
     finally:
         shutil.rmtree(work, ignore_errors=True)
+        args.cpus.put(cpu)
 
 
 def test_runs(row, args):
@@ -250,10 +258,10 @@ STARTED = re.compile(r"^(TEST \S+ (PASSED|FAILED)|\d+ passed, \d+ failed|FAIL\b|
                      re.M)
 
 
-def run_test(row_id, test, work, args):
+def run_test(row_id, test, work, args, cpu=None):
     """Run one listed test in the mutant's copy, stopping at its first failure."""
     label = f"{test['name']}[{test['build']},{test['seed']}]"
-    command = run_tests.command_for(test, args)
+    command = run_tests.on_cpu(cpu, run_tests.command_for(test, args))
     output = []
     stopped = None
     expired = threading.Event()
@@ -331,6 +339,9 @@ def run(args):
     if len(args.waivers) > MAX_WAIVERS or not all(args.waivers.values()):
         print(f"{WAIVERS}: at most {MAX_WAIVERS} waivers, each with a reason")
         return 1
+    args.cpus = queue.Queue()
+    for cpu in run_tests.job_cpus(args.jobs):
+        args.cpus.put(cpu)
     enabled = set(args.units_enabled.split(",")) if args.units_enabled else None
     selected = [row for row in rows if (enabled is None or row["unit"] in enabled)
                 and re.search(args.ids, row["id"])]
@@ -366,6 +377,8 @@ def main():
     draw_parser.add_argument("--data", type=int, help="other lines to draw, else the rest of count")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--sim", required=True)
+    run_parser.add_argument("--cache-option", default="",
+                            help="simulator options that keep the compiled design, {dir} is replaced")
     run_parser.add_argument("--list", default="dv/tests/list.txt")
     run_parser.add_argument("--repo", default=".")
     run_parser.add_argument("--units-enabled", default="")
