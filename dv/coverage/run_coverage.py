@@ -50,16 +50,14 @@ def build(key, test, args, jobs):
         sources = TOP_BUILDS[key] + ["--top-module", "ikr_tb", "-f", f"rtl/ikr_{key}.f",
                                      "-f", "dv/tb/files.f"]
     start = time.time()
-    with open(log_path, "w") as log:
-        code = subprocess.run(["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--Mdir", obj_dir,
-                                                                   "-o", "Vtb"] + sources,
-                              stdout=log, stderr=subprocess.STDOUT).returncode
-    with open(log_path, errors="replace") as log:
-        text = log.read()
+    code, text, cpu_seconds = run_tests.run_measured(
+        ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--Mdir", obj_dir, "-o", "Vtb"] + sources,
+        log_path, None)
+    times = f"{time.time() - start:.0f} s, {cpu_seconds:.0f} CPU s"
     if code == 0 and os.path.exists(os.path.join(obj_dir, "Vtb")):
         warnings = len(re.findall(r"^%Warning-", text, re.M))
-        return True, [f"BUILT {key} {time.time() - start:.0f} s, {warnings} warnings ({log_path})"]
-    return False, [f"BUILD FAILED {key} {time.time() - start:.0f} s ({log_path})"] + \
+        return True, [f"BUILT {key} {times}, {warnings} warnings ({log_path})"]
+    return False, [f"BUILD FAILED {key} {times} ({log_path})"] + \
         [f"  {error}" for error in re.findall(r"^%Error[^\n]*", text, re.M)[:5]]
 
 
@@ -79,23 +77,17 @@ def run(test, args):
     command += getattr(args, "plusargs", [])
     # The log is written as the run goes, so that a run cut at the limit shows how far it got
     start = time.time()
-    with open(log_path, "w") as log:
-        try:
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = -1
+    code, _, cpu_seconds = run_tests.run_measured(command, log_path, args.timeout)
     seconds = time.time() - start
     with open(log_path, "a") as log:
-        if code == -1:
-            log.write(f"\nwall-clock limit of {args.timeout} s reached\n")
-        log.write(f"\nexit code {code} after {seconds:.0f} s\n")
+        log.write(f"\nexit code {code} after {seconds:.0f} s, {cpu_seconds:.0f} CPU s\n")
     with open(log_path, errors="replace") as log:
         passed = run_tests.passed(test, code, log.read()) and os.path.exists(data_path)
+    times = f"{seconds:.0f} s, {cpu_seconds:.0f} CPU s"
     if passed:
-        return test, True, data_path, f"PASS {label_of(test)} {seconds:.0f} s"
+        return test, True, data_path, f"PASS {label_of(test)} {times}"
     note = "" if os.path.exists(data_path) else ", no coverage data"
-    return test, False, data_path, f"FAIL {label_of(test)} {seconds:.0f} s{note} ({log_path})"
+    return test, False, data_path, f"FAIL {label_of(test)} {times}{note} ({log_path})"
 
 
 def build_and_run(key, tests, args):
