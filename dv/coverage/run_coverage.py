@@ -272,11 +272,8 @@ def bin_report(merged, waivers, out):
     return bins
 
 
-def plan_report(args, bins, waivers, passed_names, listed, out):
-    """Each cover point of the test plan by its bins, or by its tests where it has none.
-
-    A reference names a bin (group.point.bin) or a whole coverpoint or cross (group.point), which
-    counts as hit when every bin of it was hit."""
+def plan_rows(args):
+    """Rows of the test plan's cover point table: point, description, tests, covergroup bins."""
     if not os.path.exists(args.plan):
         raise ReportError(f"no test plan {args.plan}, so its cover points cannot be reported")
     with open(args.plan) as handle:
@@ -289,10 +286,17 @@ def plan_report(args, bins, waivers, passed_names, listed, out):
     rows = [[" ".join(cell.split()) for cell in row] for row in rows]
     if len(rows) < 2 or rows[0][3] != "Covergroup bin":
         raise ReportError(f"{args.plan}: cannot parse the cover point table")
+    return rows[1:]
 
+
+def plan_report(args, bins, waivers, passed_names, listed, out):
+    """Each cover point of the test plan by its bins, or by its tests where it has none.
+
+    A reference names a bin (group.point.bin) or a whole coverpoint or cross (group.point), which
+    counts as hit when every bin of it was hit."""
     counts = {"hit": 0, "missed": 0, "waived": 0, "by test": 0}
     lines = []
-    for point, _, tests, references in rows[1:]:
+    for point, _, tests, references in plan_rows(args):
         if references == "none":
             names = re.findall(r"``(\w+)``", tests)
             missing = [name for name in names if name not in passed_names]
@@ -351,8 +355,12 @@ def report(args, out):
     for test in tests:
         if test["known"]:
             out(f"SKIP {label_of(test)}: known issue: {test['known']}")
+    chosen = [test for test in tests if not test["known"] and (test["coverage"] or args.all_runs)]
+    left_out = sum(1 for test in tests if not test["known"] and test not in chosen)
+    if left_out:
+        out(f"{left_out} runs marked no-coverage in {args.list} left out (make test runs them)")
 
-    runs, compiled, failures = run_all([test for test in tests if not test["known"]], args, out)
+    runs, compiled, failures = run_all(chosen, args, out)
     data_files = sorted(data for _, passed, data, _ in runs if passed)
     if not data_files:
         out("no coverage data to report")
@@ -369,7 +377,7 @@ def report(args, out):
                            stdout=subprocess.DEVNULL)
         exclusions, waivers = read_exclusions(args.exclusions)
         out("")
-        out(f"coverage of {len(data_files)} passing runs")
+        out(f"coverage of {len(data_files)} passing runs, {left_out} runs marked no-coverage left out")
         line_percent, branch_percent = rtl_report(args, compiled, exclusions, out)
         out("")
         bins = bin_report(merged, waivers, out)
@@ -402,6 +410,7 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--plan", default="doc/test_plan.rst")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--all-runs", action="store_true", help="also the runs marked no-coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()

@@ -28,10 +28,12 @@ def parse_list(path):
                 known = known.strip()
                 line = line.strip()
             fields = line.split()
-            if len(fields) != 3:
-                sys.exit(f"{path}:{number}: expected 'name build seed', got {raw.strip()!r}")
-            name, build, seed = fields
-            tests.append({"name": name, "build": build, "seed": int(seed), "known": known})
+            if len(fields) not in (3, 4) or fields[3:] not in ([], ["no-coverage"]) \
+                    or not fields[2].isdigit():
+                sys.exit(f"{path}:{number}: expected 'name build seed [no-coverage]', got {raw.strip()!r}")
+            name, build, seed = fields[:3]
+            tests.append({"name": name, "build": build, "seed": int(seed), "known": known,
+                          "coverage": len(fields) == 3})
     return tests
 
 
