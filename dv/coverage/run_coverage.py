@@ -6,6 +6,7 @@ import concurrent.futures
 import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -22,6 +23,9 @@ TOP_BUILDS = {"default": [], "lite": ["-DIKR_LITE"]}
 # because a few concatenated files took most of an hour to compile on one core each.
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                      "--timescale", "1ns/1ps", "--output-groups", "0", "-Wno-fatal"]
+
+# Verilator's runtime sources compile alike in every build, so the builds share their objects
+OBJCACHE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "objcache.sh")
 
 
 class ReportError(Exception):
@@ -50,9 +54,11 @@ def build(key, test, args, jobs):
         sources = TOP_BUILDS[key] + ["--top-module", "ikr_tb", "-f", f"rtl/ikr_{key}.f",
                                      "-f", "dv/tb/files.f"]
     start = time.time()
-    code, text, cpu_seconds = run_tests.run_measured(
-        ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--Mdir", obj_dir, "-o", "Vtb"] + sources,
-        log_path, None)
+    command = ["verilator"] + VERILATOR_OPTIONS + ["--MAKEFLAGS", f"OBJCACHE={OBJCACHE}", "-j", str(jobs),
+                                                   "--Mdir", obj_dir, "-o", "Vtb"] + sources
+    objects = os.path.abspath(os.path.join(args.build, "objcache"))
+    code, text, cpu_seconds = run_tests.run_measured(command, log_path, None,
+                                                     env=dict(os.environ, IKR_OBJCACHE=objects))
     times = f"{time.time() - start:.0f} s, {cpu_seconds:.0f} CPU s"
     if code == 0 and os.path.exists(os.path.join(obj_dir, "Vtb")):
         warnings = len(re.findall(r"^%Warning-", text, re.M))
@@ -415,6 +421,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
     started = time.time()
+    shutil.rmtree(os.path.join(args.build, "objcache"), ignore_errors=True)
     for folder in ("obj", "logs", "data"):
         os.makedirs(os.path.join(args.build, folder), exist_ok=True)
     with open(os.path.join(args.build, "summary.txt"), "w") as summary:

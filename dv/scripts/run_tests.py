@@ -83,10 +83,10 @@ def passed(test, code, output):
         is not None and "FAILED" not in output
 
 
-def run_measured(command, log_path, timeout, cwd=None):
+def run_measured(command, log_path, timeout, cwd=None, env=None):
     """Exit code (-1 at the time limit, if one is given), output and processor seconds of one command."""
     with open(log_path, "w") as log:
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd, env=env,
                                    start_new_session=True)
     expired = threading.Event()
     lock = threading.Lock()
