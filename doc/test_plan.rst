@@ -930,8 +930,15 @@ Coverage
 
 ``make coverage`` runs in CI. It builds the testbench once per configuration under Verilator, with
 line and branch coverage and the covergroups: the default and lite top levels and each unit
-testbench. It then runs every test of ``dv/tests/list.txt`` that is not listed as a known issue,
-one run per core, and merges the coverage data of the runs that pass. The runs from a random start
+testbench that has a run to make. It then runs every run of ``dv/tests/list.txt`` that is neither
+listed as a known issue nor marked ``no-coverage``, one run per core, and merges the coverage data
+of the runs that pass. The figures are those of the runs it made. The marks were set by ``make
+coverage-choose`` from the data of ``make coverage COVERAGE_ALL=1``, which runs every listed run.
+It keeps the tests that the cover points without a bin name, then adds runs, cheapest for what
+they add, until every line, branch and bin that the whole list hits is hit by two kept runs, or
+by one where only one run hits it. On the release RTL, 80 of the 233 runs gave exactly the figures
+of all 233, and the lite build of the replay testbench is no longer built. A new run is not
+marked, so it joins the coverage runs until the marks are chosen again. The runs from a random start
 state use the default build with Verilator's random initial values, which fill every variable
 left without a value, the testbench's as well as the design's. Verilator seeds its random
 generator in its own way, so a seed gives different stimulus there than in ``make test``. A run

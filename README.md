@@ -122,11 +122,16 @@ elaboration check for latches, loops, undriven and multiply driven nets on both 
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and six runs from a random
 start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation),
 `mutants` (the 84 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
-that must catch it) and `coverage` (the same
-tests under Verilator, which fail below 90% of the RTL's lines or branches or on a missed cover
-point of the test plan). `make test` compiles each build once into the simulator's cache
+that must catch it) and `coverage` (the listed runs not marked `no-coverage`, under Verilator,
+which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
+The stages run one after the other as separate makes, `make ci` stops at the first that fails,
+and its last lines give the wall and processor time (user and system) of each stage.
+`make test` compiles each build once into the simulator's cache
 (`build/tests_cache`, emptied at the start) and runs every test of that build from it, one
-simulator thread a run, while a run from a random start state is compiled on its own.
+simulator thread a run, while a run from a random start state is compiled on its own. Each run
+of `make test`, `make mutants` and the formal checker runs is held to one core, because the
+simulator otherwise spreads helper threads over every core and spends about twice the processor
+time for the same run. The per-run times are in `build/tests/results.txt`.
 `make test ONLY='^name$'` runs only the tests whose names match the regular expression. A unit
 testbench is one test named after its folder in `dv/unit` (`ONLY='^replay$'` runs the replay
 testbench in both builds). A run listed with `known-issue:` and its reason is reported as KNOWN
