@@ -6,6 +6,7 @@ import concurrent.futures
 import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -22,6 +23,13 @@ TOP_BUILDS = {"default": [], "lite": ["-DIKR_LITE"]}
 # because a few concatenated files took most of an hour to compile on one core each.
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                      "--timescale", "1ns/1ps", "--output-groups", "0", "-Wno-fatal"]
+
+# Verilator's runtime sources compile alike in every build, so the builds share their objects
+OBJCACHE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "objcache.sh")
+
+# The model's code is compiled with -O1, not Verilator's -Os. On the default top level it compiled
+# in about 15% less processor time and ran 10 to 15% faster, with the same coverage data.
+MAKE_OPTIONS = ["--MAKEFLAGS", f"OBJCACHE={OBJCACHE}", "--MAKEFLAGS", "OPT_FAST=-O1"]
 
 
 class ReportError(Exception):
@@ -50,16 +58,16 @@ def build(key, test, args, jobs):
         sources = TOP_BUILDS[key] + ["--top-module", "ikr_tb", "-f", f"rtl/ikr_{key}.f",
                                      "-f", "dv/tb/files.f"]
     start = time.time()
-    with open(log_path, "w") as log:
-        code = subprocess.run(["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "--Mdir", obj_dir,
-                                                                   "-o", "Vtb"] + sources,
-                              stdout=log, stderr=subprocess.STDOUT).returncode
-    with open(log_path, errors="replace") as log:
-        text = log.read()
+    command = ["verilator"] + VERILATOR_OPTIONS + MAKE_OPTIONS + ["-j", str(jobs), "--Mdir", obj_dir,
+                                                                  "-o", "Vtb"] + sources
+    objects = os.path.abspath(os.path.join(args.build, "objcache"))
+    code, text, cpu_seconds = run_tests.run_measured(command, log_path, None,
+                                                     env=dict(os.environ, IKR_OBJCACHE=objects))
+    times = f"{time.time() - start:.0f} s, {cpu_seconds:.0f} CPU s"
     if code == 0 and os.path.exists(os.path.join(obj_dir, "Vtb")):
         warnings = len(re.findall(r"^%Warning-", text, re.M))
-        return True, [f"BUILT {key} {time.time() - start:.0f} s, {warnings} warnings ({log_path})"]
-    return False, [f"BUILD FAILED {key} {time.time() - start:.0f} s ({log_path})"] + \
+        return True, [f"BUILT {key} {times}, {warnings} warnings ({log_path})"]
+    return False, [f"BUILD FAILED {key} {times} ({log_path})"] + \
         [f"  {error}" for error in re.findall(r"^%Error[^\n]*", text, re.M)[:5]]
 
 
@@ -79,23 +87,17 @@ def run(test, args):
     command += getattr(args, "plusargs", [])
     # The log is written as the run goes, so that a run cut at the limit shows how far it got
     start = time.time()
-    with open(log_path, "w") as log:
-        try:
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = -1
+    code, _, cpu_seconds = run_tests.run_measured(command, log_path, args.timeout)
     seconds = time.time() - start
     with open(log_path, "a") as log:
-        if code == -1:
-            log.write(f"\nwall-clock limit of {args.timeout} s reached\n")
-        log.write(f"\nexit code {code} after {seconds:.0f} s\n")
+        log.write(f"\nexit code {code} after {seconds:.0f} s, {cpu_seconds:.0f} CPU s\n")
     with open(log_path, errors="replace") as log:
         passed = run_tests.passed(test, code, log.read()) and os.path.exists(data_path)
+    times = f"{seconds:.0f} s, {cpu_seconds:.0f} CPU s"
     if passed:
-        return test, True, data_path, f"PASS {label_of(test)} {seconds:.0f} s"
+        return test, True, data_path, f"PASS {label_of(test)} {times}"
     note = "" if os.path.exists(data_path) else ", no coverage data"
-    return test, False, data_path, f"FAIL {label_of(test)} {seconds:.0f} s{note} ({log_path})"
+    return test, False, data_path, f"FAIL {label_of(test)} {times}{note} ({log_path})"
 
 
 def build_and_run(key, tests, args):
@@ -280,11 +282,8 @@ def bin_report(merged, waivers, out):
     return bins
 
 
-def plan_report(args, bins, waivers, passed_names, listed, out):
-    """Each cover point of the test plan by its bins, or by its tests where it has none.
-
-    A reference names a bin (group.point.bin) or a whole coverpoint or cross (group.point), which
-    counts as hit when every bin of it was hit."""
+def plan_rows(args):
+    """Rows of the test plan's cover point table: point, description, tests, covergroup bins."""
     if not os.path.exists(args.plan):
         raise ReportError(f"no test plan {args.plan}, so its cover points cannot be reported")
     with open(args.plan) as handle:
@@ -297,10 +296,17 @@ def plan_report(args, bins, waivers, passed_names, listed, out):
     rows = [[" ".join(cell.split()) for cell in row] for row in rows]
     if len(rows) < 2 or rows[0][3] != "Covergroup bin":
         raise ReportError(f"{args.plan}: cannot parse the cover point table")
+    return rows[1:]
 
+
+def plan_report(args, bins, waivers, passed_names, listed, out):
+    """Each cover point of the test plan by its bins, or by its tests where it has none.
+
+    A reference names a bin (group.point.bin) or a whole coverpoint or cross (group.point), which
+    counts as hit when every bin of it was hit."""
     counts = {"hit": 0, "missed": 0, "waived": 0, "by test": 0}
     lines = []
-    for point, _, tests, references in rows[1:]:
+    for point, _, tests, references in plan_rows(args):
         if references == "none":
             names = re.findall(r"``(\w+)``", tests)
             missing = [name for name in names if name not in passed_names]
@@ -359,8 +365,12 @@ def report(args, out):
     for test in tests:
         if test["known"]:
             out(f"SKIP {label_of(test)}: known issue: {test['known']}")
+    chosen = [test for test in tests if not test["known"] and (test["coverage"] or args.all_runs)]
+    left_out = sum(1 for test in tests if not test["known"] and test not in chosen)
+    if left_out:
+        out(f"{left_out} runs marked no-coverage in {args.list} left out (make test runs them)")
 
-    runs, compiled, failures = run_all([test for test in tests if not test["known"]], args, out)
+    runs, compiled, failures = run_all(chosen, args, out)
     data_files = sorted(data for _, passed, data, _ in runs if passed)
     if not data_files:
         out("no coverage data to report")
@@ -377,7 +387,7 @@ def report(args, out):
                            stdout=subprocess.DEVNULL)
         exclusions, waivers = read_exclusions(args.exclusions)
         out("")
-        out(f"coverage of {len(data_files)} passing runs")
+        out(f"coverage of {len(data_files)} passing runs, {left_out} runs marked no-coverage left out")
         line_percent, branch_percent = rtl_report(args, compiled, exclusions, out)
         out("")
         bins = bin_report(merged, waivers, out)
@@ -410,10 +420,12 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--plan", default="doc/test_plan.rst")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--all-runs", action="store_true", help="also the runs marked no-coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
     started = time.time()
+    shutil.rmtree(os.path.join(args.build, "objcache"), ignore_errors=True)
     for folder in ("obj", "logs", "data"):
         os.makedirs(os.path.join(args.build, folder), exist_ok=True)
     with open(os.path.join(args.build, "summary.txt"), "w") as summary:
