@@ -7,7 +7,8 @@ A second review of the plan later added the cases R1 to R6. The repeat NAK of th
 was reviewed the same way, by a reviewer given only the requirements and the changed chapter, and
 added the cases N1 to N6. The part of the plan on lane degrade and repair was reviewed by working
 cases through it against the requirements and the released link and replay chapters, which
-added L1 to L5 and five minor cases, given here as L6 to L10. Each row gives the failing case, its
+added L1 to L5 and five minor cases, given here as L6 to L10. The lane test model of Link
+training and recovery, section Model checking, added C1 to C3. Each row gives the failing case, its
 severity, the fix (or the reason there is none) and the test or run that covers it, with its
 result on the design as it stands. Where part of a case has no test yet, the row says so.
 
@@ -298,3 +299,24 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Throughput
      - ACK_TIMEOUT of 0 follows the round trip like the NAK timeout.
      - Test ``lane_lost_resend_x2`` (passes)
+   * - C1
+     - A failed block on a frozen lane sends Q from LT2 back to LT1, and the next LT2 from P
+       freezes Q again at once on the lanes that kept their counts. P has meanwhile ended with Q's
+       earlier LT2, so the sides decide different widths and only the lock step limit sends them
+       back.
+     - Sides at different widths
+     - A side that leaves LT2 freezes again only after STABLE_BLOCKS, never on a received LT2.
+     - Lane unit case model C1 (passes)
+   * - C2
+     - The side that froze first ends in the block in which the other side's flits reach it. The
+       flits are failed blocks on its frozen lanes, so it goes back to LT1 and takes the other side
+       through a new lane test with the same race.
+     - Link never trains
+     - A run of 8 LT2 that every frozen lane has reached stays reached.
+     - Lane unit case model C2 at wire delays of 16 and 200 cycles (passes)
+   * - C3
+     - A long lane test from L0 drops every lane, because the partner's flits arrive as failed
+       blocks for a round trip after the LT1 have left.
+     - Surprise link down
+     - A lane event drops a lane only after the lane has counted 8 in the lane test.
+     - Lane unit case model C3 (passes)

@@ -531,6 +531,26 @@ sent.
    * - Changes in LT2
      - A MAX_WIDTH write while the side sends LT2 leaves x8 (design review L9), and a frozen lane
        lost in LT2 sends the side back to LT1 and ends at x4 (L6).
+   * - Model case C1
+     - At a wire delay of 200 cycles, Q freezes first (STABLE_BLOCKS of 16 against 200) and P
+       freezes on its LT2. The next block P sends on a random lane then fails its CRC and reaches Q
+       in LT2. Q must go back to LT1 and send at least STABLE_BLOCKS LT1 blocks before it freezes
+       again. With a side in flits joining on ``lt1_seen``, both sides must settle at one width and
+       group, the one the width rule gives for the two frozen masks, and no lane test may fail
+       (design review C1).
+   * - Model case C2
+     - One side freezes first with STABLE_BLOCKS of 16 against 64, and one of its transmit lanes
+       comes up 60 cycles late so that the other side freezes on the first LT2. The other side
+       starts 0, 1, 2 or 3 cycles later, at wire delays of 16 and 200 cycles, which moves the
+       arrival of its first flits across the last block of the first side's lane test. Each side
+       must end its lane test exactly once at x8, never go back to LT1 and see no ``lt1_seen``
+       (C2).
+   * - Model case C3
+     - In L0 at x8 with a wire delay of 200 cycles, one side starts a long lane test while the other
+       side's flits still arrive, and the other side joins on ``lt1_seen``. One random lane in one
+       direction keeps lock with a bit error rate of 6e-5, which fails about one block in 65. Both
+       sides must run long, and the lane test must end with that lane out of the receiving side's
+       mask and every other lane in it, at x4 on the group without it (C3).
 
 Top-level lane tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -1486,6 +1486,251 @@ module ikr_lane_tb
     check_outcome("frozen lane lost in LT2", ended, good, cap);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Lane test model cases
+  // ---------------------------------------------------------------------------
+  // What each side puts on the wire in its lane test: its first LT2, its returns from LT2 to LT1
+  // and the LT1 blocks it sends between the first return and its next LT2
+  bit              [7:0] watched_kind   [Sides];
+  longint unsigned       first_lt2_cycle[Sides];
+  int unsigned           lt2_returns    [Sides];
+  int unsigned           return_blocks  [Sides];
+  int unsigned           refreeze_blocks[Sides];
+
+  function automatic void clear_kind_watch();
+    for (int s = 0; s < Sides; s++) begin
+      watched_kind[s] = 8'h00;
+      first_lt2_cycle[s] = '1;
+      lt2_returns[s] = 0;
+      return_blocks[s] = 0;
+      refreeze_blocks[s] = NoLimit;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (int s = 0; s < Sides; s++) begin
+      if (!rst_n || sent_kind[s] == watched_kind[s]) continue;
+      if (link_state[s] == LinkLaneTest && sent_kind[s] == 8'hC2) begin
+        if (first_lt2_cycle[s] == '1) first_lt2_cycle[s] = cycle;
+        if (lt2_returns[s] == 1 && refreeze_blocks[s] == NoLimit)
+          refreeze_blocks[s] = block_count[s][0] - return_blocks[s];
+      end
+      if (link_state[s] == LinkLaneTest && watched_kind[s] == 8'hC2 && sent_kind[s] == 8'hC1) begin
+        lt2_returns[s]++;
+        return_blocks[s] = block_count[s][0];
+      end
+      watched_kind[s] = sent_kind[s];
+    end
+  end
+
+  // Fails the next lane test block that side d sends on one lane
+  task automatic fail_one_block(int d, int unsigned lane);
+    int unsigned count = block_count[d][lane];
+    damage[d][lane]  = BlockCrc;
+    damage_period[d] = 1;
+    while (block_count[d][lane] == count) @(posedge clk);
+    damage_period[d] = 0;
+    repeat (LaneBlockCycles + 1) @(posedge clk);
+    damage[d][lane] = BlockIntact;
+  endtask
+
+  // Both sides in flits with no lane test begun or ended for quiet cycles
+  task automatic wait_settled(int unsigned quiet, int unsigned timeout, output bit settled);
+    int unsigned still = 0;
+    int unsigned last_events = NoLimit;
+    for (int unsigned i = 0; i < timeout && still < quiet; i++) begin
+      int unsigned events = done_count[0] + done_count[1] + failed_count[0] + failed_count[1];
+      if (link_state[0] == LinkFlits && link_state[1] == LinkFlits && events == last_events)
+        still++;
+      else still = 0;
+      last_events = events;
+      @(posedge clk);
+    end
+    settled = still >= quiet;
+  endtask
+
+  // Both sides at one width and group, the one the width rule gives for the frozen masks
+  function automatic void check_same_width(string label);
+    width_t expected = expected_width(receive_mask[0], 8, receive_mask[1], 8);
+    check(partner_mask[0] == receive_mask[1] && partner_mask[1] == receive_mask[0],
+          $sformatf("%s: masks %02h and %02h, partner masks %02h and %02h", label, receive_mask[0],
+                    receive_mask[1], partner_mask[0], partner_mask[1]));
+    check(expected.lanes != 0, $sformatf("%s: no usable group in the frozen masks %02h and %02h",
+                                         label, receive_mask[0], receive_mask[1]));
+    for (int s = 0; s < Sides; s++)
+      check(link_state[s] == LinkFlits && choice[s].width == width_code(expected.lanes) &&
+                (expected.lanes == 8 || choice[s].group == GroupWidth'(expected.group)),
+            $sformatf("%s: side %0d at %0d lanes group %0d, masks %02h %02h give %0d group %0d",
+                      label, s, lanes_of(choice[s].width), choice[s].group, receive_mask[0],
+                      receive_mask[1], expected.lanes, expected.group));
+  endfunction
+
+  // Model case C1: Q has frozen and P counts its LT2 when one block fails on a frozen lane of Q.
+  // Q must not freeze again on P's next LT2.
+  task automatic test_model_c1();
+    localparam int unsigned QuietStable = 16;
+    int unsigned delay = 200;
+    int q = $urandom_range(1);
+    int p = 1 - q;
+    int unsigned lane = $urandom_range(7);
+    int unsigned done_before[Sides];
+    int unsigned failed_before[Sides];
+    string label = $sformatf("model_c1 refreeze, Q is side %0d, block fails on lane %0d", q, lane);
+    bit settled;
+    begin_test(label);
+    reset_all(delay);
+    for (int s = 0; s < Sides; s++) begin
+      ikr_port_control_t c = default_control();
+      c.stable_blocks = s == q ? 8'(QuietStable) : 8'd200;
+      control[s] <= c;
+      done_before[s]   = done_count[s];
+      failed_before[s] = failed_count[s];
+    end
+    @(posedge clk);
+    clear_kind_watch();
+    follow_link = 1'b1;
+    fork
+      start_lane_test(0);
+      start_lane_test(1);
+    join
+    for (int unsigned i = 0; i < 4000 && first_lt2_cycle[p] == '1; i++) @(posedge clk);
+    check(first_lt2_cycle[q] < first_lt2_cycle[p] && first_lt2_cycle[p] != '1,
+          $sformatf("%s: first LT2 of Q at %0d and of P at %0d, Q must freeze first", label,
+                    first_lt2_cycle[q], first_lt2_cycle[p]));
+
+    // P froze on Q's LT2, so its next block on the lane reaches Q in Q's LT2
+    fail_one_block(p, lane);
+    wait_settled(2 * delay + 400, 30000, settled);
+    follow_link = 1'b0;
+    $display("%s: %0d and %0d lane tests, Q back in LT1 %0d times for %0d blocks", label,
+             done_count[0] - done_before[0], done_count[1] - done_before[1], lt2_returns[q],
+             refreeze_blocks[q]);
+    check(lt2_returns[q] != 0, $sformatf("%s: Q did not go back to LT1 after the failed block",
+                                         label));
+    check(refreeze_blocks[q] != NoLimit && refreeze_blocks[q] >= QuietStable,
+          $sformatf("%s: Q froze again after %0d LT1 blocks, STABLE_BLOCKS is %0d", label,
+                    refreeze_blocks[q], QuietStable));
+    check(failed_count[0] == failed_before[0] && failed_count[1] == failed_before[1],
+          $sformatf("%s: lane_test_failed on a side", label));
+    check(settled, $sformatf("%s: the sides did not settle in flits (done %0d %0d)", label,
+                             done_count[0], done_count[1]));
+    check_same_width(label);
+  endtask
+
+  // Model case C2: the side that froze first ends as the other side's flits reach it. The other
+  // side's start moves by a cycle at a time to cover every phase of their blocks.
+  task automatic test_model_c2(int unsigned delay, int first);
+    localparam int unsigned LateCycles = 60;
+    ikr_lane_mask_t good[Sides] = '{8'hFF, 8'hFF};
+    int unsigned cap[Sides] = '{8, 8};
+    int other = 1 - first;
+    for (int unsigned offset = 0; offset < 4; offset++) begin
+      int unsigned late_lane = $urandom_range(7);
+      int unsigned done_before[Sides];
+      int unsigned failed_before[Sides];
+      string label = $sformatf("model_c2 side %0d freezes first, wire delay %0d, offset %0d",
+                               first, delay, offset);
+      bit ended;
+      begin_test(label);
+      reset_all(delay);
+      // The late lane moves the other side's mask, so that it freezes on the first LT2
+      for (int s = 0; s < Sides; s++) begin
+        ikr_port_control_t c = default_control();
+        c.stable_blocks = s == first ? 8'd16 : 8'd64;
+        control[s] <= c;
+        done_before[s]   = done_count[s];
+        failed_before[s] = failed_count[s];
+      end
+      fault[first][late_lane] = LaneIdle;
+      @(posedge clk);
+      clear_kind_watch();
+      fork
+        lane_test(ended, 8000, offset, first);
+        begin
+          repeat (LateCycles) @(posedge clk);
+          fault[first][late_lane] = LaneGood;
+        end
+      join
+      repeat (2 * delay + 400) @(posedge clk);
+      $display("%s: side %0d ended %0d cycles after the other side's end plus the wire delay",
+               label, first, longint'(done_cycle[first]) - longint'(done_cycle[other]) -
+               longint'(delay));
+      check(first_lt2_cycle[first] < first_lt2_cycle[other],
+            $sformatf("%s: first LT2 at %0d and %0d, side %0d must freeze first", label,
+                      first_lt2_cycle[0], first_lt2_cycle[1], first));
+      for (int s = 0; s < Sides; s++)
+        check(done_count[s] - done_before[s] == 1 && failed_count[s] == failed_before[s] &&
+                  lt2_returns[s] == 0 && lt1_count[s] == 0,
+              $sformatf("%s: side %0d ended %0d, failed %0d, back in LT1 %0d, lt1_seen %0d",
+                        label, s, done_count[s] - done_before[s],
+                        failed_count[s] - failed_before[s], lt2_returns[s], lt1_count[s]));
+      check_outcome(label, ended, good, cap);
+      if (!ended) abandon_lane_test();
+    end
+  endtask
+
+  // Model case C3: a long lane test from L0 at x8 while the other side's flits still arrive, with
+  // one lane whose bit errors fail a block now and then
+  task automatic test_model_c3();
+    ikr_lane_mask_t all_good[Sides] = '{8'hFF, 8'hFF};
+    ikr_lane_mask_t good[Sides] = '{8'hFF, 8'hFF};
+    int unsigned cap[Sides] = '{8, 8};
+    int unsigned delay = 200;
+    int starter = $urandom_range(1);
+    int noisy_side = $urandom_range(1);
+    int unsigned lane = $urandom_range(7);
+    int unsigned done_before[Sides];
+    int unsigned failed_before[Sides];
+    bit long_seen[Sides] = '{1'b0, 1'b0};
+    string label = $sformatf(
+        "model_c3 long lane test from L0, side %0d starts, lane %0d from side %0d noisy", starter,
+        lane, noisy_side);
+    bit ended;
+    begin_test(label);
+    reset_all(delay);
+    lane_test(ended);
+    check_outcome({label, ", setup"}, ended, all_good, cap);
+    if (!ended) begin
+      abandon_lane_test();
+      return;
+    end
+    enter_l0();
+    repeat (2 * delay + 100) @(posedge clk);
+
+    // About one block in seventy fails on the noisy lane, which keeps lock
+    fault[noisy_side][lane] = LaneNoisy;
+    noise_ppm[noisy_side][lane] = 60;
+    good[noisy_side][lane] = 1'b0;
+    for (int s = 0; s < Sides; s++) begin
+      done_before[s]   = done_count[s];
+      failed_before[s] = failed_count[s];
+    end
+    follow_link = 1'b1;
+    start_lane_test(starter, 1);
+    for (int unsigned i = 0; i < 20000; i++) begin
+      bit finished = 1'b1;
+      bit gave_up = 1'b0;
+      for (int s = 0; s < Sides; s++) begin
+        if (long_test[s] === 1'b1) long_seen[s] = 1'b1;
+        if (failed_count[s] != failed_before[s]) gave_up = 1'b1;
+        if (done_count[s] == done_before[s]) finished = 1'b0;
+      end
+      if (finished || gave_up) break;
+      @(posedge clk);
+    end
+    follow_link = 1'b0;
+    ended = done_count[0] != done_before[0] && done_count[1] != done_before[1];
+    check(long_seen[0] && long_seen[1],
+          $sformatf("%s: long_test %b %b during the lane test", label, long_seen[0], long_seen[1]));
+    check(failed_count[0] == failed_before[0] && failed_count[1] == failed_before[1],
+          $sformatf("%s: lane_test_failed %0d %0d", label, failed_count[0] - failed_before[0],
+                    failed_count[1] - failed_before[1]));
+    check(corrupted_bytes[noisy_side][lane] != 0, {label, ": no bit errors on the lane"});
+    check_outcome(label, ended, good, cap);
+    heal_all();
+    if (!ended) abandon_lane_test();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1523,6 +1768,12 @@ module ikr_lane_tb
     test_freeze_first(200, 0);
     test_freeze_first(200, 1);
     test_changes_in_lt2();
+    test_model_c1();
+    test_model_c2(16, 0);
+    test_model_c2(16, 1);
+    test_model_c2(200, 0);
+    test_model_c2(200, 1);
+    test_model_c3();
     for (int s = 0; s < Sides; s++)
       check(drain_blocks[s] == 0,
             $sformatf("side %0d sent %0d lane test blocks on unused lanes beside the flit that drains at the start of a lane test, not LT0",
