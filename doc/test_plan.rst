@@ -542,9 +542,11 @@ sent.
      - One side freezes first with STABLE_BLOCKS of 16 against 64, and one of its transmit lanes
        comes up 60 cycles late so that the other side freezes on the first LT2. The other side
        starts 0, 1, 2 or 3 cycles later, at wire delays of 16 and 200 cycles, which moves the
-       arrival of its first flits across the last block of the first side's lane test. Each side
-       must end its lane test exactly once at x8, never go back to LT1 and see no ``lt1_seen``
-       (C2).
+       arrival of its first flits across the last block of the first side's lane test. Those flits
+       reach the first side 2 to 5 cycles after its end, so a fifth run at each setting fails the
+       other side's 12th LT2 on one lane, which arrives after the first side's run of 8 and before
+       its 16th LT2. Each side must end its lane test exactly once at x8, never go back to LT1 and
+       see no ``lt1_seen`` (C2).
    * - Model case C3
      - In L0 at x8 with a wire delay of 200 cycles, one side starts a long lane test while the other
        side's flits still arrive, and the other side joins on ``lt1_seen``. One random lane in one

@@ -1496,6 +1496,7 @@ module ikr_lane_tb
   int unsigned           lt2_returns    [Sides];
   int unsigned           return_blocks  [Sides];
   int unsigned           refreeze_blocks[Sides];
+  longint unsigned       first_flit_in  [Sides];
 
   function automatic void clear_kind_watch();
     for (int s = 0; s < Sides; s++) begin
@@ -1504,11 +1505,17 @@ module ikr_lane_tb
       lt2_returns[s] = 0;
       return_blocks[s] = 0;
       refreeze_blocks[s] = NoLimit;
+      first_flit_in[s] = '1;
     end
   endfunction
 
   always @(posedge clk) begin
     for (int s = 0; s < Sides; s++) begin
+      // Flits of the last case can still be on the wire, so count those sent after an LT2 only
+      if (rst_n && first_flit_in[s] == '1 && first_lt2_cycle[1-s] != '1 &&
+          pipe_rx_data_valid[s] === 1'b1 &&
+          pipe_rx_start_flit[s] === 1'b1 && pipe_rx_data[s][7:0] == FlitMagic[47:40])
+        first_flit_in[s] = cycle;
       if (!rst_n || sent_kind[s] == watched_kind[s]) continue;
       if (link_state[s] == LinkLaneTest && sent_kind[s] == 8'hC2) begin
         if (first_lt2_cycle[s] == '1) first_lt2_cycle[s] = cycle;
@@ -1618,18 +1625,24 @@ module ikr_lane_tb
   endtask
 
   // Model case C2: the side that froze first ends as the other side's flits reach it. The other
-  // side's start moves by a cycle at a time to cover every phase of their blocks.
+  // side's start moves by a cycle at a time to cover every phase of their blocks. The flits land
+  // just after that end in every phase, so a last run fails the other side's 12th LT2 on one lane,
+  // which reaches the first side after its run of 8 and before its 16th LT2 is sent.
   task automatic test_model_c2(int unsigned delay, int first);
     localparam int unsigned LateCycles = 60;
     ikr_lane_mask_t good[Sides] = '{8'hFF, 8'hFF};
     int unsigned cap[Sides] = '{8, 8};
     int other = 1 - first;
-    for (int unsigned offset = 0; offset < 4; offset++) begin
+    for (int unsigned variant = 0; variant < 5; variant++) begin
+      int unsigned offset = variant % 4;
+      bit tail_fails = variant == 4;
       int unsigned late_lane = $urandom_range(7);
+      int unsigned tail_lane = $urandom_range(7);
       int unsigned done_before[Sides];
       int unsigned failed_before[Sides];
-      string label = $sformatf("model_c2 side %0d freezes first, wire delay %0d, offset %0d",
-                               first, delay, offset);
+      string label = $sformatf("model_c2 side %0d freezes first, wire delay %0d, offset %0d%s",
+                               first, delay, offset,
+                               tail_fails ? $sformatf(", LT2 fails on lane %0d", tail_lane) : "");
       bit ended;
       begin_test(label);
       reset_all(delay);
@@ -1650,14 +1663,23 @@ module ikr_lane_tb
           repeat (LateCycles) @(posedge clk);
           fault[first][late_lane] = LaneGood;
         end
+        if (tail_fails) begin
+          for (int unsigned i = 0; i < 4000 && first_lt2_cycle[other] == '1; i++) @(posedge clk);
+          for (int unsigned block = 1; block < 11; block++) begin
+            int unsigned count = block_count[other][tail_lane];
+            while (block_count[other][tail_lane] == count) @(posedge clk);
+          end
+          fail_one_block(other, tail_lane);
+        end
       join
       repeat (2 * delay + 400) @(posedge clk);
-      $display("%s: side %0d ended %0d cycles after the other side's end plus the wire delay",
-               label, first, longint'(done_cycle[first]) - longint'(done_cycle[other]) -
-               longint'(delay));
+      $display("%s: side %0d ended %0d cycles after the first flit reached it", label, first,
+               longint'(done_cycle[first]) - longint'(first_flit_in[first]));
       check(first_lt2_cycle[first] < first_lt2_cycle[other],
             $sformatf("%s: first LT2 at %0d and %0d, side %0d must freeze first", label,
                       first_lt2_cycle[0], first_lt2_cycle[1], first));
+      if (tail_fails)
+        check(corrupted_bytes[other][tail_lane] != 0, {label, ": the LT2 was not damaged"});
       for (int s = 0; s < Sides; s++)
         check(done_count[s] - done_before[s] == 1 && failed_count[s] == failed_before[s] &&
                   lt2_returns[s] == 0 && lt1_count[s] == 0,
