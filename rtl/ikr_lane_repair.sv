@@ -129,10 +129,11 @@ module ikr_lane_repair
       repair_due |-> link_in_l0 && control.repair_enable && choice.width != WidthX8);
   a_due_once :
   assert property (@(posedge clk) disable iff (!rst_n) repair_due |=> !repair_due);
+  // The view register follows the choice one cycle later
   a_view_has_active :
   assert property (@(posedge clk) disable iff (!rst_n) $stable(
       choice
-  ) |=> (active & ~own_view_q) == '0);
+  ) |-> (active & ~own_view_q) == '0);
 `endif
 
 endmodule
