@@ -113,6 +113,11 @@ class ikr_link_partner;
   // Own advertised credits
   bit [HeaderCreditWidth-1:0] own_header_limit[ClassCount];
   bit [DataCreditWidth-1:0] own_data_limit[ClassCount];
+  // Limits as last sent to the design, and what the design has sent against them
+  bit [HeaderCreditWidth-1:0] sent_header_limit[ClassCount];
+  bit [DataCreditWidth-1:0] sent_data_limit[ClassCount];
+  bit [HeaderCreditWidth-1:0] received_headers[ClassCount];
+  bit [DataCreditWidth-1:0] received_data[ClassCount];
   int unsigned update_class;
 
   // Logs and counters
@@ -202,6 +207,10 @@ class ikr_link_partner;
       data_consumed[c] = 0;
       own_header_limit[c] = knobs.own_credit[c].header;
       own_data_limit[c] = knobs.own_credit[c].data;
+      sent_header_limit[c] = own_header_limit[c];
+      sent_data_limit[c] = own_data_limit[c];
+      received_headers[c] = 0;
+      received_data[c] = 0;
     end
   endfunction
 
@@ -270,6 +279,21 @@ class ikr_link_partner;
       design_header_limit[c] = control.header_limit;
     if (design_initial[c].data != 0 && data_step <= design_initial[c].data)
       design_data_limit[c] = control.data_limit;
+  endfunction
+
+  // The design may send only against limits this side has put on the wire
+  function void check_design_credit(ikr_tlp tlp);
+    int c = int'(tlp.tlp_class());
+    received_headers[c] += 1;
+    received_data[c] += DataCreditWidth'(tlp.data_units());
+    if (knobs.own_credit[c].header != 0 &&
+        $signed(HeaderCreditWidth'(received_headers[c] - sent_header_limit[c])) > 0)
+      error($sformatf("design sent header %0d of class %0d past the sent limit %0d",
+                      received_headers[c], c, sent_header_limit[c]));
+    if (knobs.own_credit[c].data != 0 &&
+        $signed(DataCreditWidth'(received_data[c] - sent_data_limit[c])) > 0)
+      error($sformatf("design sent data unit %0d of class %0d past the sent limit %0d",
+                      received_data[c], c, sent_data_limit[c]));
   endfunction
 
   // Credits return as soon as a TLP is taken, unless withheld
@@ -353,6 +377,8 @@ class ikr_link_partner;
         control.credit_class = ikr_class_e'(update_class);
         control.header_limit = own_header_limit[update_class];
         control.data_limit   = own_data_limit[update_class];
+        sent_header_limit[update_class] = control.header_limit;
+        sent_data_limit[update_class] = control.data_limit;
         break;
       end
     end
@@ -808,6 +834,7 @@ class ikr_link_partner;
     void'(ikr_tlp::parse(bytes, 0, tlp, consumed));
     received.push_back(tlp);
     if (observer != null) observer.tlp_received(port, tlp);
+    check_design_credit(tlp);
     release_credit(tlp);
     if (tlp.kind inside {KindCpl, KindCplData}) begin
       if (requester != null) requester.take_completion(tlp, now);

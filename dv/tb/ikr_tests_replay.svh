@@ -20,7 +20,8 @@ typedef enum int {
   ActHold,
   ActSwap,
   ActDelay,
-  ActRewrite
+  ActRewrite,
+  ActForge
 } ikr_fault_action_e;
 
 typedef enum int {
@@ -61,6 +62,8 @@ class ikr_fault_rule;
   bit rewrite_nak;
   ikr_nak_kind_e nak_kind;
   bit [NakOffsetWidth-1:0] nak_offset;
+  bit [HeaderCreditWidth-1:0] forge_header;  // ActForge
+  bit [DataCreditWidth-1:0] forge_data;
 
   // State
   int unsigned hits;
@@ -352,6 +355,24 @@ class ikr_tests_replay extends ikr_tests_perf;
         ikr_flit_codec::encode(flit, env.cfg.fec_enable);
         channel.pipeline[index].flit = flit;
       end
+      ActForge: begin
+        // A credit limit one whole initial credit ahead, in a flit that then fails its CRC
+        ikr_flit_t forged = clean;
+        control = ikr_flit_codec::get_control(forged);
+        control.header_limit += rule.forge_header;
+        control.data_limit += rule.forge_data;
+        ikr_flit_codec::put_control(forged, control);
+        ikr_flit_codec::encode(forged, env.cfg.fec_enable);
+        do begin
+          int unsigned first = $urandom_range(FlitControlOffset - 17);
+          flit = forged;
+          for (int unsigned i = first; i < first + 16; i++) flit[i] ^= 8'($urandom_range(255, 1));
+          channel.pipeline[index].flit = flit;
+        end while (ikr_flit_codec::decode(
+            flit, env.cfg.fec_enable, status
+        ));
+        event_record.lost = 1;
+      end
       default:  ;
     endcase
   endfunction
@@ -563,6 +584,7 @@ class ikr_tests_replay extends ikr_tests_perf;
       "span_naked": span_naked(port);
       "ack_wrap_repeat": ack_wrap_repeat(port);
       "nop_credit_lost": nop_credit_lost(port);
+      "nop_credit_forged": nop_credit_forged(port);
       default: error({"unknown scenario ", scenario});
     endcase
   endtask
@@ -1223,6 +1245,31 @@ class ikr_tests_replay extends ikr_tests_perf;
     if (starved != 0) error($sformatf("port %0d raised credit starvation", port));
   endtask
 
+  // Flits that carry a posted credit limit one initial credit ahead fail their CRC, so the
+  // design must not take the limit and must never send past what the partner advertised. The
+  // partner holds its credits for a while, so that a forged limit would be used at once.
+  task nop_credit_forged(int port);
+    ikr_fault_rule forge = add_rule(port, Upstream, ActForge);
+    int c = int'(ClassPosted);
+    // Every other flit, because a held credit limit never changes and the rest carry the acks
+    forge.every = 2;
+    forge.count = Forever;
+    forge.forge_header = 8'd4;
+    forge.forge_data = 12'd64;
+    env.knobs[port].withhold_credits = 1;
+    host_writes(port, 40, 256);
+    env.wait_cycles(1500);
+    forge.enabled = 0;
+    env.knobs[port].withhold_credits = 0;
+    env.partner[port].own_header_limit[c] = env.partner[port].received_headers[c] + 8'd4;
+    env.partner[port].own_data_limit[c] = env.partner[port].received_data[c] + 12'd64;
+    wait_partner_idle(port, 60000);
+    forge.enabled = 0;
+    env.wait_cycles(200);
+    if (forge.hits < 8)
+      error($sformatf("port %0d: only %0d credit updates forged", port, forge.hits));
+  endtask
+
   // A contained port goes to disabled and, after its disable flits, to electrical idle
   task check_disabled(int port);
     int unsigned state;
@@ -1742,6 +1789,8 @@ class ikr_tests_replay extends ikr_tests_perf;
       "replay_ack_wrap_repeat": directed("ack_wrap_repeat");
       "replay_nop_credit_lost":
       with_partner_credit("nop_credit_lost", '{header: 8'd4, data: 12'd64});
+      "replay_nop_credit_forged":
+      with_partner_credit("nop_credit_forged", '{header: 8'd4, data: 12'd64});
       "replay_link_down_multi_cpl": link_down_multi_cpl();
       "fec_single_byte": fec_patterns("single");
       "fec_burst3": fec_patterns("burst");
