@@ -725,6 +725,11 @@ chapter. The tests run in the default build except where the table names the lit
      - With the partner's posted credit at 4 headers and 64 units, the NOP that carries each new
        posted credit limit is lost, and the next update repeats it. No credit starvation, and the
        uncorrectable count matches the corrupted flits.
+   * - ``replay_nop_credit_forged``
+     - With the same credit, the partner holds its credits for 1,500 cycles while every other flit
+       carries a posted limit one initial credit ahead and then fails its CRC. The partner checks
+       that the design never sends past a limit it was sent, and the traffic drains once the
+       credits return.
    * - ``replay_link_down_multi_cpl``
      - Surprise link down while a 4 KB host read is being completed in several parts. The port is
        contained, each read ends with OKAY and its data or with SLVERR, surprise link down is

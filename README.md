@@ -1,9 +1,12 @@
 # Ikaite-RC
 
-This is release 1.0 of Ikaite-RC, a two-port flit-mode root complex. Each port has eight lanes at
-25.6 Gb/s behind a PIPE-style interface and carries 256-byte flits with CRC-64 and three
-interleaved Reed-Solomon codewords. The ports sit between one AXI4 host slave, two AXI4 DMA masters and an APB4 register
-port, all on one 400 MHz clock.
+Ikaite-RC is a two-port flit-mode root complex. Each port has eight lanes at 25.6 Gb/s behind a
+PIPE-style interface and carries 256-byte flits with CRC-64 and three interleaved Reed-Solomon
+codewords. The ports sit between one AXI4 host slave, two AXI4 DMA masters and an APB4 register
+port, all on one 400 MHz clock. This revision is release 1.0 with lane degrade and repair added:
+a port that loses lanes keeps its link at x4 or x2 and returns to x8 when they work again. The
+figures of the new widths, their layout and a seed sweep are still to be measured (see Known
+issues), so this revision is not a release.
 
 ```
                  +-----------------------------------------------------------------+
@@ -12,7 +15,8 @@ port, all on one 400 MHz clock.
   AXI4 host ---->| host bridge --+--> port 0: ordering queues, tag tracker,       |<--> PIPE 0
   slave          |               |           receive checker, credit manager,     |
                  |               |           flit packer and receiver, replay,    |
-                 |               |           link training, error unit   -------->|---> AXI4 DMA 0
+                 |               |           link training, lane unit,            |
+                 |               |           error unit                  -------->|---> AXI4 DMA 0
                  |               +--> port 1: (same)                    -------->|---> AXI4 DMA 1
                  |                                                                 |<--> PIPE 1
                  +-----------------------------------------------------------------+
@@ -47,13 +51,63 @@ at once (`make test`).
   detect during recovery.
 - Containment of each error of use case 2, with the first failing header logged, every outstanding
   AXI transaction of the port answered, release after quiesce and retraining.
-- The lite build (`rtl/ikr_lite.f`, top `ikr_top_lite`) without FEC and selective replay.
+- Lane degrade and repair. Training from detect and every recovery begin with a lane test in
+  which each lane carries its own CRC-32 blocks, and both sides pick the widest group of lanes
+  that works in both directions within both width caps: x8, x4 on lanes 0-3 or 4-7, or x2 on any
+  pair. A lane that goes idle or loses lock, fails the lane test, or (default build) exceeds
+  LANE_ERROR corrected symbols in a window degrades the link, losing every lane of the width in
+  use is a surprise link down, and a lane that keeps lock but corrupts flits is found by a long
+  lane test after repeated recoveries. Unused lanes carry LT0 blocks, and the link repairs to a
+  wider group once it has worked in both directions for REPAIR_TIME. RETRAIN, MAX_WIDTH, the
+  width change error (16) and per-lane corrected-symbol counters are in the lane registers. The
+  lane test handshake is model-checked (`make model`), and its counterexamples changed the rules
+  of the Link training and recovery chapter. The ack timeout now follows the round trip like the
+  NAK timeout (ACK_TIMEOUT 0), so that a lost resend costs one go-back at every width.
+- The lite build (`rtl/ikr_lite.f`, top `ikr_top_lite`) without FEC and selective replay, with
+  the lane unit but without its error counters.
 
 ## Measured results
 
-Every figure is of the release revision. Two sources give the test figures: the listed seeds of
-`make test` (in the clean-clone run of `make ci`) and the seed sweep of the release (`make regress
-SEEDS=20 SEED_BASE=70000`, see Seed regression). A range covers both.
+### This revision
+
+This revision adds the lane unit, with one register stage at the PIPE in each direction, and the
+automatic ack timeout. It ran the listed seeds of `make test` in the clean-clone run of `make ci`,
+and every figure test passed against its target except the listed known issues. The figures
+below are of that run unless a seed range is named, and they replace the release 1.0 figures
+where the two differ. The lane tests measure widths, masks and registers, so only a few of them
+give figures.
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| Idle-link posted write, AXI accept to first PIPE beat, and last received PIPE beat to AXI AW, x8 | 26 and 16 cycles, also on seeds 65000 to 65002 | 48 and 40 | `make test ONLY='^perf_latency$'`, `make regress ONLY='^perf_latency' SEEDS=3 SEED_BASE=65000` |
+| The same with all 256 tags in use and reads waiting, also with the partner's non-posted credits used up | 26 and 20 cycles | 48 and 40 | `make test ONLY='^perf_stalled_reads_latency'` |
+| ROUND_TRIP at the 8-flit and 100-flit round trips (channel 32 and 400 cycles), and after a retrain to 54 flits (216 cycles) | 52 to 53, 420 and 237 cycles, also on seeds 65000 to 65002 | within the channel's round trip plus 4 to 22 cycles | `make test ONLY='^round_trip_'`, the same regress |
+| Lost go-back resend under steady traffic, NAK timer wait and slots lost, 8-flit and 100-flit round trip, port and partner receiving | 244 to 248 and 612 to 616 cycles; 76 and 260 to 354 slots, also on seeds 65000 to 65002 | 90 and 379 slots | `make test ONLY='^nak_timer_lost_resend_'`, the same regress |
+| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host both ports and host to link one port at a time | 85.8 to 88.8% and 85.6 to 88.7% | 84% | `make test ONLY='^perf_(host_)?writes_rt8_noisy$'` |
+| Last outstanding response after containment, and with 32 reads and 512 beats outstanding | at most 510 cycles, and 954 to 981 | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
+| Other port's throughput from the containment and from the release, in the error and review containment tests | 97.0 to 100.8% | 95% | `make test ONLY='^(err_\|review_contain_)'` |
+| Other port's throughput over 12,000 cycles from one port's lane loss at x8 | 100.0% | 95% | `make test ONLY='^lane_other_port_rate$'` |
+| Lane tests, every listed run, and on seeds 62000 to 62002 | 38 top-level tests, the lane unit testbench in both builds and the six new model loopbacks pass; 156 of 156 runs pass on the new seeds | all pass | `make test ONLY='^(lane\|model_loopback)'`, `make regress ONLY='^(lane\|model_loopback)' SEEDS=3 SEED_BASE=62000` |
+| Lane test model, 4 lanes | no error, 270,616 states, 28 s at a load near 30 | under 5 minutes | `make model` |
+| `make ci` stages on a clean clone with an empty HOME, 8 cores, otherwise idle | lint 1.1, elab 0.1, test 5.1, formal 18.5, mutants 4.1 and coverage 8.9 minutes of wall clock, 37.7 in all; 1.0, 0.1, 37.3, 18.6, 24.6 and 44.7 CPU-minutes (user and system), 126.3 in all | 30 minutes, 150 CPU-minutes | `time bash .ci/run`, then `make coverage` on a clean clone of the next revision (see the note below) |
+| Tests of `make test` | 279 passed, 0 failed, the 8 listed figure misses failing as listed | all pass | `make test` |
+| RTL line and branch coverage under Verilator, the 126 runs not marked `no-coverage` | 98.8% (4,143 of 4,194) and 98.8% (2,363 of 2,391); every lane file 100% but `ikr_lane_errors.sv` (95.0% and 97.6%) | 90% | `make coverage` |
+| Test plan cover points | 33 hit by their bins, 11 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
+| Mutants (deliberate test bugs), of 89 rows | 82 killed, five proved equivalent, two waived | every row killed, proved or waived (at most two) | `make mutants` |
+
+The clean-clone run of `bash .ci/run` passed lint, elab, test and formal and stopped at mutants,
+because rows M27 and M55 had lost their lines and M78 survived. The rows left the table, the new
+test `replay_nop_credit_forged` (with a check in the link partner that the design sends only
+against credit limits it was sent) kills M78, and `make mutants MUTANT_IDS='^M78$'` and `make
+coverage` were then run on clean clones of that revision, with `make test` again after the partner
+check. So the stage figures come from two runs, and no single `bash .ci/run` of the landed
+revision was made before it landed.
+
+### Release 1.0
+
+Two sources give these figures: the listed seeds of `make test` (in the clean-clone run of
+`make ci`) and the seed sweep of the release (`make regress SEEDS=20 SEED_BASE=70000`, see Seed
+regression). A range covers both.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -106,7 +160,7 @@ figures of every unit.
 | `dv/` | testbench, reference model and link partner, unit testbenches, test list, mutant table, scripts, test inputs |
 | `doc/` | specification (reStructuredText), starting at `doc/interface.rst`, with the design review and test plan |
 | `formal/` | proofs and bound checkers: replay, receive credits and delivery, tags, transmit ordering |
-| `model/` | Murphi models of the replay protocol |
+| `model/` | Murphi models of the replay protocol and the lane test |
 | `sw/` | C register header |
 | `syn/` | constraints and layout settings |
 | `tools/` | the vendor tool commands and versions, see `tools/README.rst` |
@@ -121,7 +175,7 @@ This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synth
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and six runs from a random
 start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation),
-`mutants` (the 84 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
+`mutants` (the 91 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
 that must catch it) and `coverage` (the listed runs not marked `no-coverage`, under Verilator,
 which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
 The stages run one after the other as separate makes, `make ci` stops at the first that fails,
@@ -139,7 +193,7 @@ and does not fail the target, and each run has a wall-clock limit of 900 s. `JOB
 sets the number of parallel runs (all cores by default) and `BUILD` the output folder (`build`). Outside CI,
 `make regress` runs every random test of both builds on new seeds (see below), `make
 verilator-seeds` runs chosen tests on new seeds under Verilator, `make model` runs the replay
-protocol models, `make synth` synthesizes and times the full design, `make gate-reset` and `make
+protocol and lane test models, `make synth` synthesizes and times the full design, `make gate-reset` and `make
 gate-traffic` run its netlist in the simulator, and `make pnr` lays out the units, `PNR_JOBS` at a
 time. Which tool runs each step is in `tools/README.rst`.
 
@@ -192,13 +246,24 @@ merged:
 | Repeat NAK directed tests (replay unit testbench) | the replay unit testbench on 61000 to 61002, both builds | 6 of 6 passed |
 | Writes per port counted from AW to B | host write, meet, mutant, traffic, containment and reset tests on 61000 to 61002 | 90 of 90 passed |
 
+### New seeds of this revision
+
+The tests that the lane changes touch were run on new seeds before the landing. The full sweep of
+the release was not repeated.
+
+| Change | New seeds run | Result |
+| --- | --- | --- |
+| Lane unit, lane test, link training, partner model | every lane test and model loopback of both builds on 62000 to 62002 | 156 of 156 passed |
+| Lane unit testbench with the cases of the lane test model's counterexamples | both builds on 64000 to 64002 | 6 of 6 passed |
+| Register stages at the PIPE, automatic ack timeout | `round_trip_*`, `nak_timer_lost_resend_*` and `perf_latency*` on 65000 to 65002 | 24 of 24 passed |
+
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
-| 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12), and the repeat NAK cannot help there (case N3). The tests that measure it are listed as known issues. When a go-back resend is lost again there, the round trip plus the automatic NAK timeout (about 1,020 cycles) exceeds the 1,000-cycle ack timeout, so the sender's ack timer goes back once more and the loss costs about one more round trip (`nak_timer_lost_resend_rt100_to_partner` measures 355 slots). ACK_TIMEOUT keeps its reset value. |
-| The automatic NAK timeout needs payload sent by the port itself | A port takes round-trip samples only from its own new payload flits. A port that only receives keeps the 800-cycle timeout until it sends one. A lost ack lengthens a sample by a flit or more, and the largest sample is kept until the link next enters L0, so such a timeout is longer than needed, which costs only throughput. |
+| 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12), and the repeat NAK cannot help there (case N3). The tests that measure it are listed as known issues. In release 1.0 a go-back resend lost again there also cost a second go-back, because the round trip plus the automatic NAK timeout exceeded the fixed 1,000-cycle ack timeout. The automatic ack timeout of this revision follows the round trip, and `nak_timer_lost_resend_rt100_to_partner` now loses 260 slots instead of 355. |
+| The automatic NAK timeout needs payload sent by the port itself | A port takes round-trip samples only from its own new payload flits. A port that only receives keeps the NAK timeout of 800 cycles (more below x8), and the ack timeout it gives, until it sends one. A lost ack lengthens a sample by a flit or more, and the largest sample is kept until the link next enters L0, so such a timeout is longer than needed, which costs only throughput. |
 | A port whose host writes stream fills its tags slowly | Beside streaming posted writes, the arbiter sends one non-posted TLP per posted TLP (Ordering chapter), so at a partner latency of up to 4 us such a port holds at most about 215 tags. The use case 3 tests therefore fill all 256 tags with that port's host writes paused and measure the shares once they resume (`+fill_under_writes` shows the slower fill). |
 | A port at its write limit closes AW for both ports | A write counts toward a port from its AW handshake, before decode has found its port, so while either port has 64 writes open no AW is taken (Host AXI4 slave chapter, section Limits). A host that writes only to the other port waits for the full port's B handshakes. A write to the full port would hold AW in the same way. |
 | The other port's rate is not measured while an error is still undetected | The containment tests compare port 1's rate before the error with its rate from the containment and from the release. The cycles between the injection and the containment, up to the completion timeout or the starvation timer, lie in no window, except in `err_silent_partner`, whose window runs 74,000 cycles from the injection and so holds the admission timeout. To keep the windows comparable, port 0 carries a paced load of 512-byte requests instead of random traffic while they run. |
@@ -207,8 +272,14 @@ merged:
 | The timing of the hold buffer's write enable rests on buffering | The write address comes from a register, but the write enable still passes through the replay receiver's window compare to 16 tile pins (+1,141 ps in the run that measured it). A change elsewhere can move such a path by hundreds of picoseconds in `make synth`. |
 | A partner that restarts before the port has seen it in L0 gets a recovery, not a link down | The port takes from_detect as a restart only after the first good payload or NOP flit from the partner (Link training and recovery, section Surprise link down). Before that, its replay state is still at its starting values and matches the restarted partner, so nothing is lost, but a partner that lost every flit it sent in L0 can receive a request twice. |
 | Two repeat NAK behaviours found by the unit tests are left as they are | A repeat that falls due as the link goes down stays on the receiver's NAK output for one to three cycles, until recovery clears it. The packer sends no flit outside L0, so it never reaches the wire. After a recovery, a NOP that shows a sequence ahead of E makes the receiver NAK every flit from E onwards selectively, beside the go-back copies, because recovery cleared the NAK table (`repeat_flag_across_recovery` sees 43 resends for about 22 flits). Both follow the Replay chapter and cost only throughput. |
-| One mutant waived | M17 changes only a reset value that is overwritten before any use; its equivalence proof did not finish (see `dv/mutants/waivers.txt`). |
+| Two mutants waived | M17 changes only a reset value that is overwritten before any use, and M89 clears a lane block counter in cycles where it is already zero in every reachable state. Neither equivalence proof closes, because induction starts from unreachable states (see `dv/mutants/waivers.txt`). The table's limit of two waivers is now reached. |
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles. Neither pdr nor k-induction with helper invariants closed them (`formal/README.rst` gives the failing induction steps). The credit proof covers header and data credits but not the posted buffer's slot room, which the posted queue's own assertion checks in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
 | One replay proof can run close to its time limit on a loaded machine | `replay_progress-prove_selective` took 252 s in the clean-clone run of `make ci`, but once took 857 s of its 900 s limit at a load of about 30 on 8 cores. |
 | The replay transmit model leaves parts out | It keeps no flit in flight and leaves out recovery and the ack timer's count. Its variant with late acks and NAKs (689 s before the repeat, so not in `make model`) was not run again with the repeat (Replay chapter, section Model checking). |
+| Lane degrade and repair is not yet measured against its targets | The throughput at x4 and x2, the 84% with errors at x4, the idle-link latencies at x4 and x2 and the time of each width change have no test that measures them yet, and `uc1_long` runs at x8 only. The lane tests check widths, masks, registers and the scoreboard, not rates, except `lane_other_port_rate` (port 1 keeps at least 95% of its rate while port 0 degrades). |
+| The lane unit has not been laid out | Each lane module was synthesized alone at the slow corner with positive slack (worst +1,192 ps in the datapath and +443 ps in the control, by the synthesis estimate without layout), but `make synth` and `make pnr` have not been run on this revision, so the release's synthesis and layout figures are of release 1.0. |
+| Nothing about the lane unit is proved formally | No proof covers the gearboxes or the width decision. The width decision is checked against the lane unit testbench's own rule for every pair of masks at every pair of caps, and the full lane test sweep of every mask pair runs only with `+every_mask_pair` (about 15 minutes), outside CI. |
+| The lane test model leaves parts out | It has 4 lanes, counts of 2, 2 and 4 for 8, 8 and 16, one block in flight and one fault a run, and leaves out TS1 and TS2, LT0 and repair, lanes marked bad and every length of time. The fix of its first case (refreeze only by the stable count) is not checked by the model, whose cover of two widths stays reachable without time; the lane unit testbench tests it. |
+| Flit data can look like an LT1 block | A good LT1 on an active lane starts a lane test in L0, and at x8 a lane carries 32 bytes of a flit in the same four cycles. Host data that forms a block with a valid CRC-32 and the lane's own number on one lane would start a recovery. Random data does so about once in 2^48 blocks a lane. A recovery loses nothing, so this costs only throughput. |
+| Losing every lane of the width in use is a link down | At x4 on lanes 0 to 3, losing all four is a surprise link down even when lanes 4 to 7 work, as the Triggers table of the Link training and recovery chapter says. A retrain from detect after containment and release finds the working group. |
 | An equivalence probe of the host bridge did not close | The old and new pick logic were proved equal by eqy at RTL. A further check of the old RTL against the synthesized netlist of the new one, run once by hand and not part of any target, reported a difference at one bit of the non-posted header output with 2,869 registers unpaired, most likely data registers without reset; it was not resolved. |
