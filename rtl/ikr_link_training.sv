@@ -103,22 +103,8 @@ module ikr_link_training
   logic [CycleLimitWidth-1:0] tail_limit;
   logic [CycleLimitWidth-1:0] disable_limit;
 
-  always_comb begin
-    unique case (choice.width)
-      WidthX4: begin
-        tail_limit = CycleLimitWidth'(16 * 2 * FlitBeats + 448);
-        disable_limit = CycleLimitWidth'(64 * 2 * FlitBeats);
-      end
-      WidthX2: begin
-        tail_limit = CycleLimitWidth'(16 * 4 * FlitBeats + 448);
-        disable_limit = CycleLimitWidth'(64 * 4 * FlitBeats);
-      end
-      default: begin
-        tail_limit = CycleLimitWidth'(16 * FlitBeats + 448);
-        disable_limit = CycleLimitWidth'(64 * FlitBeats);
-      end
-    endcase
-  end
+  assign tail_limit = CycleLimitWidth'(16 * ikr_flit_cycles(choice.width) + 448);
+  assign disable_limit = CycleLimitWidth'(64 * ikr_flit_cycles(choice.width));
 
   // ---------------------------------------------------------------------------
   // Received flits
