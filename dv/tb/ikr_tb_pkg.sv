@@ -25,5 +25,8 @@ package ikr_tb_pkg;
   `include "ikr_tests_uc3.svh"
   `include "ikr_tests_round_trip.svh"
   `include "ikr_tests_lanes.svh"
+  `include "ikr_tests_lane_perf.svh"
+  `include "ikr_tests_lane_time.svh"
+  `include "ikr_tests_lane_long.svh"
   `include "ikr_coverage.svh"
 endpackage
