@@ -113,9 +113,13 @@ class ikr_link_partner;
   // Own advertised credits
   bit [HeaderCreditWidth-1:0] own_header_limit[ClassCount];
   bit [DataCreditWidth-1:0] own_data_limit[ClassCount];
-  // Limits as last sent to the design, and what the design has sent against them
-  bit [HeaderCreditWidth-1:0] sent_header_limit[ClassCount];
-  bit [DataCreditWidth-1:0] sent_data_limit[ClassCount];
+  // Limits as last sent to the design, and what the design has sent against them. The totals
+  // never wrap, because with an initial credit of 128 or more the difference of two 8-bit counts
+  // cannot tell a design far behind the limit from one just past it.
+  longint unsigned sent_header_total[ClassCount];
+  longint unsigned sent_data_total[ClassCount];
+  longint unsigned received_header_total[ClassCount];
+  longint unsigned received_data_total[ClassCount];
   bit [HeaderCreditWidth-1:0] received_headers[ClassCount];
   bit [DataCreditWidth-1:0] received_data[ClassCount];
   int unsigned update_class;
@@ -207,8 +211,10 @@ class ikr_link_partner;
       data_consumed[c] = 0;
       own_header_limit[c] = knobs.own_credit[c].header;
       own_data_limit[c] = knobs.own_credit[c].data;
-      sent_header_limit[c] = own_header_limit[c];
-      sent_data_limit[c] = own_data_limit[c];
+      sent_header_total[c] = own_header_limit[c];
+      sent_data_total[c] = own_data_limit[c];
+      received_header_total[c] = 0;
+      received_data_total[c] = 0;
       received_headers[c] = 0;
       received_data[c] = 0;
     end
@@ -281,22 +287,28 @@ class ikr_link_partner;
       design_data_limit[c] = control.data_limit;
   endfunction
 
-  // The design may send only against limits this side has put on the wire. Only the posted
-  // class is checked: for non-posted TLPs the check fired at the header count's wrap in one
-  // performance test, which is not yet explained (see the README's known issues).
+  // The design may send only against limits this side has put on the wire
   function void check_design_credit(ikr_tlp tlp);
     int c = int'(tlp.tlp_class());
     received_headers[c] += 1;
     received_data[c] += DataCreditWidth'(tlp.data_units());
-    if (c != int'(ClassPosted)) return;
-    if (knobs.own_credit[c].header != 0 &&
-        $signed(HeaderCreditWidth'(received_headers[c] - sent_header_limit[c])) > 0)
+    received_header_total[c] += 1;
+    received_data_total[c] += tlp.data_units();
+    if (knobs.own_credit[c].header != 0 && received_header_total[c] > sent_header_total[c])
       error($sformatf("design sent header %0d of class %0d past the sent limit %0d",
-                      received_headers[c], c, sent_header_limit[c]));
-    if (knobs.own_credit[c].data != 0 &&
-        $signed(DataCreditWidth'(received_data[c] - sent_data_limit[c])) > 0)
+                      received_header_total[c], c, sent_header_total[c]));
+    if (knobs.own_credit[c].data != 0 && received_data_total[c] > sent_data_total[c])
       error($sformatf("design sent data unit %0d of class %0d past the sent limit %0d",
-                      received_data[c], c, sent_data_limit[c]));
+                      received_data_total[c], c, sent_data_total[c]));
+  endfunction
+
+  // A sane limit lies between the count received and one field's span above it, which places
+  // the 8-bit or 12-bit value on the totals
+  function void note_sent_limit(int c, ikr_link_control_t control);
+    sent_header_total[c] = received_header_total[c]
+        + HeaderCreditWidth'(control.header_limit - received_headers[c]);
+    sent_data_total[c] = received_data_total[c]
+        + DataCreditWidth'(control.data_limit - received_data[c]);
   endfunction
 
   // Credits return as soon as a TLP is taken, unless withheld
@@ -380,8 +392,7 @@ class ikr_link_partner;
         control.credit_class = ikr_class_e'(update_class);
         control.header_limit = own_header_limit[update_class];
         control.data_limit   = own_data_limit[update_class];
-        sent_header_limit[update_class] = control.header_limit;
-        sent_data_limit[update_class] = control.data_limit;
+        note_sent_limit(update_class, control);
         break;
       end
     end
