@@ -1128,6 +1128,90 @@ TS1 of the partner comes before. The plusarg ``+slot_trace`` prints every flit a
 windows, and ``dv/scripts/slot_table.py`` collects the share, slot and event figures of a set of
 logs into one table.
 
+Payload share at x4 and x2
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flit takes 8 cycles at x4 and 16 at x2, so at width w the share is taken of the narrowed raw
+rate, 64 bytes a cycle times w/8 (32 bytes at x4 and 16 at x2). The targets are those of x8, 85%
+without errors and 84% with one flit in 100 uncorrectable. The flit format does not change with
+the width, so the ceiling stays at 89.4%.
+
+The ``lane_perf_writes`` tests set MAX_WIDTH, the partner's cap and lost lanes on both ports
+before training from detect, and wait until each port and its partner are in L0 at the width and
+group that the testbench's width rule gives. A lost lane is an idle lane of the channel model,
+either toward the port (a receive lane of the port) or toward the partner. The traffic is then
+that of ``perf_writes``, 512-byte posted writes both ways on both ports, with the same warm-up and
+window. All four shares (both directions of both ports) are taken in one window. At x4 the two
+ports together need 54.4 bytes a cycle of the host slave's W channel, which carries 64, so unlike
+x8 the transmit share is not bound by the shared channel. The test fails if ERROR_COUNT16 or the
+partner's count of width changes moves during the window, or if LANE_STATUS or the partner shows
+another width or group at its end. It prints the recoveries and partner lane tests of the window.
+
+The round trip counts x8 flit times of four cycles at every width, as the channel model does, so
+the 8-flit round trip is the board's 32-cycle channel and the 100-flit round trip is 400 cycles.
+Each port has its own set-up, which covers both x4 groups and every x2 group across the set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 24 24 8
+
+   * - Test
+     - Width
+     - Round trip
+     - Port 0
+     - Port 1
+     - Builds
+   * - ``lane_perf_writes_x4_rt8``
+     - x4
+     - 8
+     - MAX_WIDTH 4, group 0
+     - lane 2 lost toward the port, group 1
+     - both
+   * - ``lane_perf_writes_x4_rt100``
+     - x4
+     - 100
+     - partner cap 4, group 0
+     - lane 1 lost toward the partner, group 1
+     - both
+   * - ``lane_perf_writes_x4_rt8_noisy``
+     - x4
+     - 8, noisy
+     - lane 6 lost toward the port, group 0
+     - lane 3 lost toward the partner, group 1
+     - default
+   * - ``lane_perf_writes_x2_rt8``
+     - x2
+     - 8
+     - MAX_WIDTH 2, group 0
+     - lane 0 lost toward the port and lane 5 toward the partner, group 1
+     - both
+   * - ``lane_perf_writes_x2_rt100``
+     - x2
+     - 100
+     - partner cap 2, lane 1 lost toward the port and lane 2 toward the partner, group 2
+     - lanes 1 and 5 lost toward the port and lane 3 toward the partner, group 3
+     - both
+
+The noisy test runs in the default build only. The channel's noisy mode makes 5% of the flits
+correctable, and without FEC in the lite build these become uncorrectable, which is about six
+times the error rate of use case 1.
+
+The slot monitor frames flits as at x8, so these tests print no SLOTS or EVENTS lines. Instead
+each port gets three lines over the same window. The ``tx`` lines give the flits the design sent,
+how many of them the channel made uncorrectable, the new payload flits the partner took, the
+partner's selective and go-back-N NAKs and NAK timer expiries, and the design's NOP flits with the
+host W beats of that port's writes taken and refused. The ``rx`` line gives the partner's flits,
+the uncorrectable ones and the partner's resends and go-backs. The host W channel carries the
+beats in AW order, so the testbench follows the AW addresses to tell which port a W beat belongs
+to. A port whose writes wait behind another port's stalled write sends NOPs, which shows as NOP
+flits with few NAKs.
+
+``lane_perf_writes_x4_rt8_noisy`` is listed as a known issue on seed 66001, where port 1 reaches
+83.8% host to link. Its window had 33 uncorrectable flits toward the partner and three go-backs
+from a full hold buffer, because a lost resend costs a go-back (Replay, section Receiver), and the
+32-flit hold buffer makes that cost the same number of flit slots at every width. Port 0 sent 92
+NOPs in the same window while its writes waited behind port 1's on the host W channel.
+
 Long use case 1 run
 -------------------
 

@@ -9,6 +9,26 @@ class ikr_tests_lane_perf extends ikr_tests_lanes;
     bit [7:0] lost_to_partner;
   } lane_setup_t;
 
+  // Channel and partner counters of one port, for the line that shows where a share went
+  typedef struct {
+    int unsigned tx_flits;
+    int unsigned tx_uncorrectable;
+    int unsigned tx_new;
+    int unsigned selective_naks;
+    int unsigned go_back_naks;
+    int unsigned nak_timer;
+    int unsigned rx_flits;
+    int unsigned rx_uncorrectable;
+    int unsigned rx_resent;
+    int unsigned rx_go_backs;
+  } window_tally_t;
+
+  // Host W beats of the window by the port of the write they belong to, index PortCount for a
+  // beat offered before its AW
+  bit w_watch_on;
+  int unsigned w_port_taken[PortCount+1];
+  int unsigned w_port_refused[PortCount+1];
+
   function new(ikr_env environment);
     super.new(environment);
   endfunction
@@ -51,6 +71,67 @@ class ikr_tests_lane_perf extends ikr_tests_lanes;
             "%s is %.1f%% of the x%0d raw rate, target %0d%%", figure, share, lanes, target));
   endfunction
 
+  function window_tally_t tally(int port);
+    window_tally_t counts;
+    counts.tx_flits = env.downstream[port].flits;
+    counts.tx_uncorrectable = env.downstream[port].uncorrectable_flits;
+    counts.tx_new = env.partner[port].payload_flits_received;
+    counts.selective_naks = env.partner[port].replay_rx.selective_naks;
+    counts.go_back_naks = env.partner[port].replay_rx.go_back_naks;
+    counts.nak_timer = env.partner[port].replay_rx.timer_expiries;
+    counts.rx_flits = env.upstream[port].flits;
+    counts.rx_uncorrectable = env.upstream[port].uncorrectable_flits;
+    counts.rx_resent = env.partner[port].replay_tx.resent_flits;
+    counts.rx_go_backs = env.partner[port].replay_tx.go_backs;
+    return counts;
+  endfunction
+
+  function void print_tally(int port, window_tally_t opened, window_tally_t closed);
+    $display(
+        "port %0d tx: %0d flits, %0d uncorrectable, %0d new payload flits, partner NAKs %0d selective %0d go-back, %0d NAK timer expiries",
+        port, closed.tx_flits - opened.tx_flits, closed.tx_uncorrectable - opened.tx_uncorrectable,
+        closed.tx_new - opened.tx_new, closed.selective_naks - opened.selective_naks,
+        closed.go_back_naks - opened.go_back_naks, closed.nak_timer - opened.nak_timer);
+    $display(
+        "port %0d rx: %0d flits, %0d uncorrectable, partner resent %0d flits and went back %0d times",
+        port, closed.rx_flits - opened.rx_flits, closed.rx_uncorrectable - opened.rx_uncorrectable,
+        closed.rx_resent - opened.rx_resent, closed.rx_go_backs - opened.rx_go_backs);
+  endfunction
+
+  function int port_of(bit [AddrWidth-1:0] address);
+    for (int p = 0; p < PortCount; p++)
+    if (address >= ikr_env::MmioBase[p] && address < ikr_env::MmioBase[p] + ikr_env::MmioSize)
+      return p;
+    return PortCount;
+  endfunction
+
+  // W follows AW order on the shared slave, so the write at the head of W is the oldest accepted
+  // AW whose last beat has not been taken
+  task watch_w_heads();
+    int heads[$];
+    forever begin
+      int head;
+      @(posedge env.pipe_vif[0].clk);
+      if (env.host.vif.req.aw_valid && env.host.vif.resp.aw_ready)
+        heads.push_back(port_of(env.host.vif.req.aw.addr));
+      head = heads.size() != 0 ? heads[0] : PortCount;
+      if (env.host.vif.req.w_valid && w_watch_on) begin
+        if (env.host.vif.resp.w_ready) w_port_taken[head]++;
+        else w_port_refused[head]++;
+      end
+      if (env.host.vif.req.w_valid && env.host.vif.resp.w_ready && env.host.vif.req.w.last &&
+          heads.size() != 0)
+        void'(heads.pop_front());
+    end
+  endtask
+
+  function int unsigned nop_flits(int port);
+    int unsigned count = 0;
+    foreach (env.downstream[port].records[i])
+    if (env.downstream[port].records[i].control.flit_type == FlitNop) count++;
+    return count;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Posted writes at a narrow width
   // ---------------------------------------------------------------------------
@@ -67,6 +148,10 @@ class ikr_tests_lane_perf extends ikr_tests_lanes;
     int unsigned partner_changes[PortCount];
     int unsigned partner_tests[PortCount];
     int unsigned count;
+    int unsigned w_taken;
+    int unsigned w_refused;
+    window_tally_t opened[PortCount];
+    string random_state;
     lane_status_t status;
 
     for (int p = 0; p < PortCount; p++) begin
@@ -91,6 +176,12 @@ class ikr_tests_lane_perf extends ikr_tests_lanes;
       host_write_window[p] = 48;
       dma_write_window[p]  = 96;
     end
+    // A new thread draws from the test's random stream, so the stream is put back
+    random_state = process::self().get_randstate();
+    fork
+      watch_w_heads();
+    join_none
+    process::self().set_randstate(random_state);
     start_traffic();
     env.wait_cycles(WarmupCycles);
 
@@ -104,14 +195,28 @@ class ikr_tests_lane_perf extends ikr_tests_lanes;
     for (int p = 0; p < PortCount; p++) begin
       tx_start[p] = sb.tx_payload_bytes[p];
       rx_start[p] = sb.rx_payload_bytes[p];
+      opened[p]   = tally(p);
+      env.downstream[p].records.delete();
+      env.downstream[p].keep_records = 1;
     end
-    env.wait_cycles(MeasureCycles);
+    w_watch_on = 1;
+    count_w_beats(MeasureCycles, w_taken, w_refused);
+    w_watch_on = 0;
+    for (int p = 0; p < PortCount; p++) env.downstream[p].keep_records = 0;
     for (int p = 0; p < PortCount; p++) begin
       check_narrowed_share($sformatf("tx_payload_share_%s_port%0d", name, p),
                            sb.tx_payload_bytes[p] - tx_start[p], lanes, target);
       check_narrowed_share($sformatf("rx_payload_share_%s_port%0d", name, p),
                            sb.rx_payload_bytes[p] - rx_start[p], lanes, target);
+      print_tally(p, opened[p], tally(p));
+      $display("port %0d tx: %0d NOP flits, host W beats of its writes taken %0d, refused %0d", p,
+               nop_flits(p), w_port_taken[p], w_port_refused[p]);
+      env.downstream[p].records.delete();
     end
+    $display("host W beats taken in %0d of %0d cycles, offered and refused in %0d", w_taken,
+             MeasureCycles, w_refused);
+    $display("host W beats offered before their AW: taken %0d, refused %0d",
+             w_port_taken[PortCount], w_port_refused[PortCount]);
 
     // Width through the window
     for (int p = 0; p < PortCount; p++) begin
