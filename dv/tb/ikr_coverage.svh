@@ -33,8 +33,33 @@ class ikr_coverage extends ikr_partner_observer;
   localparam int unsigned ResetPresetn = 1;
   localparam int unsigned ResetSoft = 2;
   localparam int unsigned NoState = 7;
+  localparam int unsigned LaneWidthSample = 0;
+  localparam int unsigned LaneGroupSample = 1;
+  localparam int unsigned LaneTriggerSample = 2;
+  localparam int unsigned LaneOutcomeSample = 3;
+  localparam int unsigned TriggerLaneLost = 0;
+  localparam int unsigned TriggerAllLost = 1;
+  localparam int unsigned TriggerPartnerLt1 = 2;
+  localparam int unsigned TriggerLaneMarked = 3;
+  localparam int unsigned TriggerTestFailed = 4;
+  localparam int unsigned TriggerRepair = 5;
+  localparam int unsigned TriggerRetrain = 6;
+  localparam int unsigned TriggerMaxWidth = 7;
+  localparam int unsigned OutcomeLongTest = 3;
+  localparam int unsigned OutcomeRestartLt1 = 4;
+  localparam int unsigned TxIdle = 0;
+  localparam int unsigned TxFlits = 1;
+  localparam int unsigned TxLt1 = 2;
+  localparam int unsigned TxLt2 = 3;
   localparam bit [15:0] PortCommand = 16'h004;
   localparam bit [15:0] PortErrorCount = 16'h080;
+  localparam bit [15:0] PortLaneCommand = 16'h0CC;
+  localparam bit [15:0] PortLaneStatus = 16'h0DC;
+  localparam int unsigned LostCycles = 4;
+
+  // A cause counts for a lane test that begins at most this many cycles after it
+  localparam longint unsigned TriggerWindow = 400;
+  localparam longint unsigned ResetWindow = 1000;
   localparam bit [31:0] ControlSoftReset = 32'h0000_0002;
   localparam bit [31:0] CommandRelease = 32'h0000_0001;
 
@@ -62,6 +87,22 @@ class ikr_coverage extends ikr_partner_observer;
   bit release_pending[PortCount];
   bit hold_rst_n;
   bit hold_presetn;
+
+  // Lane state the PIPE lanes, the partners and the register reads show
+  int unsigned tx_mode[PortCount];
+  int unsigned tx_lanes[PortCount];
+  int unsigned rx_lost_cycles[PortCount][LaneCount];
+  bit some_lost_seen[PortCount];
+  longint unsigned some_lost_at[PortCount];
+  bit all_lost_seen[PortCount];
+  bit retrain_pending[PortCount];
+  longint unsigned retrain_at[PortCount];
+  bit [7:0] test_cap[PortCount];
+  bit [7:0] design_view[PortCount];
+  bit long_seen[PortCount];
+  longint unsigned soft_reset_at[PortCount];
+  bit [7:0] bad_lanes_read[PortCount];
+  int unsigned l0_index[PortCount];
 
   covergroup host_request_cg with function sample (
       int unsigned kind_index,
@@ -279,6 +320,37 @@ class ikr_coverage extends ikr_partner_observer;
     kind_traffic: cross reset_kind, traffic;
   endgroup
 
+  covergroup lane_cg with function sample (int unsigned sample_kind, int unsigned index);
+    width: coverpoint index iff (sample_kind == LaneWidthSample) {
+      bins x8 = {0}; bins x4 = {1}; bins x2 = {2};
+    }
+    active_group: coverpoint index iff (sample_kind == LaneGroupSample) {
+      bins x4_group_0 = {0};
+      bins x4_group_1 = {1};
+      bins x2_group_0 = {2};
+      bins x2_group_1 = {3};
+      bins x2_group_2 = {4};
+      bins x2_group_3 = {5};
+    }
+    trigger: coverpoint index iff (sample_kind == LaneTriggerSample) {
+      bins lane_lost = {TriggerLaneLost};
+      bins all_lost = {TriggerAllLost};
+      bins partner_lt1 = {TriggerPartnerLt1};
+      bins lane_marked = {TriggerLaneMarked};
+      bins test_failed = {TriggerTestFailed};
+      bins repair = {TriggerRepair};
+      bins retrain = {TriggerRetrain};
+      bins max_width = {TriggerMaxWidth};
+    }
+    outcome: coverpoint index iff (sample_kind == LaneOutcomeSample) {
+      bins end_x8 = {0};
+      bins end_x4 = {1};
+      bins end_x2 = {2};
+      bins long_test = {OutcomeLongTest};
+      bins restart_lt1 = {OutcomeRestartLt1};
+    }
+  endgroup
+
   function new(ikr_env environment);
     string size_bins[$] = {"bytes_1",
                            "bytes_2_3",
@@ -304,6 +376,7 @@ class ikr_coverage extends ikr_partner_observer;
     error_cg = new();
     containment_cg = new();
     reset_cg = new();
+    lane_cg = new();
 
     define_point("host_request_cg", "kind", {"mwr", "mrd", "cfgrd", "cfgwr"});
     define_point("host_request_cg", "write_size", size_bins);
@@ -355,11 +428,28 @@ class ikr_coverage extends ikr_partner_observer;
     define_point("reset_cg", "traffic", {"idle", "busy"});
     define_cross("reset_cg", "kind_traffic", "reset_kind", "traffic");
 
+    define_point("lane_cg", "width", {"x8", "x4", "x2"});
+    define_point("lane_cg", "active_group", {
+                 "x4_group_0", "x4_group_1", "x2_group_0", "x2_group_1", "x2_group_2", "x2_group_3"
+                 });
+    define_point("lane_cg", "trigger", {
+                 "lane_lost",
+                 "all_lost",
+                 "partner_lt1",
+                 "lane_marked",
+                 "test_failed",
+                 "repair",
+                 "retrain",
+                 "max_width"
+                 });
+    define_point("lane_cg", "outcome", {"end_x8", "end_x4", "end_x2", "long_test", "restart_lt1"});
+
     for (int p = 0; p < PortCount; p++) begin
       wire_state[p] = NoState;
       register_state[p] = NoState;
       msi_base[p] = '1;
       msi_limit[p] = '0;
+      l0_index[p] = NoState;
     end
   endfunction
 
@@ -650,6 +740,29 @@ class ikr_coverage extends ikr_partner_observer;
     mark_cross("reset_cg", "kind_traffic", "reset_kind", reset_kind, "traffic", int'(busy()));
   endfunction
 
+  function void sample_lane(int unsigned sample_kind, int unsigned index);
+    string points[4] = '{"width", "active_group", "trigger", "outcome"};
+    lane_cg.sample(sample_kind, index);
+    mark("lane_cg", points[sample_kind], index);
+  endfunction
+
+  static function int unsigned width_bin(int unsigned lanes);
+    return lanes == 8 ? 0 : lanes == 4 ? 1 : 2;
+  endfunction
+
+  // Width and group of the flits a partner receives outside training, once per change
+  function void sample_l0(int unsigned port);
+    int unsigned lanes = env.partner[port].width();
+    int unsigned index;
+    if (!(lanes inside {8, 4, 2})) return;
+    index = 8 * width_bin(lanes) + env.partner[port].group();
+    if (l0_index[port] == index) return;
+    l0_index[port] = index;
+    sample_lane(LaneWidthSample, width_bin(lanes));
+    if (lanes == 4) sample_lane(LaneGroupSample, env.partner[port].group());
+    if (lanes == 2) sample_lane(LaneGroupSample, 2 + env.partner[port].group());
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Partner hooks
   // ---------------------------------------------------------------------------
@@ -673,6 +786,7 @@ class ikr_coverage extends ikr_partner_observer;
     end else begin
       flit_type = control.flit_type == FlitPayload ? FlitPayloadBin : FlitNopBin;
       sample_link(FromWire, int'(port), LinkL0);
+      sample_l0(port);
     end
 
     // Sequence wrap: payload flit 0 right after payload flit 255
@@ -738,12 +852,17 @@ class ikr_coverage extends ikr_partner_observer;
       if (offset == ikr_env::PortControl) begin
         if ((value & ControlSoftReset) != 0 && (control_written[p] & ControlSoftReset) == 0)
           sample_reset(ResetSoft);
+        if ((value & ControlSoftReset) != 0) soft_reset_at[p] = env.phy[p].cycle;
         control_written[p] = value;
       end
       if (offset == ikr_env::PortMsiBase) msi_base[p][31:0] = value;
       if (offset == ikr_env::PortMsiBase + 16'd4) msi_base[p][63:32] = value;
       if (offset == ikr_env::PortMsiLimit) msi_limit[p][31:0] = value;
       if (offset == ikr_env::PortMsiLimit + 16'd4) msi_limit[p][63:32] = value;
+      if (offset == PortLaneCommand && value[0]) begin
+        retrain_pending[p] = 1;
+        retrain_at[p] = env.phy[p].cycle;
+      end
       if (offset == PortCommand && (value & CommandRelease) != 0) begin
         sample_containment(ContainRelease, p);
         if (contained[p] && !quiesced[p]) sample_containment(ContainReleaseEarly, p);
@@ -760,6 +879,11 @@ class ikr_coverage extends ikr_partner_observer;
     if (offset >= PortErrorCount && offset < PortErrorCount + 16'(4 * ErrorCount) &&
         offset[1:0] == 2'd0 && value[15:0] != 0)
       sample_error(int'((offset - PortErrorCount) >> 2), p);
+    if (offset == PortLaneStatus) begin
+      if ((value[31:24] & ~bad_lanes_read[p]) != 0)
+        sample_lane(LaneTriggerSample, TriggerLaneMarked);
+      bad_lanes_read[p] = value[31:24];
+    end
     if (offset == ikr_env::PortLinkStatus) begin
       if (value[2:0] <= LinkDisabled) sample_link(FromRegister, p, ikr_link_state_e'(value[2:0]));
       contained[p] = value[5];
@@ -782,6 +906,131 @@ class ikr_coverage extends ikr_partner_observer;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Lane monitor
+  // ---------------------------------------------------------------------------
+  static function bit [7:0] lane_byte(ikr_pipe_tx_t tx, int lane, int index);
+    return tx.data[LaneWidth*lane+8*index+:8];
+  endfunction
+
+  // A wider group within both caps in the design's view (its last LT0) and the partner's
+  function bit repair_possible(int p);
+    bit [7:0] both = design_view[p] & env.partner[p].lanes.repair_view();
+    int unsigned cap = test_cap[p] < env.partner[p].knobs.max_width ? test_cap[p] :
+        env.partner[p].knobs.max_width;
+    for (int unsigned lanes = 8; lanes > tx_lanes[p]; lanes /= 2) begin
+      if (lanes > cap) continue;
+      for (int unsigned group = 0; group < 8 / lanes; group++)
+      if (((both >> (lanes * group)) & ((1 << lanes) - 1)) == (1 << lanes) - 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The design's first LT1 after flits: the cause the testbench saw last names the trigger
+  function void lane_test_started(int p, ikr_pipe_tx_t tx, longint unsigned now);
+    bit [7:0] cap = lane_byte(tx, 0, 4);
+    if (test_cap[p] != 0 && cap != test_cap[p]) sample_lane(LaneTriggerSample, TriggerMaxWidth);
+    test_cap[p]  = cap;
+    long_seen[p] = 0;
+    if (tx_mode[p] == TxFlits) begin
+      if (retrain_pending[p] && now - retrain_at[p] < TriggerWindow)
+        sample_lane(LaneTriggerSample, TriggerRetrain);
+      else if (some_lost_seen[p] && now - some_lost_at[p] < TriggerWindow)
+        sample_lane(LaneTriggerSample, TriggerLaneLost);
+      else if (env.partner[p].lanes.in_test) sample_lane(LaneTriggerSample, TriggerPartnerLt1);
+      else if (tx_lanes[p] < 8 && repair_possible(p)) sample_lane(LaneTriggerSample, TriggerRepair);
+    end
+    retrain_pending[p] = 0;
+    some_lost_seen[p]  = 0;
+  endfunction
+
+  // Active receive lanes without lock or in electrical idle for LostCycles, while the design
+  // sends flits
+  function void monitor_rx_lanes(int p, longint unsigned now);
+    ikr_pipe_rx_t rx = env.pipe_vif[p].rx;
+    bit [7:0] active = env.partner[p].lanes.active_mask();
+    bit [7:0] lost = '0;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      if (rx.valid[lane] !== 1'b1 || rx.elec_idle[lane] !== 1'b0) begin
+        if (rx_lost_cycles[p][lane] < LostCycles) rx_lost_cycles[p][lane]++;
+      end else rx_lost_cycles[p][lane] = 0;
+      lost[lane] = rx_lost_cycles[p][lane] >= LostCycles;
+    end
+    if ((lost & active) == 0 || tx_mode[p] != TxFlits) begin
+      all_lost_seen[p] = 0;
+      return;
+    end
+    if ((lost & active) != active) begin
+      some_lost_seen[p] = 1;
+      some_lost_at[p]   = now;
+    end else if (!all_lost_seen[p]) begin
+      all_lost_seen[p] = 1;
+      sample_lane(LaneTriggerSample, TriggerAllLost);
+    end
+  endfunction
+
+  // Lane test blocks on every transmit lane, or flits with LT0 on the unused lanes
+  function void monitor_tx_lanes(int p, longint unsigned now);
+    ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
+    bit blocks = 1;
+    bit [7:0] lt0 = '0;
+    int unsigned lanes;
+
+    // Straight from lane test blocks into detect, with no reset of the port behind it, is a
+    // lane test that failed
+    if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1) begin
+      if (tx_mode[p] inside {TxLt1, TxLt2} && !ikr_hold_rst_n &&
+          (control_written[p] & ControlSoftReset) == 0 && now - soft_reset_at[p] > ResetWindow)
+        sample_lane(LaneTriggerSample, TriggerTestFailed);
+      tx_mode[p] = TxIdle;
+    end
+    if (tx_mode[p] == TxIdle && (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1)) return;
+    if (tx.data_valid !== 1'b1 || tx.start_flit !== 1'b1) return;
+
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      bit [7:0] kind = lane_byte(tx, lane, 0);
+      bit [7:0] number = lane_byte(tx, lane, 1);
+      if (!(kind inside {LaneBlockLt1, LaneBlockLt2}) || number != 8'(lane)) blocks = 0;
+      if (kind == LaneBlockLt0 && number == 8'(lane)) lt0[lane] = 1;
+    end
+
+    if (blocks) begin
+      int unsigned kind = lane_byte(tx, 0, 0) == LaneBlockLt1 ? TxLt1 : TxLt2;
+      if (!(tx_mode[p] inside {TxLt1, TxLt2})) lane_test_started(p, tx, now);
+      else if (tx_mode[p] == TxLt2 && kind == TxLt1)
+        sample_lane(LaneOutcomeSample, OutcomeRestartLt1);
+      if (lane_byte(tx, 0, 5) == 8'h01 && !long_seen[p]) begin
+        long_seen[p] = 1;
+        sample_lane(LaneOutcomeSample, OutcomeLongTest);
+      end
+      tx_mode[p] = kind;
+      return;
+    end
+
+    // The first flit after the blocks shows the width the lane test decided
+    for (int lane = 0; lane < LaneCount; lane++)
+    if (lt0[lane]) begin
+      design_view[p] = lane_byte(tx, lane, 3);
+      break;
+    end
+    if (tx_mode[p] inside {TxLt1, TxLt2}) begin
+      lanes = 8 - $countones(lt0);
+      if (lanes inside {8, 4, 2}) begin
+        tx_lanes[p] = lanes;
+        sample_lane(LaneOutcomeSample, width_bin(lanes));
+      end
+    end
+    tx_mode[p] = TxFlits;
+  endfunction
+
+  function void monitor_lanes();
+    for (int p = 0; p < PortCount; p++) begin
+      longint unsigned now = env.phy[p].cycle;
+      monitor_tx_lanes(p, now);
+      monitor_rx_lanes(p, now);
+    end
+  endfunction
+
   // Resets the reset tests hold on their own
   function void monitor_resets();
     if (ikr_hold_rst_n && !hold_rst_n) sample_reset(ResetRstN);
@@ -795,6 +1044,7 @@ class ikr_coverage extends ikr_partner_observer;
     monitor_host();
     monitor_apb();
     monitor_pipe();
+    monitor_lanes();
     monitor_resets();
   endfunction
 endclass
