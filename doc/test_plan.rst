@@ -259,6 +259,98 @@ reached by the construction of its test only.
      - Host AXI4 slave, errors and containment
      - ``review_contain_full_read_budget``
      - ``containment_cg.containment_event.contained``
+   * - Each width in L0 (x8, x4 and x2)
+     - Link training and recovery, lanes and width
+     - ``lane_port_rx_lost``, ``lane_lost_both_groups``, ``uc1_lanes_short`` (default and lite)
+     - ``lane_cg.width``
+   * - Both groups at x4
+     - Link training and recovery, width decision
+     - ``lane_port_rx_lost`` (group 0), ``lane_partner_rx_lost`` (group 1), ``uc1_lanes_short``
+     - ``lane_cg.active_group.x4_group_0``, ``lane_cg.active_group.x4_group_1``
+   * - The four groups at x2
+     - Link training and recovery, width decision
+     - ``lane_retrain`` (group 0), ``lane_lost_both_groups`` (group 1), ``uc1_lanes_short`` (groups 2
+       and 3)
+     - ``lane_cg.active_group.x2_group_0``, ``lane_cg.active_group.x2_group_1``,
+       ``lane_cg.active_group.x2_group_2``, ``lane_cg.active_group.x2_group_3``
+   * - Some active lanes idle or without lock
+     - Link training and recovery, triggers
+     - ``lane_port_rx_lost``, ``uc1_lanes_short``
+     - ``lane_cg.trigger.lane_lost``
+   * - Every active lane lost, surprise link down
+     - Link training and recovery, triggers
+     - ``knob_link_down``
+     - ``lane_cg.trigger.all_lost``
+   * - Good LT1 of the partner on an active lane
+     - Link training and recovery, lane test
+     - ``lane_partner_rx_lost``, ``uc1_lanes_short``
+     - ``lane_cg.trigger.partner_lt1``
+   * - Lane marked bad for corrected symbols (default build)
+     - Link training and recovery, lane errors
+     - ``lane_noisy``
+     - ``lane_cg.trigger.lane_marked``
+   * - Lane test failure with no usable group
+     - Link training and recovery, width decision
+     - ``lane_no_pair``
+     - ``lane_cg.trigger.test_failed``
+   * - Repair to a wider group after REPAIR_TIME
+     - Link training and recovery, repair
+     - ``uc1_lanes_short``
+     - ``lane_cg.trigger.repair``
+   * - RETRAIN at an unchanged MAX_WIDTH
+     - Link training and recovery, triggers
+     - ``lane_retrain``
+     - ``lane_cg.trigger.retrain``
+   * - A new MAX_WIDTH taken by the next lane test
+     - Link training and recovery, triggers
+     - ``lane_retrain``
+     - ``lane_cg.trigger.max_width``
+   * - Lane test ending at x8, x4 and x2
+     - Link training and recovery, lane test
+     - ``uc1_lanes_short`` and every degrading lane test
+     - ``lane_cg.outcome.end_x8``, ``lane_cg.outcome.end_x4``, ``lane_cg.outcome.end_x2``
+   * - Long lane test after RECOVERY_RUN recoveries
+     - Link training and recovery, long lane test
+     - ``lane_noisy_long`` (lite)
+     - ``lane_cg.outcome.long_test``
+   * - Restart from LT1 after a lane event on a frozen lane in LT2
+     - Link training and recovery, lane test
+     - ``lane_lost_in_lt2``
+     - ``lane_cg.outcome.restart_lt1``
+   * - Use case 1 across width changes, 100,000 payload flits per port and direction, both builds
+     - Requirements, use case 1; Link training and recovery, lanes and width
+     - ``uc1_long_lanes`` (outside CI), ``uc1_lanes_short`` (3,000 flits, in CI)
+     - ``lane_cg.width``, ``lane_cg.trigger.repair``
+
+The lane bins are sampled from what the testbench sees, never from the design's internals. Width
+and group come from the first payload or NOP flit that the partner receives at each new width and
+group, so they record the design in L0. The trigger and outcome bins follow the design's PIPE
+transmit lanes. A lane test is under way while all eight lanes carry LT1 or LT2 with their own
+lane number in a ``start_flit`` cycle, and it ends with the first flit, whose LT0 lanes give the
+width it decided. A lane test that follows flits is put down to the first of these causes seen in
+the 400 cycles before its first LT1: a RETRAIN write, active receive lanes lost for 4 cycles, the
+partner model already in its own lane test, or a group wider than the width in use in both repair
+views (the mask byte of the design's LT0 and the partner model's view). The MAX_WIDTH bin needs an
+LT1 width cap that differs from the one of the lane test before. The other triggers are sampled
+where they show: every active receive lane lost while the design sends flits, a new bit in
+LANE_STATUS.BAD_LANES in a register read, and lane test blocks followed straight by electrical idle
+with no port reset behind them.
+
+The two ports see the widths change together in ``uc1_long_lanes`` and ``uc1_lanes_short``. They
+run the traffic, channels and epochs of ``uc1_long`` (section Long use case 1 run), with
+REPAIR_TIME at 10 us. At 10% of the flit goal port 0 loses receive lane 5 and port 1 partner
+receive lane 2, which leaves x4 on groups 0 and 1. The lanes heal at 30% and both ports repair to
+x8. At 50% port 0 loses lanes 0 and 6 at its receiver and lane 2 at the partner's, and port 1
+lanes 1 and 5 at the partner's and lane 3 at its own, which leaves x2 on groups 2 and 3. These
+heal at 60%. Each change falls a quarter of the way into an epoch, so that it happens under
+traffic and the epoch then drains and is checked at the new width. After each change the test
+checks LANE_STATUS (width, group, both masks and OLD_WIDTH), ERROR_STATUS bit 16 and one more
+width change in ERROR_COUNT16 on both ports, and at the end four changes, no link down and the
+flit goal. The partners wait twice REPAIR_TIME before a repair of their own, so that each repair
+is the design's and not an answer to the partner's LT1. The short run has a goal of 3,000 flits
+and epochs of 5,000 cycles.
+
+The lock step limit of the Triggers table has no bin, because no listed test aims at it.
 
 Bring-up tests
 --------------
