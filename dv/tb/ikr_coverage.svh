@@ -1007,12 +1007,14 @@ class ikr_coverage extends ikr_partner_observer;
       return;
     end
 
-    // The first flit after the blocks shows the width the lane test decided
+    // Repair view from the lowest LT0
     for (int lane = 0; lane < LaneCount; lane++)
     if (lt0[lane]) begin
       design_view[p] = lane_byte(tx, lane, 3);
       break;
     end
+
+    // The first flit after the blocks shows the width the lane test decided
     if (tx_mode[p] inside {TxLt1, TxLt2}) begin
       lanes = 8 - $countones(lt0);
       if (lanes inside {8, 4, 2}) begin
