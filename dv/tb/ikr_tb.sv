@@ -112,7 +112,8 @@ module ikr_tb;
     string name;
     // The long run is bounded by its own epoch limit instead
     if (!$value$plusargs("max_cycles=%d", max_cycles))
-      max_cycles = $value$plusargs("test=%s", name) && name == "uc1_long" ? 20000000 : 600000;
+      max_cycles = $value$plusargs("test=%s", name) && name inside {"uc1_long", "uc1_long_lanes"}
+          ? 20000000 : 600000;
     wait (cycle >= max_cycles);
     $error("watchdog: %0d cycles passed", max_cycles);
     finish(test_name, 1);
