@@ -5,22 +5,25 @@ FORMAL_BUILD ?= $(BUILD)/formal
 # Proof runs, named formal-<proof>-<task> after formal/ikr_<proof>.sby and its task
 FORMAL_REPLAY_RUNS := $(foreach proof,replay_transmit replay_receive replay_progress,$(foreach task,prove_selective prove_lite cover_selective,formal-$(proof)-$(task)))
 FORMAL_REPLAY_RUNS += $(foreach task,bmc_selective bmc_lite cover_selective,formal-replay_timer-$(task))
-FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) formal-credit-prove formal-credit-cover formal-credit-delivery_prove formal-credit-delivery_cover formal-tag-bmc formal-tx_order-bmc
+FORMAL_LANE_RUNS := formal-lane_width-prove formal-lane_width-cover formal-lane_gearbox-bmc formal-lane_gearbox-cover
+FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) formal-credit-prove formal-credit-cover formal-credit-delivery_prove formal-credit-delivery_cover formal-tag-bmc formal-tx_order-bmc $(FORMAL_LANE_RUNS)
 
 # Checker runs in the simulator: unit testbenches, and top-level tests with every bound checker
 FORMAL_SIMS := formal-sim-selective formal-sim-lite
-FORMAL_UNIT_SIMS := formal-unit-tag_tracker formal-unit-arbiter
+FORMAL_UNIT_SIMS := formal-unit-tag_tracker formal-unit-arbiter formal-unit-lane
+FORMAL_LANE_SIMS := formal-lane-gearbox
 FORMAL_TOP_TESTS := host_read.5 dma_read.17 dma_write.4 err_malformed.41 err_link_down.48 err_cpl_timeout.47
 FORMAL_TOP_SIMS := $(foreach test,$(FORMAL_TOP_TESTS),formal-top-$(test))
 
-.PHONY: formal formal-tools $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_TOP_SIMS)
+.PHONY: formal formal-tools $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_LANE_SIMS) \
+  $(FORMAL_TOP_SIMS)
 
 # Each checker run holds one core, as in make test, picked by the shell's process id from the
 # cores make may use
 FORMAL_CORES = $(shell python3 -c 'import os; print(*sorted(os.sched_getaffinity(0)))')
 FORMAL_SIM = set -- $(FORMAL_CORES); shift $$(( $$$$ % $$\# )); taskset --cpu-list $$1 $(SIM_RUN)
 
-formal: $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_TOP_SIMS)
+formal: $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_LANE_SIMS) $(FORMAL_TOP_SIMS)
 	@echo "formal: all proofs, covers and checker runs passed"
 
 formal-tools:
@@ -58,15 +61,25 @@ $(FORMAL_SIMS): formal-sim-%: formal-tools
 	  echo "formal-sim-$* $$(tail -n 1 $(FORMAL_BUILD)/sim-$*.log)"; \
 	  if [ $$status -ne 0 ]; then grep -iE "error|fail" $(FORMAL_BUILD)/sim-$*.log | head -20; exit 1; fi
 
-# The tag and ordering checkers in their unit testbenches
+# The tag, ordering and width decision checkers in their unit testbenches
 formal-unit-tag_tracker: checkers := formal/ikr_tag_checkers.f
 formal-unit-arbiter: checkers := formal/ikr_tx_order_checkers.f
+formal-unit-lane: checkers := formal/ikr_lane_width_checkers.f
 $(FORMAL_UNIT_SIMS): formal-unit-%: formal-tools
 	@mkdir -p $(FORMAL_BUILD)
 	@$(FORMAL_SIM) -f dv/unit/$*/files.f -f $(checkers) --top ikr_$*_tb --seed 1 \
 	    > $(FORMAL_BUILD)/unit-$*.log 2>&1; status=$$?; \
 	  echo "formal-unit-$* $$(tail -n 1 $(FORMAL_BUILD)/unit-$*.log)"; \
 	  if [ $$status -ne 0 ]; then grep -iE "error|fail" $(FORMAL_BUILD)/unit-$*.log | head -20; exit 1; fi
+
+# The gearbox harness under random flits, lane tests, width changes and resets
+$(FORMAL_LANE_SIMS): formal-lane-%: formal-tools
+	@mkdir -p $(FORMAL_BUILD)
+	@$(FORMAL_SIM) -f formal/ikr_lane_$*_checkers.f --top ikr_lane_$*_sim --seed 1 \
+	    > $(FORMAL_BUILD)/lane-$*.log 2>&1; status=$$?; \
+	  echo "formal-lane-$* $$(grep -E '^$*:' $(FORMAL_BUILD)/lane-$*.log | tail -n 1)"; \
+	  if [ $$status -ne 0 ] || ! grep -qE '^$*: ' $(FORMAL_BUILD)/lane-$*.log; then \
+	    grep -iE "error|fail" $(FORMAL_BUILD)/lane-$*.log | head -20; exit 1; fi
 
 # A top-level test passes only with its own PASSED line and no failed assertion
 $(FORMAL_TOP_SIMS): formal-top-%: formal-tools

@@ -1,0 +1,2 @@
+formal/ikr_lane_width_checker.sv
+formal/ikr_lane_width_bind.sv
