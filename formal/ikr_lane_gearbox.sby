@@ -1,24 +1,21 @@
 [tasks]
 bmc
-bmc_deep
 cover
 
 [options]
 timeout 900
 bmc: mode bmc
-bmc: depth 16
-bmc_deep: mode bmc
-bmc_deep: depth 22
+bmc: depth 22
 cover: mode cover
-cover: depth 16
+cover: depth 22
 
 [engines]
 bmc: abc bmc3
-bmc_deep: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top ikr_lane_gearbox_formal -G TaggedData=1 ikr_pkg.sv ikr_lane_pkg.sv ikr_lane_tx.sv ikr_lane_rx.sv ikr_lane_block_check.sv ikr_lane_gearbox_checker.sv ikr_lane_gearbox_formal.sv ikr_lane_gearbox_bind.sv
+bmc: read_slang -D SYNTHESIS --top ikr_lane_gearbox_formal -G TaggedData=1 ikr_pkg.sv ikr_lane_pkg.sv ikr_lane_tx.sv ikr_lane_rx.sv ikr_lane_block_check.sv ikr_lane_gearbox_checker.sv ikr_lane_gearbox_formal.sv ikr_lane_gearbox_bind.sv
+cover: read_slang -D SYNTHESIS --top ikr_lane_gearbox_formal -G TaggedData=1 -G ChangeCover=1 ikr_pkg.sv ikr_lane_pkg.sv ikr_lane_tx.sv ikr_lane_rx.sv ikr_lane_block_check.sv ikr_lane_gearbox_checker.sv ikr_lane_gearbox_formal.sv ikr_lane_gearbox_bind.sv
 prep -top ikr_lane_gearbox_formal
 
 [files]

@@ -4,7 +4,8 @@ module ikr_lane_gearbox_formal
   import ikr_lane_pkg::*;
 #(
     parameter int unsigned BeatLatency = 4,
-    parameter bit TaggedData = 1'b0
+    parameter bit TaggedData = 1'b0,
+    parameter bit ChangeCover = 1'b0
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -162,5 +163,33 @@ module ikr_lane_gearbox_formal
       .block_fields      (block_fields),
       .lane_lost         (lane_lost)
   );
+
+  // A flit back at a new width, which takes longer than the other covers
+  if (ChangeCover) begin : g_change_cover
+    ikr_lane_choice_t first_choice;
+    logic running;
+    logic changed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_choice <= '0;
+        running <= 1'b0;
+        changed <= 1'b0;
+      end else begin
+        running <= 1'b1;
+        if (!running) begin
+          first_choice <= choice;
+        end else if (choice != first_choice) begin
+          changed <= 1'b1;
+        end
+      end
+    end
+
+    returned_after_width_change :
+    cover property (@(posedge clk) rst_n && changed && rx_beat_valid && rx_beat_start
+        && !lane_kind_known(
+        rx_beat[7:0]
+    ));
+  end
 
 endmodule
