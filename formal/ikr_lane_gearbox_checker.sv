@@ -1,4 +1,4 @@
-// Beats through the transmit and receive gearboxes of one lane, in order and unchanged
+// Beats through a transmit and a receive gearbox, in order and unchanged
 module ikr_lane_gearbox_checker
   import ikr_pkg::*;
   import ikr_lane_pkg::*;
@@ -28,8 +28,8 @@ module ikr_lane_gearbox_checker
   typedef logic [AgeWidth-1:0] age_t;
 
   // Frames of lane test blocks
-  // A frame that the receiver starts with a block kind in byte 0 carries lane test blocks, whose
-  // cycles reach the flit layer at every width. The packer never sends such a byte there.
+  // The receiver passes on the cycles of lane test blocks like flit cycles, and a frame that it
+  // starts with a block kind in byte 0 is one of them. The packer never sends such a byte there.
   logic block_frame_q;
   logic block_frame;
   logic flit_beat;

@@ -90,14 +90,15 @@ module ikr_lane_gearbox_formal
     end
   end
 
-  // The width and group change only in a lane test while every lane carries blocks, in the cycle
-  // after a block went out
+  // The width and group change only in reset or in a lane test while every lane carries blocks.
+  // The lane unit switches some cycles after a block ends, and the partner's blocks reach the
+  // receiver at any phase, so any cycle of a block will do.
   ikr_lane_choice_t last_choice;
-  logic last_boundary;
+  logic last_blocks;
 
   always_ff @(posedge clk) begin
-    last_choice   <= choice;
-    last_boundary <= !rst_n || (lane_test_active && blocks_on && block_sent);
+    last_choice <= choice;
+    last_blocks <= !rst_n || (lane_test_active && blocks_on);
   end
 
   always_comb begin
@@ -108,7 +109,7 @@ module ikr_lane_gearbox_formal
     assume ((choice.width != WidthX8) || (choice.group == 2'd0));
     assume ((choice.width != WidthX4) || (choice.group < 2'd2));
     if (!first_cycle && (choice != last_choice)) begin
-      assume (last_boundary);
+      assume (last_blocks);
     end
     assume (lane_kind_known(block.kind));
   end

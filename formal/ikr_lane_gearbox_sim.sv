@@ -55,7 +55,7 @@ module ikr_lane_gearbox_sim;
     return fields;
   endfunction
 
-  // Inputs change on the falling edge, a new width only just after a block boundary
+  // Inputs change on the falling edge, a new width only while blocks go out
   int unsigned phase_cycles;
   int unsigned width_changes;
   int unsigned lane_tests;
@@ -92,7 +92,7 @@ module ikr_lane_gearbox_sim;
       beat_data = random_beat();
       if ($urandom_range(31) == 0) transmit = !transmit;
       else if (!transmit && $urandom_range(3) == 0) transmit = 1'b1;
-      if (change_pending && u_harness.last_boundary) begin
+      if (change_pending && u_harness.last_blocks && ($urandom_range(3) == 0)) begin
         choice = random_choice();
         width_changes++;
         changed = 1'b1;

@@ -55,6 +55,8 @@ module ikr_lane_width_checker
   endfunction
 
   ikr_lane_mask_t usable;
+  lanes_t own_cap_lanes;
+  lanes_t partner_cap_lanes;
   lanes_t cap_lanes;
   lanes_t chosen_lanes;
   ikr_lane_mask_t chosen_mask;
@@ -64,15 +66,9 @@ module ikr_lane_width_checker
   logic any_usable;
 
   assign usable = own_mask & partner_mask;
-  assign cap_lanes = (lanes_of(
-      own_cap
-  ) < lanes_of(
-      partner_cap
-  )) ? lanes_of(
-      own_cap
-  ) : lanes_of(
-      partner_cap
-  );
+  assign own_cap_lanes = lanes_of(own_cap);
+  assign partner_cap_lanes = lanes_of(partner_cap);
+  assign cap_lanes = (own_cap_lanes < partner_cap_lanes) ? own_cap_lanes : partner_cap_lanes;
   assign chosen_lanes = lanes_of(choice.width);
   assign chosen_in_range = (chosen_lanes != 0)
       && (int'(chosen_lanes) * int'(choice.group) < LaneCount);
