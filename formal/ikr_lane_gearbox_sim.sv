@@ -65,6 +65,7 @@ module ikr_lane_gearbox_sim;
   int unsigned changes_followed;
   logic change_pending;
   logic changed;
+  string summary;
 
   // A width change counts once a new flit has come back at the new width
   always @(posedge clk) begin
@@ -123,9 +124,22 @@ module ikr_lane_gearbox_sim;
         rst_n = 1'b1;
       end
     end
-    $display(
-        "gearbox: %0d beats sent, %0d returned, %0d lane tests, %0d width changes, %0d of them followed by a flit, %0d resets",
-        beats_sent, beats_returned, lane_tests, width_changes, changes_followed, resets);
+    summary = $sformatf(
+        "gearbox: %0d beats sent, %0d returned, %0d lane tests, ",
+        beats_sent,
+        beats_returned,
+        lane_tests
+    );
+    summary = {
+      summary,
+      $sformatf(
+          "%0d width changes, %0d of them followed by a flit, %0d resets",
+          width_changes,
+          changes_followed,
+          resets
+      )
+    };
+    $display("%s", summary);
     if (beats_returned < Cycles / 16 || changes_followed < Cycles / 1000) begin
       $error("gearbox: too few beats or width changes");
     end
