@@ -52,6 +52,7 @@ module ikr_host_write_admit
 
   logic [PortCount-1:0][CountWidth-1:0] port_writes;
   logic [PortCount-1:0] port_room;
+  logic [PortCount-1:0] owned_b_done;
   logic [PortCount-1:0][CfgCountWidth-1:0] cfg_writes;
   logic [LocalCountWidth-1:0] local_writes;
 
@@ -103,6 +104,13 @@ module ikr_host_write_admit
   assign issue_valid = accept;
   assign issue_target = target;
 
+  // B handshake of an owned write, per port
+  always_comb begin
+    for (int port = 0; port < PortCount; port++) begin
+      owned_b_done[port] = b_done_valid && b_done_owned && b_done_port == 1'(port);
+    end
+  end
+
   // Writes per port, from the AW handshake to the B handshake
   // A write in decode counts toward both ports. Admission takes it off every port but its own,
   // and a write the port owns stays counted until its B handshake, also while a B of its ID at
@@ -113,11 +121,9 @@ module ikr_host_write_admit
     end else begin
       for (int port = 0; port < PortCount; port++) begin
         logic release_other;
-        logic done;
         release_other = accept && !(admitted.owned && request.port == 1'(port));
-        done = b_done_valid && b_done_owned && b_done_port == 1'(port);
         port_writes[port] <= port_writes[port] + CountWidth'(aw_accepted)
-            - CountWidth'(release_other) - CountWidth'(done);
+            - CountWidth'(release_other) - CountWidth'(owned_b_done[port]);
       end
     end
   end
@@ -127,10 +133,8 @@ module ikr_host_write_admit
   // cycle later.
   always_comb begin
     for (int port = 0; port < PortCount; port++) begin
-      logic done;
-      done = b_done_valid && b_done_owned && b_done_port == 1'(port);
       case ({
-        aw_accepted, done
+        aw_accepted, owned_b_done[port]
       })
         2'b10:   port_room[port] = port_writes[port] < CountWidth'(Cfg.host_writes_per_port - 1);
         2'b01:   port_room[port] = 1'b1;
@@ -202,6 +206,8 @@ module ikr_host_write_admit
       for (int port = 0; port < PortCount; port++) begin
         owned_admitted[port] <= owned_admitted[port]
             + 32'(accept && admitted.owned && request.port == 1'(port));
+        // Spelled out again instead of taking owned_b_done, so that a fault in that vector
+        // shows in port_writes_match_handshakes.
         owned_answered[port] <= owned_answered[port]
             + 32'(b_done_valid && b_done_owned && b_done_port == 1'(port));
       end
