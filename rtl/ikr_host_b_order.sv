@@ -129,10 +129,9 @@ module ikr_host_b_order
   logic [OwnerWidth-1:0] chosen_owner;
   logic [SourceWidth-1:0] chosen;
   logic [SourceWidth-1:0] b_source;
-  logic b_owned;
-  logic b_port;
-  logic chosen_owned;
-  logic chosen_port;
+  logic b_local;
+  logic b_local_owned;
+  logic b_local_port;
 
   assign load = !b_valid || b_ready;
 
@@ -188,30 +187,27 @@ module ikr_host_b_order
     end
   end
 
-  // Port whose write the B ends, for the per-port write count
-  always_comb begin
-    if (chosen == SourceWidth'(LocalSource)) begin
-      chosen_owned = local_head.owned;
-      chosen_port  = local_head.port;
-    end else begin
-      chosen_owned = 1'b1;
-      chosen_port  = chosen[1];
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid  <= 1'b0;
       b_source <= '0;
-      b_owned  <= 1'b0;
-      b_port   <= 1'b0;
     end else if (load) begin
       b_valid <= chosen_valid;
       if (chosen_valid) begin
         b_source <= chosen;
-        b_owned  <= chosen_owned;
-        b_port   <= chosen_port;
       end
+    end
+  end
+
+  // Owner of a bridge answer, for the per-port write count
+  // Kept only when the local queue is picked, because its head is not valid otherwise.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_local_owned <= 1'b0;
+      b_local_port  <= 1'b0;
+    end else if (load && chosen_valid && chosen == SourceWidth'(LocalSource)) begin
+      b_local_owned <= local_head.owned;
+      b_local_port  <= local_head.port;
     end
   end
 
@@ -226,11 +222,11 @@ module ikr_host_b_order
   assign serve_valid = b_valid && b_ready;
   assign serve_id = b_id;
   assign b_done_valid = serve_valid;
-  assign b_done_target = (b_source == SourceWidth'(LocalSource)) ? TargetLocal
-      : ikr_host_target_e'({1'b0, b_source[1]});
-  assign b_done_config = b_source[0] && b_source != SourceWidth'(LocalSource);
-  assign b_done_owned = b_owned;
-  assign b_done_port = b_port;
+  assign b_local = b_source == SourceWidth'(LocalSource);
+  assign b_done_target = b_local ? TargetLocal : ikr_host_target_e'({1'b0, b_source[1]});
+  assign b_done_config = b_source[0] && !b_local;
+  assign b_done_owned = b_local ? b_local_owned : 1'b1;
+  assign b_done_port = b_local ? b_local_port : b_source[1];
 
 `ifndef SYNTHESIS
   b_stable :
