@@ -689,6 +689,159 @@ round trips between them). One restart through the 2,048-cycle lock step limit a
 which gives 5,300, and the rest is margin. The training timeouts of polling and config stay at
 16,384 cycles.
 
+Latency and width change time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At x8 an idle-link posted write takes at most 48 cycles from its AXI accept to the first PIPE beat
+of its flit, and a partner write at most 40 cycles from the last PIPE beat of its flit to AW valid.
+Below x8 the packer's slot lasts one flit time, so a write whose region is complete waits up to
+one flit time less one cycle for the next slot start, where at x8 it waits up to 3 cycles. The
+stages after the packer carry the cycles between strobes as idle, so they take the same number of
+cycles at every width, and the transmit gearbox puts the first part of beat 0 on the lanes as soon
+as the beat arrives. The transmit bound therefore grows by the flit time less 4. The receive path
+starts when the last beat of the flit is in. From there the receive gearbox hands over the
+completed beat as at x8 and the flit receiver, the hold buffer and the master run at one step a
+cycle, so the receive bound does not change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Flit time
+     - AXI accept to first PIPE beat
+     - Last PIPE beat to AW
+   * - x8
+     - 4
+     - 48
+     - 40
+   * - x4
+     - 8
+     - 52
+     - 40
+   * - x2
+     - 16
+     - 60
+     - 40
+
+A width change or a repair takes the link through one recovery. Its time runs from the lane event
+to the later of two points, the first payload or NOP flit that the port puts on its lanes at the
+new width and the partner's entry to L0 at that width. The lane event is the cycle in which a lane
+goes idle or out of lock, the cycle in which a lane is marked bad, or the cycle in which a repair
+becomes due. We call the side that sees the event A and the other side, which joins on A's LT1, B.
+The bound adds up the steps of section Lane test and of the two recovery steps, with these terms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - R
+     - wire round trip in cycles, the two directions' latencies at four cycles a flit (32 at
+       8 flits, 400 at 100 flits)
+   * - S
+     - LANE_CONTROL.STABLE_BLOCKS (reset 16)
+   * - F0, F
+     - flit time at the old and at the new width (4, 8 or 16 cycles)
+   * - D
+     - 4 for a lost lane, which must stay lost that long, and 0 for a mark or a repair
+   * - P
+     - 16 cycles for the two sides' pipelines on each crossing of the wire. A training flit takes
+       about 10 cycles from its slot start to PIPE and 4 from its last beat to the link state
+       machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - A sees the event, finishes the flit in progress and starts sending LT1
+     - D + F0 + 8
+   * - A's first LT1 reaches B, which enters its lane test on one good block
+     - R/2 + P + 4
+   * - B's LT1 reach A. A counts 8 good blocks on each lane, keeps the mask for S blocks and
+       freezes. B has frozen no later on its own count, and its LT2 arrive by then.
+     - R/2 + P + 32 + 4S
+   * - A's first LT2 leaves after the block in progress and reaches B. B sends 16 LT2 from that
+       one and ends after the block in progress.
+     - R/2 + P + 72
+   * - B's first TS1 at the new width leaves after the switch gap and up to one slot, and reaches
+       A. A counts 8 and enters the config step.
+     - R/2 + P + 4 + 9F
+   * - A's first TS2 leaves up to one slot later and reaches B, which by then is in its config
+       step. B receives 8 and sends 16 from the first, and enters L0.
+     - R/2 + P + 17F
+   * - The port's first payload or NOP flit reaches its lanes
+     - P
+   * - Sum
+     - D + F0 + 2.5R + 4S + 26F + 216
+
+A side finishes earlier than B in every step, so the sum also bounds the case where A is the port.
+At the reset value of STABLE_BLOCKS the bounds are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - D
+     - F0
+     - F
+     - 8-flit round trip
+     - 100-flit round trip
+   * - Lane lost at x8, to x4
+     - 4
+     - 4
+     - 8
+     - 576
+     - 1,496
+   * - Lane marked bad at x8, to x4
+     - 0
+     - 4
+     - 8
+     - 572
+     - 1,492
+   * - Lanes lost at x8, to x2
+     - 4
+     - 4
+     - 16
+     - 784
+     - 1,704
+   * - Lane lost at x4, to x2
+     - 4
+     - 8
+     - 16
+     - 788
+     - 1,708
+   * - Repair from x4 to x8
+     - 0
+     - 8
+     - 4
+     - 472
+     - 1,392
+   * - Repair from x2 to x8
+     - 0
+     - 16
+     - 4
+     - 480
+     - 1,400
+   * - Repair from x2 to x4
+     - 0
+     - 16
+     - 8
+     - 584
+     - 1,504
+
+Without the allowances P, the switch gaps and the slot and block alignments, the sum at x2 and the
+100-flit round trip is 2.5R + 4S + 100 + 24F, or 1,548 cycles. This is the recovery of about 1,600
+cycles from which RECOVERY_TIMEOUT is derived in section Timers at each width. With the allowances
+it is 1,708, and a restart through the lock step limit still leaves it well inside 8,000.
+
+A repair becomes due once the wider group has been in both repair views for REPAIR_TIME. A healed
+lane enters its receiver's view 36 cycles after it regains lock (8 good LT0 and one block of
+alignment), and the other side's view one LT0 and one crossing later (R/2 + P + 4). We also allow
+one microsecond (400 cycles) for a timer that counts whole microseconds. From the cycle the lane
+fault ends, a repair therefore reaches L0 at the new width within L + 56 + R/2 + REPAIR_TIME +
+400 cycles plus the repair's bound above, where L is the PHY's lock time.
+
 Model checking
 ~~~~~~~~~~~~~~
 
