@@ -775,7 +775,7 @@ The bound adds up the steps of section Lane test and of the two recovery steps, 
    * - Sum
      - D + F0 + 2.5R + 4S + 26F + 216
 
-A side finishes earlier than B in every step, so the sum also bounds the case where A is the port.
+A finishes each step before B does, so the sum also bounds the case where A is the port.
 At the reset value of STABLE_BLOCKS the bounds are as follows.
 
 .. list-table::

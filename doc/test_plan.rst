@@ -658,6 +658,10 @@ the round trip is 8 flits unless the name gives another.
      - Port 1's rate over 12,000 cycles from port 0's lane loss, measured as in the error tests,
        at least 95% of its rate before.
      -
+   * - ``lane_latency_x4``, ``_x2``, ``lane_change_``, ``lane_repair_time_``
+     - Idle-link latency at x4 and x2, and the time of each width change and repair at the 8- and
+       100-flit round trips, against the bounds of the link chapter (section Measurements).
+     -
 
 The repair tests at the 100-flit round trip first failed because LT0 counted as good blocks in
 the lane test. In a lane test that one side starts from L0 below x8, the other side's LT0 keep
@@ -1024,6 +1028,63 @@ ends. A monitor on PIPE checks the testbench's part of this, 7 to 10 cycles beyo
 a payload flit's first beat to the last beat of the partner flit that acks it. After the first
 window the partner forces a recovery with the design-to-partner latency cut to 4 flits, so at the
 100-flit round trip a value kept from before the recovery lies above the new bound.
+
+The ``lane_latency_x4`` and ``lane_latency_x2`` tests repeat ``perf_latency`` with MAX_WIDTH x4
+or x2 on both ports, in both builds, and take the same two figures against the bounds of "Link
+training and recovery", section Latency and width change time. A monitor rebuilds every flit from
+the PIPE pins by the byte mapping of section Flit bytes on the lanes of that chapter, and takes the
+active group from the lanes that carry no LT0. Each sample starts one cycle later than the one
+before, and each port gets as many samples as a flit has cycles, so the host writes meet every
+phase of the slot.
+
+The ``lane_change_`` and ``lane_repair_time_`` tests run the traffic of the lane tests and time one
+width change or repair of port 0 against the bound of the same section, at STABLE_BLOCKS 16. The
+time ends at the later of the port's first payload or NOP flit at the new width on its pins and
+the partner model's entry to L0 at that width. A change starts in the cycle the lanes fail. The
+due point of a repair lies inside the design, so its time starts at the first LT1 on the port's
+pins or the partner's entry to its lane test, whichever comes first, and neither comes before the
+due point. A second figure runs from the heal to the same end, against the heal bound with the
+PHY model's lock time of 16 cycles and REPAIR_TIME of 10 us.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Test
+     - Stimulus
+     - Figures (bound in cycles)
+   * - ``lane_latency_x4``, ``lane_latency_x2``
+     - 64-byte host writes and 4-byte partner writes on an idle link, one at a time on each port
+     - ``lane_tx_write_latency_x4`` (52), ``_x2`` (60), ``lane_rx_write_latency_x4`` and ``_x2``
+       (40)
+   * - ``lane_change_x8_x4_port_rt8``, ``_rt100``
+     - port receive lane 5 lost at x8
+     - ``lane_change_x8_x4_port_rt8`` (576), ``_rt100`` (1,496)
+   * - ``lane_change_x8_x4_partner_rt8``, ``_rt100``
+     - partner receive lane 2 lost at x8
+     - ``lane_change_x8_x4_partner_rt8`` (576), ``_rt100`` (1,496)
+   * - ``lane_change_x8_x2_rt8``, ``_rt100``
+     - port receive lane 1 and partner receive lane 6 lost together at x8
+     - ``lane_change_x8_x2_rt8`` (784), ``_rt100`` (1,704)
+   * - ``lane_change_x4_x2_rt8``, ``_rt100``
+     - port receive lane 5 lost, then at x4 partner receive lane 0
+     - ``lane_change_x4_x2_rt8`` (788), ``_rt100`` (1,708)
+   * - ``lane_repair_time_x4_x8_rt8``, ``_rt100``
+     - lane 5 of ``lane_change_x8_x4_port`` healed at x4
+     - ``lane_repair_time_x4_x8_rt8`` (472), ``_rt100`` (1,392), ``lane_repair_heal_x4_x8_rt8``
+       (4,960), ``_rt100`` (6,064)
+   * - ``lane_repair_time_x2_x8_rt8``, ``_rt100``
+     - both lanes of ``lane_change_x8_x2`` healed at x2
+     - ``lane_repair_time_x2_x8_rt8`` (480), ``_rt100`` (1,400), ``lane_repair_heal_x2_x8_rt8``
+       (4,968), ``_rt100`` (6,072)
+   * - ``lane_repair_time_x2_x4_rt8``, ``_rt100``
+     - port receive lane 1 of ``lane_change_x8_x2`` healed at x2, partner receive lane 6 still lost
+     - ``lane_repair_time_x2_x4_rt8`` (584), ``_rt100`` (1,504), ``lane_repair_heal_x2_x4_rt8``
+       (5,072), ``_rt100`` (6,176)
+
+Every change and repair test also checks LANE_STATUS, OLD_WIDTH and the width changes counted as
+the other lane tests do, and each repair test checks that the link returned no earlier than
+REPAIR_TIME after the heal, with two recoveries in all.
 
 The ``perf_stalled_reads`` tests add use case 3's reads to the writes of the ``perf_writes`` and
 ``perf_host_writes`` tests. Partner writes run on both ports and host writes on one port at a
