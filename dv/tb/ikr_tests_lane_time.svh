@@ -13,6 +13,7 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
   localparam int unsigned LaneBlockTime = 4;
   localparam int unsigned ViewCycles = 36;
   localparam int unsigned TimerCycles = CyclesPerMicrosecond;
+  localparam int unsigned PhaseCycles = 64;
 
   typedef enum int {
     LostAtPort,
@@ -344,6 +345,9 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
       env.wait_cycles(SettleCycles);
     end
 
+    // The seed moves the loss across the phases of flits, blocks and slots
+    env.wait_cycles($urandom_range(PhaseCycles - 1));
+
     // The change is armed in the cycle the lanes fail
     case (kind)
       LostAtPort: fail_lane(Port, ToPort, 5);
@@ -406,6 +410,8 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
       return;
     end
 
+    // Within a microsecond, so that the seed also moves the heal against REPAIR_TIME's tick
+    env.wait_cycles($urandom_range(CyclesPerMicrosecond - 1));
     if (from_lanes == 2) begin
       heal(Port, ToPort, 1);
       if (to_lanes == 8) heal(Port, ToPartner, 6);
