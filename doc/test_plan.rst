@@ -1041,6 +1041,8 @@ The ``lane_change_`` and ``lane_repair_time_`` tests run the traffic of the lane
 width change or repair of port 0 against the bound of the same section, at STABLE_BLOCKS 16. The
 time ends at the later of the port's first payload or NOP flit at the new width on its pins and
 the partner model's entry to L0 at that width. A change starts in the cycle the lanes fail. The
+seed draws a wait of up to 64 cycles before the loss and up to a microsecond before the heal, which
+moves them across the phases of flits, blocks, slots and the microsecond tick. The
 due point of a repair lies inside the design, so its time starts at the first LT1 on the port's
 pins or the partner's entry to its lane test, whichever comes first, and neither comes before the
 due point. A second figure runs from the heal to the same end, against the heal bound with the
@@ -1085,6 +1087,58 @@ PHY model's lock time of 16 cycles and REPAIR_TIME of 10 us.
 Every change and repair test also checks LANE_STATUS, OLD_WIDTH and the width changes counted as
 the other lane tests do, and each repair test checks that the link returned no earlier than
 REPAIR_TIME after the heal, with two recoveries in all.
+
+On their listed seeds and on 67000 to 67002 (``make regress ONLY='^lane_(latency|change|repair_time)'
+SEEDS=3 SEED_BASE=67000``) every figure stayed within its bound. The latency figures are the worst
+sample over both ports and are the same in both builds.
+
+.. list-table:: Lane timing figures in cycles
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Measured
+     - Bound
+   * - ``lane_tx_write_latency_x4``, ``_x2``
+     - 30, 38
+     - 52, 60
+   * - ``lane_rx_write_latency_x4``, ``_x2``
+     - 16, 16
+     - 40, 40
+   * - ``lane_change_x8_x4_port_rt8``, ``_rt100``
+     - 488 to 490, 1,405 to 1,407
+     - 576, 1,496
+   * - ``lane_change_x8_x4_partner_rt8``, ``_rt100``
+     - 504 to 507, 1,424 to 1,427
+     - 576, 1,496
+   * - ``lane_change_x8_x2_rt8``, ``_rt100``
+     - 676 to 678, 1,411 to 1,414
+     - 784, 1,704
+   * - ``lane_change_x4_x2_rt8``, ``_rt100``
+     - 696 to 701, 1,616 to 1,619
+     - 788, 1,708
+   * - ``lane_repair_time_x4_x8_rt8``, ``_rt100``
+     - 393 to 397, 1,121 to 1,193
+     - 472, 1,392
+   * - ``lane_repair_time_x2_x8_rt8``, ``_rt100``
+     - 397 to 405, 1,201 to 1,321
+     - 480, 1,400
+   * - ``lane_repair_time_x2_x4_rt8``, ``_rt100``
+     - 501 to 513, 1,225 to 1,297
+     - 584, 1,504
+   * - ``lane_repair_heal_x4_x8_rt8``, ``_rt100``
+     - 4,467 to 4,469, 5,343 to 5,451
+     - 4,960, 6,064
+   * - ``lane_repair_heal_x2_x8_rt8``, ``_rt100``
+     - 4,445 to 4,453, 5,249 to 5,371
+     - 4,968, 6,072
+   * - ``lane_repair_heal_x2_x4_rt8``, ``_rt100``
+     - 4,573 to 4,587, 5,439 to 5,555
+     - 5,072, 6,176
+
+The port sent its first LT1 of a repair 4,093 to 4,363 cycles after the heal, where the lock, its
+own view and REPAIR_TIME take 4,052. The rest lies within the microsecond that the heal bound
+allows for the timer's tick and the first step of the repair.
 
 The ``perf_stalled_reads`` tests add use case 3's reads to the writes of the ``perf_writes`` and
 ``perf_host_writes`` tests. Partner writes run on both ports and host writes on one port at a
