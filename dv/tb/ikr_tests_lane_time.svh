@@ -14,12 +14,17 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
   localparam int unsigned ViewCycles = 36;
   localparam int unsigned TimerCycles = CyclesPerMicrosecond;
   localparam int unsigned PhaseCycles = 64;
+  localparam bit [15:0] PortLaneError = 16'h0D4;
+  localparam int unsigned MarkLimit = 20;
+  localparam int unsigned MarkWindowUs = 100;
+  localparam int unsigned MarkNoisePpm = 1000;
 
   typedef enum int {
     LostAtPort,
     LostAtPartner,
     LostBothGroups,
-    LostAtX4
+    LostAtX4,
+    MarkedBad
   } change_kind_e;
 
   // Flits and blocks rebuilt from the PIPE pins, index ToPartner for sent and ToPort for received
@@ -231,6 +236,13 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
     change_armed = 0;
   endtask
 
+  // The first LT1 on the port's pins or the partner's entry to its lane test, 0 if neither
+  function longint unsigned test_start();
+    if (partner_test_at != 0 && (port_lt1_at == 0 || partner_test_at < port_lt1_at))
+      return partner_test_at;
+    return port_lt1_at;
+  endfunction
+
   function longint unsigned change_end();
     return port_l0_at > partner_l0_at ? port_l0_at : partner_l0_at;
   endfunction
@@ -324,8 +336,10 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
   // ---------------------------------------------------------------------------
   // Width changes
   // ---------------------------------------------------------------------------
+  // A mark happens inside the design, so its time starts at the first LT1 as a repair's does
   task lane_change_time(change_kind_e kind, int unsigned round_trip);
     bit ok;
+    lane_status_t status;
     int unsigned old_lanes = kind == LostAtX4 ? 4 : 8;
     int unsigned lanes;
     int unsigned group;
@@ -344,6 +358,8 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
       end
       env.wait_cycles(SettleCycles);
     end
+    if (kind == MarkedBad)
+      env.write_register(port_reg(Port, PortLaneError), {16'(MarkWindowUs), 16'(MarkLimit)});
 
     // The seed moves the loss across the phases of flits, blocks and slots
     env.wait_cycles($urandom_range(PhaseCycles - 1));
@@ -356,7 +372,8 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
         fail_lane(Port, ToPort, 1);
         fail_lane(Port, ToPartner, 6);
       end
-      default: fail_lane(Port, ToPartner, 0);
+      LostAtX4: fail_lane(Port, ToPartner, 0);
+      default: fail_lane(Port, ToPort, 3, LaneNoisy, MarkNoisePpm);
     endcase
     expected_now(Port, lanes, group);
     arm_change(lanes, group);
@@ -366,16 +383,26 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
         "lane_change_x%0d_x%0d%s_rt%0d",
         old_lanes,
         lanes,
-        kind == LostAtPort ? "_port" : kind == LostAtPartner ? "_partner" : "",
+        kind == LostAtPort ? "_port" : kind == LostAtPartner ? "_partner" :
+            kind == MarkedBad ? "_mark" : "",
         round_trip
     );
     wait_change(figure, DegradeCycles, ok);
     if (ok) begin
       $display("%s: port's first flit at x%0d %0d cycles after the loss, partner in L0 after %0d",
                figure, lanes, port_l0_at - event_at, partner_l0_at - event_at);
-      check_bound(figure, change_end() - event_at, change_bound(1, old_lanes, lanes, round_trip));
+      if (kind == MarkedBad) event_at = test_start();
+      if (event_at == 0) error($sformatf("%s: no lane test seen on either side", figure));
+      else
+        check_bound(figure, change_end() - event_at, change_bound(
+                    kind != MarkedBad, old_lanes, lanes, round_trip));
     end
     wait_width(Port, DegradeCycles, ok);
+    if (kind == MarkedBad) begin
+      read_lanes(Port, status);
+      if (!status.bad_lanes[3])
+        error($sformatf("%s: BAD_LANES %02h, lane 3 not marked", figure, status.bad_lanes));
+    end
     check_lanes(figure, Port, kind == LostAtX4 ? 2 : 1, old_lanes);
     lane_finish();
   endtask
@@ -423,9 +450,7 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
 
     wait_change({"repair ", figure}, 4 * RepairCycles + DegradeCycles, ok);
     if (ok) begin
-      due_at = port_lt1_at;
-      if (partner_test_at != 0 && (due_at == 0 || partner_test_at < due_at))
-        due_at = partner_test_at;
+      due_at = test_start();
       $display(
           "repair %s: port's first LT1 %0d and partner's lane test %0d cycles after the heal, port's first flit at x%0d after %0d, partner in L0 after %0d",
           figure, port_lt1_at - healed_at, partner_test_at - healed_at, lanes,
@@ -475,6 +500,8 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
       "lane_change_x8_x2_rt100": lane_change_time(LostBothGroups, 100);
       "lane_change_x4_x2_rt8": lane_change_time(LostAtX4, 8);
       "lane_change_x4_x2_rt100": lane_change_time(LostAtX4, 100);
+      "lane_change_x8_x4_mark_rt8": lane_change_time(MarkedBad, 8);
+      "lane_change_x8_x4_mark_rt100": lane_change_time(MarkedBad, 100);
       "lane_repair_time_x4_x8_rt8": lane_repair_time(4, 8, 8);
       "lane_repair_time_x4_x8_rt100": lane_repair_time(4, 8, 100);
       "lane_repair_time_x2_x8_rt8": lane_repair_time(2, 8, 8);
