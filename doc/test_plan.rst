@@ -1043,9 +1043,9 @@ time ends at the later of the port's first payload or NOP flit at the new width 
 the partner model's entry to L0 at that width. A change starts in the cycle the lanes fail. The
 seed draws a wait of up to 64 cycles before the loss and up to a microsecond before the heal, which
 moves them across the phases of flits, blocks, slots and the microsecond tick. The
-due point of a repair lies inside the design, so its time starts at the first LT1 on the port's
-pins or the partner's entry to its lane test, whichever comes first, and neither comes before the
-due point. A second figure runs from the heal to the same end, against the heal bound with the
+due point of a repair and the mark of a lane lie inside the design, so their time starts at the
+first LT1 on the port's pins or the partner's entry to its lane test, whichever comes first, and
+neither comes before the event. A second figure runs from the heal to the same end, against the heal bound with the
 PHY model's lock time of 16 cycles and REPAIR_TIME of 10 us.
 
 .. list-table::
@@ -1071,6 +1071,10 @@ PHY model's lock time of 16 cycles and REPAIR_TIME of 10 us.
    * - ``lane_change_x4_x2_rt8``, ``_rt100``
      - port receive lane 5 lost, then at x4 partner receive lane 0
      - ``lane_change_x4_x2_rt8`` (788), ``_rt100`` (1,708)
+   * - ``lane_change_x8_x4_mark_rt8``, ``_rt100``
+     - port receive lane 3 keeps lock with a bit error rate of 1e-3, LANE_ERROR.LIMIT 20, so the
+       lane is marked bad (BAD_LANES is checked)
+     - ``lane_change_x8_x4_mark_rt8`` (572), ``_rt100`` (1,492)
    * - ``lane_repair_time_x4_x8_rt8``, ``_rt100``
      - lane 5 of ``lane_change_x8_x4_port`` healed at x4
      - ``lane_repair_time_x4_x8_rt8`` (472), ``_rt100`` (1,392), ``lane_repair_heal_x4_x8_rt8``
@@ -1117,6 +1121,9 @@ sample over both ports and are the same in both builds.
    * - ``lane_change_x4_x2_rt8``, ``_rt100``
      - 696 to 701, 1,616 to 1,619
      - 788, 1,708
+   * - ``lane_change_x8_x4_mark_rt8``, ``_rt100``
+     - 468, 1,385
+     - 572, 1,492
    * - ``lane_repair_time_x4_x8_rt8``, ``_rt100``
      - 393 to 397, 1,121 to 1,193
      - 472, 1,392
