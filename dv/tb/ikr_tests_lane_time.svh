@@ -64,12 +64,12 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
   // D + F0 + 2.5R + 4S + 26F + 216, with R the wire round trip in cycles
   static function int unsigned change_bound(bit lost, int unsigned old_lanes, int unsigned lanes,
                                             int unsigned round_trip);
+    int unsigned detect = lost ? LostCycles : 0;
     int unsigned wire_cycles = FlitBeats * round_trip;
-    return (lost ? LostCycles : 0) + flit_time(
-        old_lanes
-    ) + 5 * wire_cycles / 2 + LaneBlockTime * StableBlocks + FlitCount * flit_time(
-        lanes
-    ) + StepCycles + CrossingCount * CrossingCycles;
+    int unsigned old_flit = flit_time(old_lanes);
+    int unsigned new_flit = flit_time(lanes);
+    int unsigned fixed = LaneBlockTime * StableBlocks + StepCycles + CrossingCount * CrossingCycles;
+    return detect + old_flit + 5 * wire_cycles / 2 + FlitCount * new_flit + fixed;
   endfunction
 
   // From the end of the lane fault: lock, both views, REPAIR_TIME and a microsecond tick
