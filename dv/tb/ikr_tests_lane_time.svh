@@ -84,7 +84,7 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
   // Pin monitor
   // ---------------------------------------------------------------------------
   // The first good block of a four-cycle unit, on any lane
-  function bit unit_block(int p, int direction, output ikr_lane_block_kind_e kind);
+  function bit unit_block(int p, bit direction, output ikr_lane_block_kind_e kind);
     for (int lane = 0; lane < LaneCount; lane++) begin
       bit [LaneBlockBytes*8-1:0] bytes;
       ikr_lane_block_t fields;
@@ -100,7 +100,7 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
 
   // A unit ends at the next start_flit. Its length gives the width, and the lowest group without
   // LT0 blocks is the active one.
-  function void close_unit(int p, int direction);
+  function void close_unit(int p, bit direction);
     int unsigned cycles = unit_cycles[p][direction].size();
     int unsigned lanes;
     int unsigned group;
@@ -145,7 +145,7 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
     if (p == Port && change_armed && kind == LaneBlockLt1 && port_lt1_at == 0) port_lt1_at = first;
   endfunction
 
-  function void pins_cycle(int p, int direction, bit valid, bit start, bit [BeatWidth-1:0] data);
+  function void pins_cycle(int p, bit direction, bit valid, bit start, bit [BeatWidth-1:0] data);
     if (!watch[p][direction] || !valid) return;
     if (start) begin
       if (unit_open[p][direction]) close_unit(p, direction);
@@ -379,14 +379,13 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
     arm_change(lanes, group);
     event_at = stamp;
 
-    figure = $sformatf(
-        "lane_change_x%0d_x%0d%s_rt%0d",
-        old_lanes,
-        lanes,
-        kind == LostAtPort ? "_port" : kind == LostAtPartner ? "_partner" :
-            kind == MarkedBad ? "_mark" : "",
-        round_trip
-    );
+    case (kind)
+      LostAtPort: figure = "_port";
+      LostAtPartner: figure = "_partner";
+      MarkedBad: figure = "_mark";
+      default: figure = "";
+    endcase
+    figure = $sformatf("lane_change_x%0d_x%0d%s_rt%0d", old_lanes, lanes, figure, round_trip);
     wait_change(figure, DegradeCycles, ok);
     if (ok) begin
       $display("%s: port's first flit at x%0d %0d cycles after the loss, partner in L0 after %0d",
