@@ -391,7 +391,8 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
       $display("%s: port's first flit at x%0d %0d cycles after the loss, partner in L0 after %0d",
                figure, lanes, port_l0_at - event_at, partner_l0_at - event_at);
       if (kind == MarkedBad) event_at = test_start();
-      if (event_at == 0) error($sformatf("%s: no lane test seen on either side", figure));
+      if (kind == MarkedBad && event_at == 0)
+        error($sformatf("%s: no lane test seen on either side", figure));
       else
         check_bound(figure, change_end() - event_at, change_bound(
                     kind != MarkedBad, old_lanes, lanes, round_trip));
