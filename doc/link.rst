@@ -692,8 +692,9 @@ which gives 5,300, and the rest is margin. The training timeouts of polling and 
 Latency and width change time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At x8 an idle-link posted write takes at most 48 cycles from its AXI accept to the first PIPE beat
-of its flit, and a partner write at most 40 cycles from the last PIPE beat of its flit to AW valid.
+The requirements allow an idle-link posted write at x8 at most 48 cycles from its AXI accept to
+the first PIPE beat of its flit, and a partner write at most 40 cycles from the last PIPE beat of
+its flit to AW valid (Test plan, section Measurements).
 Below x8 the packer's slot lasts one flit time, so a write whose region is complete waits up to
 one flit time less one cycle for the next slot start, where at x8 it waits up to 3 cycles. The
 stages after the packer carry the cycles between strobes as idle, so they take the same number of
