@@ -349,6 +349,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
     env.completer[port].pending.delete();
     env.requester[port].outbound.delete();
     env.requester[port].outstanding.delete();
+    env.requester[port].untagged.delete();
     for (int c = 0; c < 3; c++) env.partner[port].tx_queue[c].delete();
     env.partner[port].tx_stream.delete();
   endfunction

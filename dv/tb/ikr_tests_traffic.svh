@@ -744,6 +744,7 @@ class ikr_tests_traffic;
     env.completer[p].pending.delete();
     env.requester[p].outbound.delete();
     env.requester[p].outstanding.delete();
+    env.requester[p].untagged.delete();
     for (int c = 0; c < 3; c++) env.partner[p].tx_queue[c].delete();
     env.partner[p].tx_stream.delete();
   endfunction
