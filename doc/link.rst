@@ -475,7 +475,9 @@ LANE_STATUS.LANE_TEST is high during either. Each side runs the same steps.
 At the end both sides decide the width from the same two frozen masks and caps (section Width
 decision). The side finishes the LT2 block in progress, switches its transmit and receive
 gearboxes to the new width and group, and goes on to polling (from detect) or to the lock step of
-recovery, where TS1 and TS2 are exchanged at that width. If no group is usable the lane test
+recovery, where TS1 and TS2 are exchanged at that width. The gearboxes take the new width a few
+cycles after the last block has been sent, while the lanes still carry blocks, so no flit beat
+is split by the switch. If no group is usable the lane test
 fails: from detect the link goes back to detect quiet, and in recovery it is surprise link down.
 
 A lane test from detect that has not ended within 16,384 cycles goes back to detect quiet. The
@@ -613,8 +615,9 @@ lane, up to 16 times REPAIR_TIME. Marks are counted until the port is reset.
 
 With REPAIR_ENABLE set, a repair is due when some group wider than the width in use, within both
 the own MAX_WIDTH and the partner's cap, has every lane in both views, and this has held without a
-break for REPAIR_TIME microseconds. The port then enters recovery, whose lane test finds the
-wider group. Repair timing starts again at every entry to L0, so a repair that ends at the same
+break for REPAIR_TIME microseconds. The time is counted in ticks of the port's microsecond
+timer, so a repair falls due up to one microsecond (400 cycles) after REPAIR_TIME has passed. The
+port then enters recovery, whose lane test finds the wider group. Repair timing starts again at every entry to L0, so a repair that ends at the same
 width waits another REPAIR_TIME, and a marginal lane never makes a recovery storm.
 
 Long lane test
