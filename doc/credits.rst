@@ -36,6 +36,8 @@ good payload or NOP flit whose credit class is P, NP or Cpl. Each field of the u
 only if it moves the limit forward by no more than the initial credit of that field, that is,
 when (new limit - current limit) mod 256 (or 4096) is at most the initial credit. A stale or
 corrupted limit fails this test and is ignored, and a repeated limit is taken without effect.
+With an initial credit of 255 headers every value passes the test, which is safe only because
+limits arrive in flit order and a resent flit carries the limit current when it is resent.
 Updates for an infinite field are ignored. The rule holds because the partner can never have
 more room than its initial credit, so its true limit is never further ahead of ours than that.
 
