@@ -44,6 +44,7 @@ class ikr_partner_lanes;
   int unsigned long_tests;
   int unsigned failed_tests;
   int unsigned width_changes;
+  int unsigned repairs_started;
   ikr_width_e l0_width;  // width of the last L0
   ikr_lane_mask_t partner_frozen_mask;
 
@@ -697,6 +698,7 @@ class ikr_partner_lanes;
             partner_view
         );
       repair_holding = 0;
+      repairs_started++;
       partner.repair_due(now);
     end
   endfunction

@@ -328,14 +328,17 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
   // ---------------------------------------------------------------------------
   // Repair, caps and RETRAIN
   // ---------------------------------------------------------------------------
-  // Design review L3: lanes healed at x4 or x2 bring the link back to x8 after REPAIR_TIME
-  task lane_repair(int unsigned round_trip, bit from_x2);
+  // Design review L3: lanes healed at x4 or x2 bring the link back to x8 after REPAIR_TIME. With
+  // equal times the partner's repair comes first, so port_first gives it four times as long and
+  // the port's lane test meets the partner's LT0 and flits instead.
+  task lane_repair(int unsigned round_trip, bit from_x2, bit port_first = 0);
     bit ok;
     int unsigned count;
+    int unsigned partner_repairs;
     longint unsigned healed;
-    string label = $sformatf("repair from x%0d at the %0d-flit round trip", from_x2 ? 2 : 4,
-                             round_trip);
-    env.knobs[Port].repair_time_cycles = RepairCycles;
+    string label = $sformatf("repair from x%0d at the %0d-flit round trip%s", from_x2 ? 2 : 4,
+                             round_trip, port_first ? ", port first" : "");
+    env.knobs[Port].repair_time_cycles = port_first ? 4 * RepairCycles : RepairCycles;
     lane_start(ok, round_trip);
     if (!ok) return;
     env.write_register(port_reg(Port, PortRepairTime), RepairUs);
@@ -351,6 +354,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     end
 
     healed = env.host.cycle;
+    partner_repairs = env.partner[Port].lanes.repairs_started;
     if (from_x2) begin
       heal(Port, ToPort, 1);
       heal(Port, ToPartner, 6);
@@ -366,6 +370,8 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
     if (recoveries(Port, count) != 2)
       error($sformatf("%s: %0d recoveries, expected one for the loss and one for the repair", label,
                       recoveries(Port, count)));
+    if (port_first && env.partner[Port].lanes.repairs_started != partner_repairs)
+      error($sformatf("%s: the partner started the repair", label));
     lane_finish();
   endtask
 
@@ -902,6 +908,8 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
       "lane_repair_x4_rt100": lane_repair(100, 0);
       "lane_repair_x2_rt8": lane_repair(8, 1);
       "lane_repair_x2_rt100": lane_repair(100, 1);
+      "lane_repair_x4_rt100_port_first": lane_repair(100, 0, 1);
+      "lane_repair_x2_rt100_port_first": lane_repair(100, 1, 1);
       "lane_repair_off": lane_repair_off();
       "lane_cap_no_repair": lane_cap_no_repair();
       "lane_retrain": lane_retrain();
