@@ -556,7 +556,9 @@ module ikr_flit_tb;
     pending_mode = ModeClean;
     pending_fix = '0;
     if (pick < uncorrectable_percent) begin
-      int first = $urandom_range(FlitBytes - 1);
+      // The first error stays below the parity bytes. Two errors in the parity bytes of one
+      // codeword leave bytes 0 to 249 intact, and such a flit can rightly pass the CRC check.
+      int first = $urandom_range(FlitFecOffset - 1);
       int second = (first + 3 * $urandom_range(1, 80)) % 255;
       if (second % 3 != first % 3 || second == first) second = (first + 3) % 255;
       if (second % 3 != first % 3) begin
