@@ -3,10 +3,9 @@
 Ikaite-RC is a two-port flit-mode root complex. Each port has eight lanes at 25.6 Gb/s behind a
 PIPE-style interface and carries 256-byte flits with CRC-64 and three interleaved Reed-Solomon
 codewords. The ports sit between one AXI4 host slave, two AXI4 DMA masters and an APB4 register
-port, all on one 400 MHz clock. This revision is release 1.0 with lane degrade and repair added:
-a port that loses lanes keeps its link at x4 or x2 and returns to x8 when they work again. The
-figures of the new widths, their layout and a seed sweep are still to be measured (see Known
-issues), so this revision is not a release.
+port, all on one 400 MHz clock. This revision is release 1.1, which adds lane degrade and repair
+to release 1.0: a port that loses lanes keeps its link at x4 or x2 and returns to x8 when they
+work again.
 
 ```
                  +-----------------------------------------------------------------+
@@ -61,8 +60,11 @@ at once (`make test`).
   wider group once it has worked in both directions for REPAIR_TIME. RETRAIN, MAX_WIDTH, the
   width change error (16) and per-lane corrected-symbol counters are in the lane registers. The
   lane test handshake is model-checked (`make model`), and its counterexamples changed the rules
-  of the Link training and recovery chapter. The ack timeout now follows the round trip like the
-  NAK timeout (ACK_TIMEOUT 0), so that a lost resend costs one go-back at every width.
+  of the Link training and recovery chapter. The width decision is proved over every input and
+  the gearbox loop to a bound (`make formal`). Posted writes keep their share at x4 and x2, use
+  case 1 passes across degrades and repairs, and each width change ends within the bound of the
+  Link training and recovery chapter. The ack timeout follows the round trip like the NAK
+  timeout (ACK_TIMEOUT 0), so that a lost resend costs one go-back at every width.
 - The lite build (`rtl/ikr_lite.f`, top `ikr_top_lite`) without FEC and selective replay, with
   the lane unit but without its error counters.
 
@@ -161,7 +163,7 @@ figures of every unit.
 | `rtl/` | SystemVerilog sources, the `ikr_default.f` and `ikr_lite.f` file lists, lint waivers |
 | `dv/` | testbench, reference model and link partner, unit testbenches, test list, mutant table, scripts, test inputs |
 | `doc/` | specification (reStructuredText), starting at `doc/interface.rst`, with the design review and test plan |
-| `formal/` | proofs and bound checkers: replay, receive credits and delivery, tags, transmit ordering |
+| `formal/` | proofs and bound checkers: replay, receive credits and delivery, tags, transmit ordering, lane width decision and gearboxes |
 | `model/` | Murphi models of the replay protocol and the lane test |
 | `sw/` | C register header |
 | `syn/` | constraints and layout settings |
@@ -177,7 +179,7 @@ This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synth
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and six runs from a random
 start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation),
-`mutants` (the 91 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
+`mutants` (the 89 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
 that must catch it) and `coverage` (the listed runs not marked `no-coverage`, under Verilator,
 which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
 The stages run one after the other as separate makes, `make ci` stops at the first that fails,
