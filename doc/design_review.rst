@@ -313,9 +313,8 @@ result on the design as it stands. Where part of a case has no test yet, the row
        through a new lane test with the same race.
      - Link never trains
      - A run of 8 LT2 that every frozen lane has reached stays reached.
-     - Lane unit case model C2 at wire delays of 16 and 200 cycles. The runs with a failed LT2 in
-       the tail meet the case's checks but trip the lane unit's assertion ``a_view_has_active`` on
-       the side that took the failed block (fails).
+     - Lane unit case model C2 at wire delays of 16 and 200 cycles, also with a failed LT2 in the
+       tail (passes).
    * - C3
      - A long lane test from L0 drops every lane, because the partner's flits arrive as failed
        blocks for a round trip after the LT1 have left.

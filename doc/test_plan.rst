@@ -680,9 +680,12 @@ the round trip is 8 flits unless the name gives another.
        surprise link down and is contained. After the lanes heal and the release, the port trains
        at x8 with no width change.
      -
-   * - ``lane_repair_x4_rt8``, ``_rt100``, ``lane_repair_x2_rt8``, ``_rt100``
+   * - ``lane_repair_x4_rt8``, ``_rt100``, ``lane_repair_x2_rt8``, ``_rt100``,
+       ``lane_repair_x4_rt100_port_first``, ``lane_repair_x2_rt100_port_first``
      - Lanes lost and healed at x4 or x2 at the 8- and 100-flit round trips. The link returns to
-       x8 no earlier than REPAIR_TIME after the heal, with two recoveries in all.
+       x8 no earlier than REPAIR_TIME after the heal, with two recoveries in all. In the
+       ``_port_first`` tests the partner waits four times REPAIR_TIME, so that the port starts the
+       repair, and the test checks that the partner started none.
      - L3
    * - ``lane_repair_off``
      - REPAIR_ENABLE clear on both sides, the link stays at x4 for three REPAIR_TIME after the

@@ -272,7 +272,7 @@ the release was not repeated.
 | A port at its write limit closes AW for both ports | A write counts toward a port from its AW handshake, before decode has found its port, so while either port has 64 writes open no AW is taken (Host AXI4 slave chapter, section Limits). A host that writes only to the other port waits for the full port's B handshakes. A write to the full port would hold AW in the same way. |
 | The other port's rate is not measured while an error is still undetected | The containment tests compare port 1's rate before the error with its rate from the containment and from the release. The cycles between the injection and the containment, up to the completion timeout or the starvation timer, lie in no window, except in `err_silent_partner`, whose window runs 74,000 cycles from the injection and so holds the admission timeout. To keep the windows comparable, port 0 carries a paced load of 512-byte requests instead of random traffic while they run. |
 | No routed netlist has been simulated | The gate-level runs use the netlist of `make synth`. The routed unit netlists are proved equivalent to their RTL by `make pnr`, but none was simulated from X. |
-| Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew over the 250 ps limit in `make synth`. In the release run 2,871 pins are over it, 612 of them macro pins, with the worst at 2.48 ns. Each routed unit has none (`make pnr`). |
+| Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew over the 250 ps limit in `make synth`. In the run of this release 1,828 pins are over it, 654 of them macro pins and none in a lane unit, with the worst at 2.50 ns, and 36 drivers are over their capacitance limit. Each routed unit has none (`make pnr`). |
 | The timing of the hold buffer's write enable rests on buffering | The write address comes from a register, but the write enable still passes through the replay receiver's window compare to 16 tile pins (+1,141 ps in the run that measured it). A change elsewhere can move such a path by hundreds of picoseconds in `make synth`. |
 | A partner that restarts before the port has seen it in L0 gets a recovery, not a link down | The port takes from_detect as a restart only after the first good payload or NOP flit from the partner (Link training and recovery, section Surprise link down). Before that, its replay state is still at its starting values and matches the restarted partner, so nothing is lost, but a partner that lost every flit it sent in L0 can receive a request twice. |
 | Two repeat NAK behaviours found by the unit tests are left as they are | A repeat that falls due as the link goes down stays on the receiver's NAK output for one to three cycles, until recovery clears it. The packer sends no flit outside L0, so it never reaches the wire. After a recovery, a NOP that shows a sequence ahead of E makes the receiver NAK every flit from E onwards selectively, beside the go-back copies, because recovery cleared the NAK table (`repeat_flag_across_recovery` sees 43 resends for about 22 flits). Both follow the Replay chapter and cost only throughput. |
@@ -280,11 +280,13 @@ the release was not repeated.
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles. Neither pdr nor k-induction with helper invariants closed them (`formal/README.rst` gives the failing induction steps). The credit proof covers header and data credits but not the posted buffer's slot room, which the posted queue's own assertion checks in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
 | One replay proof can run close to its time limit on a loaded machine | `replay_progress-prove_selective` took 252 s in the clean-clone run of `make ci`, but once took 857 s of its 900 s limit at a load of about 30 on 8 cores. |
 | The replay transmit model leaves parts out | It keeps no flit in flight and leaves out recovery and the ack timer's count. Its variant with late acks and NAKs (689 s before the repeat, so not in `make model`) was not run again with the repeat (Replay chapter, section Model checking). |
-| Lane degrade and repair is not yet measured against its targets | The throughput at x4 and x2, the 84% with errors at x4, the idle-link latencies at x4 and x2 and the time of each width change have no test that measures them yet, and `uc1_long` runs at x8 only. The lane tests check widths, masks, registers and the scoreboard, not rates, except `lane_other_port_rate` (port 1 keeps at least 95% of its rate while port 0 degrades). |
-| The lane unit has not been laid out | Each lane module was synthesized alone at the slow corner with positive slack (worst +1,192 ps in the datapath and +443 ps in the control, by the synthesis estimate without layout), but `make synth` and `make pnr` have not been run on this revision, so the release's synthesis and layout figures are of release 1.0. |
-| Nothing about the lane unit is proved formally | No proof covers the gearboxes or the width decision. The width decision is checked against the lane unit testbench's own rule for every pair of masks at every pair of caps, and the full lane test sweep of every mask pair runs only with `+every_mask_pair` (about 15 minutes), outside CI. |
 | The lane test model leaves parts out | It has 4 lanes, counts of 2, 2 and 4 for 8, 8 and 16, one block in flight and one fault a run, and leaves out TS1 and TS2, LT0 and repair, lanes marked bad and every length of time. The fix of its first case (refreeze only by the stable count) is not checked by the model, whose cover of two widths stays reachable without time; the lane unit testbench tests it. |
 | Flit data can look like an LT1 block | A good LT1 on an active lane starts a lane test in L0, and at x8 a lane carries 32 bytes of a flit in the same four cycles. Host data that forms a block with a valid CRC-32 and the lane's own number on one lane would start a recovery. Random data does so about once in 2^48 blocks a lane. A recovery loses nothing, so this costs only throughput. |
+| One x4 payload share with errors misses on one seed | `lane_perf_writes_x4_rt8_noisy` on seed 66001 gives 83.8% host to link on port 1 against 84%. That window had 1.3% uncorrectable flits and three lost resends, each a go-back from a full hold buffer, which costs the same in flit slots at every width, and port 1's stalled write held port 0's writes on the shared W channel. The x8 one-port test shows the same tail (84.0% at its lowest in the release 1.0 tests). The seed is listed as a known issue; 16 other seeds pass at 86.4% or more. |
+| The gearbox proof is bounded | The transmit-to-receive gearbox loop has no counterexample in 22 cycles from reset, which reaches every width and group and a flit after a width change, but neither pdr nor deeper bounded runs finished. The harness keeps flit bytes 0 to 7 from starting like a lane test block, leaves out frames that the receiver takes for blocks, and bounds the gearbox latency at 8 cycles, a figure of its own because the specification gives none. Its simulation twin runs 200,000 random cycles. |
+| Width change times are measured from the first LT1 for repairs and marks | A repair or a lane mark happens inside the design, so the change tests start its time at the first LT1 on the port's pins or the partner's entry to its lane test. A slow step between the due point and that LT1 is caught only by the figure from the heal, which has about a microsecond of margin. The change and repair time tests run in the default build only. |
+| Two lane events have no cover bin | The lock-step time limit, a trigger of the Link training and recovery chapter, has no bin because no listed test aims at it, and error 16 (width change) has no bin in the error covergroup, although the lane tests check its status and count. |
+| The units-kept synthesis misses the clock in the replay engine | With every unit kept (`make synth SYNTH_UNITS=1`), the path from the replay engine's oldest pointer to the replay buffer's read address misses by 687 ps. The flat synthesis (+565.5 ps on that path) and the replay engine's own layout (+269.7 ps at WC) meet it, and the sign-off figures come from those. |
+| The codec vector generator can stop on a correct pattern | `dv/scripts/gen_vectors.py` keeps the parity-only pattern (bytes 252 and 255) among its uncorrectable patterns and stops if one passes the CRC. With its seed the stored vector fails the CRC, but with other error values the flit would pass, correctly, because the CRC covers bytes 0 to 249 only. No test has both errors in parity bytes; the flit unit testbench now keeps its first error out of them. |
 | Losing every lane of the width in use is a link down | At x4 on lanes 0 to 3, losing all four is a surprise link down even when lanes 4 to 7 work, as the Triggers table of the Link training and recovery chapter says. A retrain from detect after containment and release finds the working group. |
-| A non-posted credit report of the link partner is not explained | The link partner now checks that the design sends no posted TLP past a credit limit that the partner has put on the wire. The same check on non-posted TLPs, tried in this revision, reported 1,152 non-posted headers 2 past the sent limit in `perf_stalled_reads_rt100`, starting where the 8-bit header count wraps, and in no other test. Whether the design or the check is at fault was not found, so the check covers the posted class only and the report is open. |
 | An equivalence probe of the host bridge did not close | The old and new pick logic were proved equal by eqy at RTL. A further check of the old RTL against the synthesized netlist of the new one, run once by hand and not part of any target, reported a difference at one bit of the non-posted header output with 2,869 registers unpaired, most likely data registers without reset; it was not resolved. |
