@@ -1581,10 +1581,19 @@ full size, in the simulator. The sizes, contracts and rules of each proof are in
      - transmit queues and arbiter
      - 11 cycles
      - no counterexample
+   * - The width decision picks only lanes in both frozen masks within both caps, the widest usable group and the lowest among equals, and no width exactly when no group is usable
+     - width decision function of the lane unit
+     - every input (combinational)
+     - proved
+   * - The transmit gearbox followed by the receive gearbox returns every beat unchanged and in order, none lost or added, at every width and group
+     - lane transmitter and receiver, wired lane to lane
+     - 22 cycles
+     - no counterexample
 
 The checkers run in the replay, tag tracker and arbiter unit testbenches and in the top-level
 tests ``host_read`` (seed 5), ``dma_read`` (17), ``dma_write`` (4), ``err_malformed`` (41),
-``err_link_down`` (48) and ``err_cpl_timeout`` (47), all passing. The ack timer bound first
+``err_link_down`` (48) and ``err_cpl_timeout`` (47), all passing. The width checker runs in the
+lane unit testbench and the gearbox checker in its own harness under 200,000 random cycles. The ack timer bound first
 failed when the timer expired in the cycle that a go-back NAK of a later sequence was taken, and
 the transmitter went back from that sequence. It now goes back from A, and the bounded run passes.
 The unpacker's own stream (each payload header followed by one run of beats of its
