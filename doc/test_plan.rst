@@ -1614,8 +1614,8 @@ Results
 -------
 
 The last run of ``make ci`` on a clean clone, as CI runs it, passed every listed test, unit and
-top level, in both builds and from a random start state (233 passed, the eight listed performance
-misses failing as listed). The figures below come from the performance, error and review
+top level, in both builds and from a random start state (319 passed, the nine listed known
+issues failing as listed). The figures below come from the performance, error and review
 containment tests on their listed seeds and, for the tests that pass, two to four more, on the
 revision before the release. The README's results table gives the figures of the release, over the
 listed seeds and its seed sweep. Each test alone runs as ``make test ONLY=NAME``.
@@ -1809,3 +1809,9 @@ The four runs of ``uc1_long`` (seeds 101 and 102 in the default build, 103 and 1
 build) passed. Each reached 100,013 to 101,792 new payload flits from the partner and 105,716 to
 120,027 to the partner per port in 33 or 34 epochs (695,000 to 721,000 cycles), with 1,552 to
 1,744 uncorrectable flits per channel direction, and took 210 to 237 s.
+
+The four runs of ``uc1_long_lanes`` (seeds 711 and 712 in the default build, 713 and 714 in the
+lite build) passed, each with four width changes a port (x8 to x4, back to x8, to x2 and back to
+x8). They reached 101,277 to 112,319 payload flits per port and direction in 42 to 45 epochs
+(884,000 to 946,000 cycles) and took 200 to 261 s. The payload shares, latencies and width change
+times at x4 and x2 are given with their tests in section Measurements.

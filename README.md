@@ -70,86 +70,71 @@ at once (`make test`).
 
 ## Measured results
 
-### This revision
+Release 1.1 is release 1.0 with lane degrade and repair. Its figures come from the listed seeds
+of `make test` in the clean-clone run of `bash .ci/run`, from the seed sweep
+(`make regress SEEDS=20 SEED_BASE=80000`, see Seed regression) and from the runs the table names.
+A range covers every source given. The sweep and the layout ran on the revision before the last
+testbench and host bridge changes, and the Seed regression section lists the new seeds those
+changes were run on.
 
-This revision adds the lane unit, with one register stage at the PIPE in each direction, and the
-automatic ack timeout. It ran the listed seeds of `make test` in the clean-clone run of `make ci`,
-and every figure test passed against its target except the listed known issues. The figures
-below are of that run unless a seed range is named, and they replace the release 1.0 figures
-where the two differ. The lane tests measure widths, masks and registers, so only a few of them
-give figures.
-
-| Figure | Result | Target | Measured by |
-| --- | --- | --- | --- |
-| Idle-link posted write, AXI accept to first PIPE beat, and last received PIPE beat to AXI AW, x8 | 26 and 16 cycles, also on seeds 65000 to 65002 | 48 and 40 | `make test ONLY='^perf_latency$'`, `make regress ONLY='^perf_latency' SEEDS=3 SEED_BASE=65000` |
-| The same with all 256 tags in use and reads waiting, also with the partner's non-posted credits used up | 26 and 20 cycles | 48 and 40 | `make test ONLY='^perf_stalled_reads_latency'` |
-| ROUND_TRIP at the 8-flit and 100-flit round trips (channel 32 and 400 cycles), and after a retrain to 54 flits (216 cycles) | 52 to 53, 420 and 237 cycles, also on seeds 65000 to 65002 | within the channel's round trip plus 4 to 22 cycles | `make test ONLY='^round_trip_'`, the same regress |
-| Lost go-back resend under steady traffic, NAK timer wait and slots lost, 8-flit and 100-flit round trip, port and partner receiving | 244 to 248 and 612 to 616 cycles; 76 and 260 to 354 slots, also on seeds 65000 to 65002 | 90 and 379 slots | `make test ONLY='^nak_timer_lost_resend_'`, the same regress |
-| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host both ports and host to link one port at a time | 85.8 to 88.8% and 85.6 to 88.7% | 84% | `make test ONLY='^perf_(host_)?writes_rt8_noisy$'` |
-| Last outstanding response after containment, and with 32 reads and 512 beats outstanding | at most 510 cycles, and 954 to 981 | 2,000 | `make test ONLY='^(err_\|review_contain_)'` |
-| Other port's throughput from the containment and from the release, in the error and review containment tests | 97.0 to 100.8% | 95% | `make test ONLY='^(err_\|review_contain_)'` |
-| Other port's throughput over 12,000 cycles from one port's lane loss at x8 | 100.0% | 95% | `make test ONLY='^lane_other_port_rate$'` |
-| Lane tests, every listed run, and on seeds 62000 to 62002 | 38 top-level tests, the lane unit testbench in both builds and the six new model loopbacks pass; 156 of 156 runs pass on the new seeds | all pass | `make test ONLY='^(lane\|model_loopback)'`, `make regress ONLY='^(lane\|model_loopback)' SEEDS=3 SEED_BASE=62000` |
-| Lane test model, 4 lanes | no error, 270,616 states, 28 s at a load near 30 | under 5 minutes | `make model` |
-| `make ci` stages on a clean clone with an empty HOME, 8 cores, otherwise idle | lint 1.1, elab 0.1, test 5.1, formal 18.5, mutants 4.1 and coverage 8.9 minutes of wall clock, 37.7 in all; 1.0, 0.1, 37.3, 18.6, 24.6 and 44.7 CPU-minutes (user and system), 126.3 in all | 30 minutes, 150 CPU-minutes | `time bash .ci/run`, then `make coverage` on a clean clone of the next revision (see the note below) |
-| Tests of `make test` | 279 passed, 0 failed, the 8 listed figure misses failing as listed | all pass | `make test` |
-| RTL line and branch coverage under Verilator, the 126 runs not marked `no-coverage` | 98.8% (4,143 of 4,194) and 98.8% (2,363 of 2,391); every lane file 100% but `ikr_lane_errors.sv` (95.0% and 97.6%) | 90% | `make coverage` |
-| Test plan cover points | 33 hit by their bins, 11 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
-| Mutants (deliberate test bugs), of 89 rows | 82 killed, five proved equivalent, two waived | every row killed, proved or waived (at most two) | `make mutants` |
-
-The clean-clone run of `bash .ci/run` passed lint, elab, test and formal and stopped at mutants,
-because rows M27 and M55 had lost their lines and M78 survived. The rows left the table, the new
-test `replay_nop_credit_forged` (with a check in the link partner that the design sends posted
-TLPs only against credit limits it was sent) kills M78, and `make mutants MUTANT_IDS='^M78$'` and `make
-coverage` were then run on that revision. `make test` ran again with the partner check, where 279
-runs passed and `perf_stalled_reads_rt100` failed on its non-posted part (see Known issues). With
-the check narrowed to the posted class, the 19 credit, replay and stalled-read runs that reach it
-passed, and `make mutants` ran on all rows. So the stage figures come from two runs, and no
-single `bash .ci/run` of the landed revision was made before it landed.
-
-### Release 1.0
-
-Two sources give these figures: the listed seeds of `make test` (in the clean-clone run of
-`make ci`) and the seed sweep of the release (`make regress SEEDS=20 SEED_BASE=70000`, see Seed
-regression). A range covers both.
+### Lane degrade and repair
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Posted write payload share, link to host, both ports and directions busy, 8-flit and 100-flit round trip | 89.3 to 89.5% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'`, sweep |
-| Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 89.1 to 89.2% | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'`, sweep |
-| Posted write payload share, host to link, both ports and directions busy | 49.5 to 49.8% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'`, sweep |
-| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host, both ports | 86.8 to 88.8% in the simulator, 86.6 to 88.9% under Verilator on seeds 70000 to 70019 | 84% | `make test ONLY='^perf_writes_rt8_noisy$'`, sweep, `make verilator-seeds ONLY='^perf_(host_)?writes_rt8_noisy$' SEEDS=20 SEED_BASE=70000` |
-| The same, host to link, one port at a time | 85.7 to 88.6% in the simulator, 86.6 to 88.5% under Verilator on seeds 70000 to 70019 | 84% | `make test ONLY='^perf_host_writes_rt8_noisy$'`, sweep, the same `make verilator-seeds` |
-| The same, host to link, both ports | 49.3 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'`, sweep |
-| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 27.9 to 55.3% in its three tests (known issue); on the listed seeds the same as before the automatic NAK timeout | 84% | `make test ONLY='^perf_.*rt100_noisy'`, sweep |
-| Posted write payload share with all 256 tags in use and reads waiting for a tag, partner latency up to 4 us, host to link one port at a time and link to host both ports, 8-flit and 100-flit round trip | 88.0 to 89.2% | 85% | `make test ONLY='^perf_stalled_reads_rt(8\|100)$'`, sweep |
-| The same with 1 flit in 100 uncorrectable, 8-flit round trip | 86.6 to 88.5% host to link, 84.1 to 87.5% link to host | 84% | `make test ONLY='^perf_stalled_reads_rt8_noisy$'`, sweep |
-| Idle-link posted write, AXI accept to first PIPE beat | 21 cycles | 48 | `make test ONLY='^perf_latency$'`, sweep |
-| Idle-link posted write, last received PIPE beat to AXI AW | 14 cycles | 40 | `make test ONLY='^perf_latency$'`, sweep |
-| Posted write latency with all 256 tags in use and reads waiting, also with the partner's non-posted credits used up, AXI accept to first PIPE beat and last received beat to AXI AW | 23 and 14 to 19 cycles | 48 and 40 | `make test ONLY='^perf_stalled_reads_latency'`, sweep |
-| B and R share between the ports while both wait, slow acceptors | B 47.7 to 52.3%, R 49.5 to 50.5%, never more than one response of the other port in one wait | at least half | `make test ONLY='^meet_(rb\|b)_turns$'`, sweep |
-| Writes of one port open from AW to B with BREADY low, also with a B held behind the other port's write | 64 | 64, the Host AXI4 slave chapter's limit | `make test ONLY='^(mutant_write_limit\|meet_write_limit_b_held)$'` |
-| ROUND_TRIP at the 8-flit and 100-flit round trips (channel 32 and 400 cycles), and after a retrain to 54 flits (216 cycles) | 48 to 49, 415 to 418 and 232 to 233 cycles | within the channel's round trip plus 4 to 22 cycles | `make test ONLY='^round_trip_'`, sweep |
-| Lost go-back resend under steady traffic, NAK timer wait and slots lost, 8-flit and 100-flit round trip, port and partner receiving | 240 to 244 and 608 to 612 cycles; 74 to 76 and 353 to 355 slots | the automatic timeout (238 and 606 cycles) plus 32; 88 and 376 slots | `make test ONLY='^nak_timer_lost_resend_'`, sweep |
-| Last outstanding response after containment | at most 716 cycles | 2,000 | `make test ONLY='^(err_\|review_contain_)'`, sweep |
-| The same with 32 reads and 512 beats outstanding on the port | 803 to 1,029 cycles | 2,000 | `make test ONLY='^review_contain_full_read_budget$'`, sweep |
-| Other port's throughput over 12,000 cycles from the containment, and from the release, relative to the 12,000 cycles before the error, contained port under a paced load | 98.4 to 100.8% and 99.1 to 100.8% in the error tests, 95.1 to 102.6% in the review containment tests | 95% | `make test ONLY='^(err_\|review_contain_)'`, sweep |
-| Use case 1, mixed traffic on both ports through the noisy channel, every TLP once and in order | 40 of 40 runs pass (seeds 70000 to 70019, both builds), 100,044 to 112,080 payload flits per port and direction, 75 to 370 s a run on a loaded machine | 100,000 flits | sweep (`uc1_long`) |
-| RTL line and branch coverage under Verilator, all passing runs of both builds | 98.8% (3,420 of 3,462) and 98.7% (1,891 of 1,916) over 233 runs | 90% | `make coverage` |
-| Test plan cover points | 33 hit by their bins, 11 without a bin whose tests passed, 1 with its two MSI bins waived | all, or waived with a reason | `make coverage` |
-| `make ci` on a clean clone with an empty HOME, 8 cores, beside the seed sweep (load about 30) | 57.7 minutes and 172.6 CPU-minutes (user and system), of which coverage 22.1 minutes; the last run on an otherwise idle machine, on the revision before the release, took 23.0 minutes and 107.5 CPU-minutes | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
-| Mutants (deliberate test bugs) killed, of 84 | 78 killed, five proved equivalent, one waived | every row killed, proved or waived (at most two) | `make mutants` |
+| Posted write payload share at x4 and x2, both ports and both directions at once, 8-flit and 100-flit round trip, both builds | host to link 89.0 to 89.3%, link to host 88.6 to 89.1%, also on seeds 66000 to 66003 | 85% of 64 bytes a cycle times w/8 | `make test ONLY='^lane_perf_writes_x[42]_rt(8\|100)$'`, `make regress ONLY='^lane_perf' SEEDS=4 SEED_BASE=66000` |
+| The same at x4 with 1 flit in 100 uncorrectable, 8-flit round trip (channel 32 cycles), default build | 86.4 to 88.7% host to link and 86.4 to 88.6% link to host on 16 seeds; 83.8% host to link on port 1 on seed 66001 (known issue) | 84% | `make test ONLY='^lane_perf_writes_x4_rt8_noisy$'`, the same regress, and seeds 66100 to 66111 |
+| Idle-link posted write at x4 and x2, AXI accept to first PIPE beat, both builds | 30 and 38 cycles, also on seeds 67000 to 67002 | 52 and 60 (Link training and recovery, section Latency and width change time) | `make test ONLY='^lane_latency_'`, `make regress ONLY='^lane_(latency\|change\|repair_time)' SEEDS=3 SEED_BASE=67000` |
+| The same, last received PIPE beat to AXI AW | 16 cycles at both widths | 40 | the same |
+| Width change from the lane event to L0 at the new width, 8-flit and 100-flit round trip: x8 to x4 with a lane lost at the port's receiver, at the partner's, and a lane marked bad | 488 to 490, 504 to 507 and 468; 1,405 to 1,407, 1,424 to 1,427 and 1,385 cycles | 576 (572 marked); 1,496 (1,492) | `make test ONLY='^lane_change_'`, the same regress |
+| The same, x8 to x2 and x4 to x2 | 676 to 678 and 696 to 701; 1,411 to 1,414 and 1,616 to 1,619 cycles | 784 and 788; 1,704 and 1,708 | the same |
+| Repair from its first LT1 to L0, x4 to x8, x2 to x8 and x2 to x4 | 393 to 397, 397 to 405 and 501 to 513; 1,121 to 1,193, 1,201 to 1,321 and 1,225 to 1,297 cycles | 472, 480 and 584; 1,392, 1,400 and 1,504 | `make test ONLY='^lane_repair_time_'`, the same regress |
+| The same from the heal of the lane, REPAIR_TIME 10 us | 4,445 to 4,587 and 5,249 to 5,555 cycles | 4,960 to 5,072 and 6,064 to 6,176 | the same |
+| Use case 1 across two degrades and two repairs a port (x8, x4, x8, x2, x8), every TLP once and in order | 4 of 4 runs pass (default 711, 712, lite 713, 714), 101,277 to 112,319 payload flits per port and direction, four width changes a port; the short version passes on seeds 701 to 708 | 100,000 flits | `uc1_long_lanes` rows of `dv/tests/regress.txt`, `make test ONLY='^uc1_lanes_short$'` |
+| Lane tests, listed runs | 83 of 83 pass, with the one listed known issue (`lane_perf_writes_x4_rt8_noisy` on seed 66001) | all pass | `make test ONLY='^(lane\|model_loopback\|uc1_lanes)'` |
+| Width decision over every pair of masks and caps | proved | | `make formal` |
+| Gearbox loop, every beat returned unchanged and in order at every width and group | no counterexample in 22 cycles from reset; every width and group reached by a cover | | `make formal` |
+| Lane test and replay protocol models | no error; lane test 270,616 states in 29 s, replay message 1,511,719 in 121 s, pipeline 3,105 in 1 s, transmit 204,746 in 86 s; 4 minutes 22 seconds in all, at a load of 15 to 17 on 8 cores | under 5 minutes each | `make model` |
+
+### Link at x8 and the transaction layer
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| Posted write payload share, link to host, both ports and directions busy, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'`, sweep |
+| Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 89.0 to 89.2% | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'`, sweep |
+| Posted write payload share, host to link, both ports and directions busy | 49.4 to 49.7% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'`, sweep |
+| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host both ports, and host to link one port at a time | 86.3 to 88.8% and 86.4 to 88.7% | 84% | `make test ONLY='^perf_(host_)?writes_rt8_noisy$'`, sweep |
+| The same, host to link, both ports | 49.0 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'`, sweep |
+| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 26.8 to 51.5% in its three tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'`, sweep |
+| Posted write payload share with all 256 tags in use and reads waiting, partner latency up to 4 us, 8-flit and 100-flit round trip | 88.0 to 89.1% | 85% | `make test ONLY='^perf_stalled_reads_rt(8\|100)$'`, sweep |
+| The same with 1 flit in 100 uncorrectable, 8-flit round trip | 86.8 to 88.5% host to link, 85.6 to 87.5% link to host | 84% | `make test ONLY='^perf_stalled_reads_rt8_noisy$'`, sweep |
+| Idle-link posted write at x8, AXI accept to first PIPE beat, and last received PIPE beat to AXI AW | 26 and 16 cycles | 48 and 40 | `make test ONLY='^perf_latency$'`, sweep |
+| The same with all 256 tags in use and reads waiting, also with the partner's non-posted credits used up | 25 to 26 and 16 to 21 cycles | 48 and 40 | `make test ONLY='^perf_stalled_reads_latency'`, sweep |
+| ROUND_TRIP at the 8-flit and 100-flit round trips (channel 32 and 400 cycles), and after a retrain to 54 flits (216 cycles) | 52 to 53, 420 and 237 cycles | within the channel's round trip plus 4 to 22 cycles | `make test ONLY='^round_trip_'`, sweep |
+| Lost go-back resend under steady traffic, NAK timer wait and slots lost, 8-flit and 100-flit round trip, port and partner receiving | 244 to 248 and 612 to 616 cycles; 75 to 77 and 259 to 354 slots | 90 and 379 slots | `make test ONLY='^nak_timer_lost_resend_'`, sweep |
+| Last outstanding response after containment, and with 32 reads and 512 beats outstanding | at most 534 cycles, and 926 to 1,019 | 2,000 | `make test ONLY='^(err_\|review_contain_)'`, sweep |
+| Other port's throughput from the containment and from the release, error and review containment tests, and from one port's lane loss | 96.1 to 102.3% | 95% | `make test ONLY='^(err_\|review_contain_\|lane_other_port_rate)'`, sweep |
+| Writes of one port open from AW to B with BREADY low, also with a B held behind the other port's write | 64 | 64, the Host AXI4 slave chapter's limit | `make test ONLY='^(mutant_write_limit\|meet_write_limit_b_held)$'`, sweep |
+| Use case 1 at x8, mixed traffic on both ports through the noisy channel, every TLP once and in order | 40 of 40 runs pass (seeds 80000 to 80019, both builds), 100,535 to 113,742 payload flits per port and direction | 100,000 flits | sweep (`uc1_long`) |
+
+### Checks, synthesis and layout
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| Tests of `make test` | CI_TESTS | all pass | `make test` |
+| RTL line and branch coverage under Verilator, the runs not marked `no-coverage` | CI_COV | 90% | `make coverage` |
+| Test plan cover points, with a lane covergroup of each width, group, trigger and lane test outcome | CI_POINTS | all, or waived with a reason | `make coverage` |
+| Mutants (deliberate test bugs), of 89 rows | CI_MUT | every row killed, proved or waived (at most two) | `make mutants` |
 | Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
 | Ack timer resend bound | no counterexample in 36 cycles | | `make formal` |
 | Receive credit place invariant (header and data credits, posted and non-posted), TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
 | Tag ownership at 8 tags, transmit ordering table | no counterexample in 22 and 11 cycles; k-induction with helper invariants does not close | | `make formal` |
-| Replay protocol models with the repeat NAK, message, receive pipeline and transmit pipeline | no error, 1,511,719, 3,105 and 204,746 states, 143, 1 and 107 s on an 8-core machine at a load of 9 to 23 | under 5 minutes each | `make model` |
-| Full design, slow corner, worst setup slack after fan-out buffering | +70.6 ps, no failing endpoint of 232,606 | no negative slack | `make synth` |
-| The same by the synthesis estimate with wires and clock tree | +1.1 ps, from the host slave's AW decode to an AXI response output | no negative slack | `make synth` |
-| Full design size | 859,433 cells, 259,679 um², 680 macros | | `make synth` |
-| Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, with 821 data output bits still unknown | every one known | `make gate-reset` |
-| Synthesized netlist, top-level test `traffic_host`, seed 21 | passes | passes | `make gate-traffic` |
-| Layout sign-off of all twelve units at full size, WC and BC corners | every net routed, no router violation, no slew, capacitance or fan-out violation, no negative setup or hold slack, each routed netlist equivalent to its RTL; worst setup +206.9 ps (tag tracker, WC) and hold +11.1 ps (replay engine, BC); 58 minutes, 131 CPU-minutes | all pass | `make pnr` |
+| Full design, slow corner, worst setup slack after fan-out buffering | +126.3 ps, no failing endpoint of 243,772 | no negative slack | `make synth` |
+| The same by the synthesis estimate with wires and clock tree | +60.9 ps, from the replay transmitter's oldest pointer to its go-back pointer | no negative slack | `make synth` |
+| Full design size | 907,929 cells, 266,535 um², 680 macros; the two lane units 5.0% of the cells | | `make synth`, `make synth SYNTH_UNITS=1` |
+| Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, with 825 data output bits still unknown | every one known | `make gate-reset` |
+| Synthesized netlist, top-level test `traffic_host` (seed 21); also `lane_port_rx_lost` (401) and `lane_repair_x4_rt8` (408) on the netlist before the host bridge clean-up | pass | pass | `make gate-traffic`, with `GATE_TEST` and `GATE_SEED` for the lane tests |
+| Layout sign-off of all thirteen units at full size, WC and BC corners | every net routed, no router violation, no slew, capacitance or fan-out violation, no negative setup or hold slack, each routed netlist equivalent to its RTL; worst setup +235.1 ps (tag tracker, WC) and hold +11.8 ps (replay engine, BC); the lane unit +658.8 and +20.2 ps at WC; 100 minutes, 85 CPU-minutes on a shared machine. The slave bridge was laid out again after the host bridge clean-up (+371.7 and +39.1 ps at WC, `make pnr-axi_slave_bridge`) | all pass | `make pnr` |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | CI_TIME | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
 misses its target fails the test. `python3 dv/scripts/measure_table.py build/tests` gives the range
@@ -224,42 +209,44 @@ until its fix lands.
 make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 ```
 
-### Sweep of the release
+### Sweep of this release
 
-`make regress SEEDS=20 SEED_BASE=70000 JOBS=7` ran every random test of both builds on the
-release RTL and testbench, 172 tests on 20 seeds, with `uc1_long` at its 100,000 flits per port
-and direction. It took 2 hours 21 minutes of wall clock on a machine that also ran `make pnr` and
-`make ci`, and 12.7 hours of processor time. Every failing run is one of the listed figure misses
-(the `_tx` tests and the 100-flit noisy tests), so no seed joins the test list.
+`make regress SEEDS=20 SEED_BASE=80000 JOBS=5` ran every random test of both builds, 223 tests on
+20 seeds, with `uc1_long` at its 100,000 flits per port and direction. It ran on the lane degrade
+and repair RTL and testbench before the x4 and x2 figure tests were added (the runs of those
+tests on new seeds are in the table below). It took 2 hours 18 minutes of wall clock on a machine
+that also ran `make pnr`, the gate-level runs and the other work of the release, and 8.7 hours of
+processor time. `uc1_long` carried 100,535 to 113,742 payload flits per port and direction, in 67
+to 256 s a run.
 
 | Family | Runs | Passed | Failed |
 | --- | --- | --- | --- |
-| Unit testbenches | 160 | 160 | 0 |
+| Unit testbenches | 200 | 198 | 2, the flit unit testbench on seeds 80016 and 80018 |
 | Runs from a random start state | 60 | 60 | 0 |
-| Traffic, error, knob, replay, FEC, recovery, reset, review, meet and mutant tests | 2,640 | 2,640 | 0 |
+| Lane tests and model loopbacks | 1,000 | 1,000 | 0 |
+| Traffic, error, knob, replay, FEC, recovery, reset, review, meet and mutant tests | 2,620 | 2,616 | 4, `err_link_down` on seeds 80006 and 80015 in both builds |
 | Use case 1, with `uc1_long` | 80 | 80 | 0 |
 | Performance and round trip | 500 | 380 | 120, each a listed figure miss |
 
-Each change of the release was also run on new seeds of the tests it touches before it was
-merged:
+Both causes were in the testbench and are fixed, and the four seeds are in the test list:
+
+| Failure | Cause | Fix |
+| --- | --- | --- |
+| `err_link_down`, a partner read issued after the release takes the place of a read the link down lost | The partner moves its requester's reads into flits only while it builds flits, so a read that waited for a tag at the link down stayed queued. The test's restore cleared the partner's queues except that one, and the read crossed into the scoreboard's old epoch. | The restore and the port reset of the testbench also drop the reads that wait for a tag. |
+| flit unit testbench, a flit recorded as uncorrectable passes its CRC | Both injected byte errors fell in parity bytes of one codeword (251 and 254), outside the bytes the CRC covers, so the flit is good as the Flit format chapter requires. | The first of the two errors is drawn from bytes 0 to 249. |
+
+### New seeds of the changes after the sweep
 
 | Change | New seeds run | Result |
 | --- | --- | --- |
-| Automatic NAK timeout and ROUND_TRIP, in the RTL and the link partner model | `nak_timer_lost_resend_*`, `round_trip_*`, the replay and registers units, `model_loopback`, the noisy, replay, review and performance tests, on 3 new seeds each | all passed but the listed performance misses |
-| The same | both noisy 8-flit share tests on 70000 to 70019 under Verilator (`make verilator-seeds`), on the revision before the DMA PROT constant | 40 of 40 passed, 86.6 to 88.9% |
-| Repeat NAK directed tests (replay unit testbench) | the replay unit testbench on 61000 to 61002, both builds | 6 of 6 passed |
-| Writes per port counted from AW to B | host write, meet, mutant, traffic, containment and reset tests on 61000 to 61002 | 90 of 90 passed |
-
-### New seeds of this revision
-
-The tests that the lane changes touch were run on new seeds before the landing. The full sweep of
-the release was not repeated.
-
-| Change | New seeds run | Result |
-| --- | --- | --- |
-| Lane unit, lane test, link training, partner model | every lane test and model loopback of both builds on 62000 to 62002 | 156 of 156 passed |
-| Lane unit testbench with the cases of the lane test model's counterexamples | both builds on 64000 to 64002 | 6 of 6 passed |
-| Register stages at the PIPE, automatic ack timeout | `round_trip_*`, `nak_timer_lost_resend_*` and `perf_latency*` on 65000 to 65002 | 24 of 24 passed |
+| x4 and x2 payload share tests | every `lane_perf` test of both builds on 66000 to 66003, the noisy x4 test also on 66100 to 66111 | all pass but `lane_perf_writes_x4_rt8_noisy` on 66001 (known issue) |
+| Latency, width change and repair time tests | every one on 67000 to 67002 | 60 of 60 pass |
+| Use case 1 across width changes | `uc1_lanes_short` on 703 to 708 (both builds) | 6 of 6 pass |
+| Repairs that the port starts at the 100-flit round trip | every lane test of both builds on 63000 to 63002, the lane unit testbench on 63000 to 63003 | 132 of 132 and 8 of 8 pass |
+| Link partner's credit check in totals that never wrap, both classes | arbiter, credit, replay, round trip and stalled read tests on 69000 to 69002 | 96 of 96 pass |
+| Host bridge write admission and B order clean-up | host, meet, mutant, containment, traffic and reset tests on 68000 to 68002 | 208 of 210 pass; the two failures are `err_link_down` on 68002, the testbench fault above, before its fix |
+| Reads waiting for a tag dropped at a restore or port reset | `err_link_down` on 81000 to 81009 (both builds); RESTORE_SEEDS | 20 of 20 pass; RESTORE_RESULT |
+| Flit unit testbench's error positions | the flit unit testbench on 80000 to 80019 and 82000 to 82009 | 30 of 30 pass |
 
 ## Known issues
 
@@ -272,7 +259,7 @@ the release was not repeated.
 | A port at its write limit closes AW for both ports | A write counts toward a port from its AW handshake, before decode has found its port, so while either port has 64 writes open no AW is taken (Host AXI4 slave chapter, section Limits). A host that writes only to the other port waits for the full port's B handshakes. A write to the full port would hold AW in the same way. |
 | The other port's rate is not measured while an error is still undetected | The containment tests compare port 1's rate before the error with its rate from the containment and from the release. The cycles between the injection and the containment, up to the completion timeout or the starvation timer, lie in no window, except in `err_silent_partner`, whose window runs 74,000 cycles from the injection and so holds the admission timeout. To keep the windows comparable, port 0 carries a paced load of 512-byte requests instead of random traffic while they run. |
 | No routed netlist has been simulated | The gate-level runs use the netlist of `make synth`. The routed unit netlists are proved equivalent to their RTL by `make pnr`, but none was simulated from X. |
-| Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew over the 250 ps limit in `make synth`. In the run of this release 1,828 pins are over it, 654 of them macro pins and none in a lane unit, with the worst at 2.50 ns, and 36 drivers are over their capacitance limit. Each routed unit has none (`make pnr`). |
+| Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew over the 250 ps limit in `make synth`. In the run of this release 2,921 pins are over it, 642 of them macro pins and none in a lane unit, with the worst at 2.48 ns, and 34 drivers are over their capacitance limit. Each routed unit has none (`make pnr`). |
 | The timing of the hold buffer's write enable rests on buffering | The write address comes from a register, but the write enable still passes through the replay receiver's window compare to 16 tile pins (+1,141 ps in the run that measured it). A change elsewhere can move such a path by hundreds of picoseconds in `make synth`. |
 | A partner that restarts before the port has seen it in L0 gets a recovery, not a link down | The port takes from_detect as a restart only after the first good payload or NOP flit from the partner (Link training and recovery, section Surprise link down). Before that, its replay state is still at its starting values and matches the restarted partner, so nothing is lost, but a partner that lost every flit it sent in L0 can receive a request twice. |
 | Two repeat NAK behaviours found by the unit tests are left as they are | A repeat that falls due as the link goes down stays on the receiver's NAK output for one to three cycles, until recovery clears it. The packer sends no flit outside L0, so it never reaches the wire. After a recovery, a NOP that shows a sequence ahead of E makes the receiver NAK every flit from E onwards selectively, beside the go-back copies, because recovery cleared the NAK table (`repeat_flag_across_recovery` sees 43 resends for about 22 flits). Both follow the Replay chapter and cost only throughput. |
