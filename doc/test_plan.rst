@@ -317,6 +317,12 @@ reached by the construction of its test only.
      - Link training and recovery, lane test
      - ``lane_lost_in_lt2``
      - ``lane_cg.outcome.restart_lt1``
+   * - Posted write payload share at x4 and x2, both ports and directions, 8 and 100 flits of round
+       trip, at least 85% of the narrowed raw rate, and 84% at x4 with errors
+     - Link training and recovery, lanes and width; Measurements
+     - ``lane_perf_writes_x4_rt8``, ``_x4_rt100``, ``_x2_rt8``, ``_x2_rt100``,
+       ``lane_perf_writes_x4_rt8_noisy``
+     - ``lane_cg.width``, ``lane_cg.active_group``
    * - Use case 1 across width changes, 100,000 payload flits per port and direction, both builds
      - Requirements, use case 1; Link training and recovery, lanes and width
      - ``uc1_long_lanes`` (outside CI), ``uc1_lanes_short`` (3,000 flits, in CI)
