@@ -346,12 +346,7 @@ class ikr_tests_errors extends ikr_tests_traffic;
     env.knobs[port].duplicate_cpl_rate = 0;
     env.phy[port].link_down = 0;
     env.upstream[port].set_clean();
-    env.completer[port].pending.delete();
-    env.requester[port].outbound.delete();
-    env.requester[port].outstanding.delete();
-    env.requester[port].untagged.delete();
-    for (int c = 0; c < 3; c++) env.partner[port].tx_queue[c].delete();
-    env.partner[port].tx_stream.delete();
+    drop_partner_requests(port);
   endfunction
 
   // Clear status and log, release, and wait for the port to train again

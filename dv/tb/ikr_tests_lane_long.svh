@@ -72,45 +72,9 @@ class ikr_tests_lane_long extends ikr_tests_lane_time;
     start_replay(ok);
     if (!ok) return;
     for (int p = 0; p < PortCount; p++) env.write_register(port_reg(p, PortRepairTime), RepairUs);
-    backpressure();
-    ro_rate  = 250;
-    ido_rate = 250;
-    msi_rate = 50;
-    for (int p = 0; p < PortCount; p++) begin
-      env.downstream[p].set_noisy();
-      env.upstream[p].set_noisy();
-      if (!env.cfg.fec_enable) begin
-        env.downstream[p].correctable_rate = 0;
-        env.upstream[p].correctable_rate   = 0;
-      end
-      env.phy[p].gap_rate  = 50;
-      host_write_window[p] = 8;
-      host_read_window[p]  = 6;
-      dma_write_window[p]  = 12;
-      dma_read_window[p]   = 8;
-    end
+    use_case_1_setup();
     baseline();
   endtask
-
-  // The model's logs of a checked epoch, as in uc1_long
-  function void forget_epoch();
-    for (int p = 0; p < PortCount; p++) begin
-      env.requester[p].writes.delete();
-      env.requester[p].finished.delete();
-      env.completer[p].writes.delete();
-      env.completer[p].requests.delete();
-      env.partner[p].received.delete();
-      sb.received_seen[p] = 0;
-      env.memory[p].writes.delete();
-      env.memory[p].reads.delete();
-      env.memory[p].bursts.delete();
-      env.memory[p].b_logged = 0;
-      sb.restart(p);
-      check_writes[p].delete();
-      check_reads[p].delete();
-      for (int d = 0; d < 2; d++) trace[p][d].delete();
-    end
-  endfunction
 
   // Each epoch drains and runs the full scoreboard as uc1_long does. A stage falls in the first
   // epoch that starts past its share of the goal, a quarter of the way in, so that the width

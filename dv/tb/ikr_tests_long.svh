@@ -128,17 +128,8 @@ class ikr_tests_long extends ikr_tests_coverage;
     return fewest;
   endfunction
 
-  // Both ports carry every kind of request through the noisy channel. Each epoch drains, runs
-  // the full scoreboard and the wire checks, and starts the next from a clean slate, because
-  // the end-of-test checks grow with the square of the traffic they look at.
-  task uc1_long();
-    bit ok;
-    int unsigned goal;
-    int unsigned epoch;
-    longint unsigned started;
-    if (!$value$plusargs("flits=%d", goal)) goal = FlitGoal;
-    start_replay(ok);
-    if (!ok) return;
+  // Traffic mix, backpressure and noisy channels of use case 1
+  function void use_case_1_setup();
     backpressure();
     ro_rate  = 250;
     ido_rate = 250;
@@ -159,6 +150,41 @@ class ikr_tests_long extends ikr_tests_coverage;
       dma_write_window[p]  = 12;
       dma_read_window[p]   = 8;
     end
+  endfunction
+
+  // The model's logs of a checked epoch go, or memory grows by about 60 MB an epoch. The credit
+  // monitor's index into the partner's log and the memory's B index go with them.
+  function void forget_epoch();
+    for (int p = 0; p < PortCount; p++) begin
+      env.requester[p].writes.delete();
+      env.requester[p].finished.delete();
+      env.completer[p].writes.delete();
+      env.completer[p].requests.delete();
+      env.partner[p].received.delete();
+      sb.received_seen[p] = 0;
+      env.memory[p].writes.delete();
+      env.memory[p].reads.delete();
+      env.memory[p].bursts.delete();
+      env.memory[p].b_logged = 0;
+      sb.restart(p);
+      check_writes[p].delete();
+      check_reads[p].delete();
+      for (int d = 0; d < 2; d++) trace[p][d].delete();
+    end
+  endfunction
+
+  // Both ports carry every kind of request through the noisy channel. Each epoch drains, runs
+  // the full scoreboard and the wire checks, and starts the next from a clean slate, because
+  // the end-of-test checks grow with the square of the traffic they look at.
+  task uc1_long();
+    bit ok;
+    int unsigned goal;
+    int unsigned epoch;
+    longint unsigned started;
+    if (!$value$plusargs("flits=%d", goal)) goal = FlitGoal;
+    start_replay(ok);
+    if (!ok) return;
+    use_case_1_setup();
     started = env.host.cycle;
 
     while (fewest_flits() < goal) begin
@@ -179,25 +205,7 @@ class ikr_tests_long extends ikr_tests_coverage;
                env.partner[0].payload_flits_sent, env.partner[1].payload_flits_received,
                env.partner[1].payload_flits_sent, env.errors);
       if (env.errors != 0) break;
-
-      // The model's logs of a checked epoch go, or memory grows by about 60 MB an epoch. The
-      // credit monitor's index into the partner's log and the memory's B index go with them.
-      for (int p = 0; p < PortCount; p++) begin
-        env.requester[p].writes.delete();
-        env.requester[p].finished.delete();
-        env.completer[p].writes.delete();
-        env.completer[p].requests.delete();
-        env.partner[p].received.delete();
-        sb.received_seen[p] = 0;
-        env.memory[p].writes.delete();
-        env.memory[p].reads.delete();
-        env.memory[p].bursts.delete();
-        env.memory[p].b_logged = 0;
-        sb.restart(p);
-        check_writes[p].delete();
-        check_reads[p].delete();
-        for (int d = 0; d < 2; d++) trace[p][d].delete();
-      end
+      forget_epoch();
     end
 
     for (int p = 0; p < PortCount; p++)

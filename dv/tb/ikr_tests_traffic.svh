@@ -741,6 +741,11 @@ class ikr_tests_traffic;
     env.memory[p].w_queue.delete();
     env.memory[p].b_queue.delete();
     env.memory[p].r_queue.delete();
+    drop_partner_requests(p);
+  endfunction
+
+  // Partner requests, completions and reads waiting for a tag
+  function void drop_partner_requests(int p);
     env.completer[p].pending.delete();
     env.requester[p].outbound.delete();
     env.requester[p].outstanding.delete();
