@@ -120,8 +120,6 @@ class ikr_link_partner;
   longint unsigned sent_data_total[ClassCount];
   longint unsigned received_header_total[ClassCount];
   longint unsigned received_data_total[ClassCount];
-  bit [HeaderCreditWidth-1:0] received_headers[ClassCount];
-  bit [DataCreditWidth-1:0] received_data[ClassCount];
   int unsigned update_class;
 
   // Logs and counters
@@ -215,8 +213,6 @@ class ikr_link_partner;
       sent_data_total[c] = own_data_limit[c];
       received_header_total[c] = 0;
       received_data_total[c] = 0;
-      received_headers[c] = 0;
-      received_data[c] = 0;
     end
   endfunction
 
@@ -290,8 +286,6 @@ class ikr_link_partner;
   // The design may send only against limits this side has put on the wire
   function void check_design_credit(ikr_tlp tlp);
     int c = int'(tlp.tlp_class());
-    received_headers[c] += 1;
-    received_data[c] += DataCreditWidth'(tlp.data_units());
     received_header_total[c] += 1;
     received_data_total[c] += tlp.data_units();
     if (knobs.own_credit[c].header != 0 && received_header_total[c] > sent_header_total[c])
@@ -306,9 +300,18 @@ class ikr_link_partner;
   // the 8-bit or 12-bit value on the totals
   function void note_sent_limit(int c, ikr_link_control_t control);
     sent_header_total[c] = received_header_total[c]
-        + HeaderCreditWidth'(control.header_limit - received_headers[c]);
+        + HeaderCreditWidth'(control.header_limit - received_headers(c));
     sent_data_total[c] = received_data_total[c]
-        + DataCreditWidth'(control.data_limit - received_data[c]);
+        + DataCreditWidth'(control.data_limit - received_data(c));
+  endfunction
+
+  // Counts received, in the width of the credit fields
+  function bit [HeaderCreditWidth-1:0] received_headers(int c);
+    return HeaderCreditWidth'(received_header_total[c]);
+  endfunction
+
+  function bit [DataCreditWidth-1:0] received_data(int c);
+    return DataCreditWidth'(received_data_total[c]);
   endfunction
 
   // Credits return as soon as a TLP is taken, unless withheld
