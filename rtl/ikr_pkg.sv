@@ -16,6 +16,13 @@ package ikr_pkg;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned CyclesPerMicrosecond = 400;
 
+  // Bifurcation: link A on lanes 0 to 3 (the x8 core), link B on lanes 4 to 7 (the x4 core)
+  localparam int unsigned LinkCount = 2;  // links per port
+  localparam int unsigned LinkA = 0;
+  localparam int unsigned LinkB = 1;
+  localparam int unsigned LinkTargetCount = PortCount * LinkCount;  // index 2 * port + link
+  localparam int unsigned DmaIdWidth = AxiIdWidth + 1;  // top bit names the core
+
   // Flit layout
   localparam int unsigned FlitBytes = 256;
   localparam int unsigned FlitBeats = FlitBytes / BeatBytes;
@@ -32,6 +39,8 @@ package ikr_pkg;
   localparam int unsigned LaneCount = 8;
   localparam int unsigned LaneWidth = BeatWidth / LaneCount;
   localparam int unsigned LaneBytes = LaneWidth / 8;
+  localparam int unsigned GroupCount = 2;  // four-lane PIPE groups of a port
+  localparam int unsigned GroupLanes = LaneCount / GroupCount;
 
   // Lane test blocks, 32 bytes a lane every four cycles
   localparam int unsigned LaneBlockBytes = 32;
@@ -97,6 +106,7 @@ package ikr_pkg;
     int unsigned host_writes_per_port;
     int unsigned dma_reads;             // outstanding master reads per port
     int unsigned dma_writes;            // outstanding master writes per port
+    logic [LaneCount-1:0] lanes_present;  // lanes the core has at all
   } ikr_cfg_t;
 
   localparam ikr_cfg_t IkrDefaultCfg = '{
@@ -119,7 +129,8 @@ package ikr_pkg;
       host_beats_per_port: 512,
       host_writes_per_port: 64,
       dma_reads: 128,
-      dma_writes: 64
+      dma_writes: 64,
+      lanes_present: 8'hFF
   };
 
   // FEC and selective replay left out; the hold buffer becomes a two-flit FIFO
@@ -135,6 +146,23 @@ package ikr_pkg;
   function automatic ikr_cfg_t ikr_layout_cfg(ikr_cfg_t base);
     ikr_cfg_t cfg = base;
     cfg.replay_depth = 32;
+    return cfg;
+  endfunction
+
+  // x4 core of a port: the link B stack, with half the replay depth, tags and buffers of the x8
+  // core and the host figures a bifurcated port gives each link. The hold buffer keeps its depth.
+  function automatic ikr_cfg_t ikr_x4_cfg(ikr_cfg_t base);
+    ikr_cfg_t cfg = base;
+    cfg.replay_depth = base.replay_depth / 2;
+    cfg.tag_count = base.tag_count / 2;
+    cfg.tx_p_payload_bytes = base.tx_p_payload_bytes / 2;
+    cfg.tx_cpl_payload_bytes = base.tx_cpl_payload_bytes / 2;
+    cfg.rx_p_payload_bytes = base.rx_p_payload_bytes / 2;
+    cfg.cpl_buffer_bytes = base.cpl_buffer_bytes / 2;
+    cfg.host_reads_per_port = base.host_reads_per_port / 2;
+    cfg.host_beats_per_port = base.host_beats_per_port / 2;
+    cfg.host_writes_per_port = base.host_writes_per_port / 2;
+    cfg.lanes_present = base.lanes_present & 8'h0F;
     return cfg;
   endfunction
 
@@ -203,6 +231,53 @@ package ikr_pkg;
     ikr_axi_r_t r;
     logic       r_valid;
   } ikr_axi_resp_t;
+
+  // Port DMA master, one ID bit wider than a core's master: the top bit names the core
+  typedef struct packed {
+    logic [DmaIdWidth-1:0]  id;
+    logic [AddrWidth-1:0]   addr;
+    logic [AxiLenWidth-1:0] len;
+    logic [2:0]             size;
+    logic [1:0]             burst;
+    logic                   lock;
+    logic [3:0]             cache;
+    logic [2:0]             prot;
+    logic [3:0]             qos;
+    logic [3:0]             region;
+  } ikr_dma_ax_t;
+
+  typedef struct packed {
+    logic [DmaIdWidth-1:0] id;
+    logic [1:0]            resp;
+  } ikr_dma_b_t;
+
+  typedef struct packed {
+    logic [DmaIdWidth-1:0] id;
+    logic [BeatWidth-1:0]  data;
+    logic [1:0]            resp;
+    logic                  last;
+  } ikr_dma_r_t;
+
+  typedef struct packed {
+    ikr_dma_ax_t aw;
+    logic        aw_valid;
+    ikr_axi_w_t  w;
+    logic        w_valid;
+    logic        b_ready;
+    ikr_dma_ax_t ar;
+    logic        ar_valid;
+    logic        r_ready;
+  } ikr_dma_req_t;
+
+  typedef struct packed {
+    logic       aw_ready;
+    logic       w_ready;
+    ikr_dma_b_t b;
+    logic       b_valid;
+    logic       ar_ready;
+    ikr_dma_r_t r;
+    logic       r_valid;
+  } ikr_dma_resp_t;
 
   // ---------------------------------------------------------------------------
   // Link width and lane groups
@@ -307,7 +382,8 @@ package ikr_pkg;
   } ikr_fec_fix_t;
 
   // ---------------------------------------------------------------------------
-  // PIPE, one port of eight lanes; at x8 flit byte i travels on lane i mod 8
+  // PIPE of one link core, one framing for all its lanes; at x8 flit byte i travels on lane
+  // i mod 8
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [BeatWidth-1:0] data;
@@ -316,7 +392,7 @@ package ikr_pkg;
     logic                 elec_idle;
     logic [1:0]           power_down;
     logic                 phy_reset_n;
-  } ikr_pipe_tx_t;
+  } ikr_link_pipe_tx_t;
 
   typedef struct packed {
     logic [BeatWidth-1:0] data;
@@ -325,6 +401,33 @@ package ikr_pkg;
     logic [LaneCount-1:0] valid;       // per-lane lock
     logic [LaneCount-1:0] elec_idle;
     logic                 phy_status;
+  } ikr_link_pipe_rx_t;
+
+  // ---------------------------------------------------------------------------
+  // PIPE of one port, framing and PHY control per four-lane group
+  // ---------------------------------------------------------------------------
+  typedef enum logic {
+    ModeX8         = 1'b0,
+    ModeBifurcated = 1'b1
+  } ikr_port_mode_e;
+
+  typedef struct packed {
+    logic [BeatWidth-1:0]       data;
+    logic [GroupCount-1:0]      data_valid;
+    logic [GroupCount-1:0]      start_flit;
+    logic [GroupCount-1:0]      elec_idle;
+    logic [GroupCount-1:0][1:0] power_down;
+    logic [GroupCount-1:0]      phy_reset_n;
+    ikr_port_mode_e             mode;        // static while both links are disabled
+  } ikr_pipe_tx_t;
+
+  typedef struct packed {
+    logic [BeatWidth-1:0]  data;
+    logic [GroupCount-1:0] data_valid;
+    logic [GroupCount-1:0] start_flit;
+    logic [LaneCount-1:0]  valid;       // per-lane lock
+    logic [LaneCount-1:0]  elec_idle;
+    logic [GroupCount-1:0] phy_status;
   } ikr_pipe_rx_t;
 
   localparam logic [1:0] PipePowerOn = 2'd0;
@@ -627,12 +730,19 @@ package ikr_pkg;
     logic [LaneCount-1:0][15:0]  lane_corrected;
   } ikr_port_status_t;
 
-  // Global decode for the host slave
+  // Global decode for the host slave, link targets indexed 2 * port + link
   typedef struct packed {
-    logic [PortCount-1:0][AddrWidth-1:0] mmio_base;
-    logic [PortCount-1:0][AddrWidth-1:0] mmio_limit;
-    logic [AddrWidth-1:0]                config_base;        // 512 MB, bit 28 selects the port
-    logic [15:0]                         admission_timeout;  // cycles
+    logic [LinkTargetCount-1:0][AddrWidth-1:0] mmio_base;
+    logic [LinkTargetCount-1:0][AddrWidth-1:0] mmio_limit;
+    logic [AddrWidth-1:0]                      config_base;        // link A, 512 MB, bit 28 port
+    logic [AddrWidth-1:0]                      config_b_base;      // link B, the same layout
+    logic [15:0]                               admission_timeout;  // cycles
   } ikr_host_control_t;
+
+  // Mode command from the register file to a port's lane steering
+  typedef struct packed {
+    logic           valid;  // pulse
+    ikr_port_mode_e mode;
+  } ikr_mode_command_t;
 
 endpackage
