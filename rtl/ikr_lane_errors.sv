@@ -10,6 +10,7 @@ module ikr_lane_errors
     input logic clk,
     input logic rst_n,
     input ikr_port_control_t control,
+    input ikr_lane_mask_t lanes_present,
     input logic tick_us,
     input logic link_in_l0,
     input ikr_lane_choice_t choice,
@@ -95,7 +96,8 @@ module ikr_lane_errors
       for (int lane = 0; lane < LaneCount; lane++) begin
         corrected_sum[lane] = {1'b0, corrected_q[lane]} + (CorrectedWidth + 1)'(add_q[lane]);
         window_sum[lane] = {1'b0, window_count_q[lane]} + (WindowWidth + 1)'(add_q[lane]);
-        mark[lane] = over_q[lane] && !bad_q[lane] && link_in_l0 && (control.lane_error_limit != '0);
+        mark[lane] = over_q[lane] && !bad_q[lane] && link_in_l0 && (control.lane_error_limit != '0)
+            && lanes_present[lane];
       end
     end
 
@@ -212,8 +214,8 @@ module ikr_lane_errors
     assign lane_corrected = '0;
 
     logic unused_inputs;
-    assign unused_inputs = ^{clk, rst_n, control, tick_us, link_in_l0, choice, fec_fix, block_done, block_good,
-        block_fields, lane_lost};
+    assign unused_inputs = ^{clk, rst_n, control, lanes_present, tick_us, link_in_l0, choice, fec_fix,
+        block_done, block_good, block_fields, lane_lost};
   end
 
 endmodule

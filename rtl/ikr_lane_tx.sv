@@ -14,6 +14,7 @@ module ikr_lane_tx
     input logic clk,
     input logic rst_n,
 
+    input  ikr_lane_mask_t   lanes_present,
     input  ikr_lane_choice_t choice,
     input  logic             lane_test_active,
     input  ikr_lane_block_t  block,
@@ -232,7 +233,9 @@ module ikr_lane_tx
         block_word[lane] = '0;
       end
 
-      if (flit_now && group_lanes[lane]) begin
+      if (!lanes_present[lane]) begin
+        out_word[lane] = '0;
+      end else if (flit_now && group_lanes[lane]) begin
         out_word[lane] = flit_word[lane];
       end else if (flit_now || block_now) begin
         out_word[lane] = block_word[lane];

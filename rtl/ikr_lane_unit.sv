@@ -1,7 +1,8 @@
-// Lane unit of one port, between the flit layer and PIPE. The transmit and receive halves spread
-// flits over the active group and send and check the lane blocks, while the lane test, the error
-// counters and the repair watch decide which lanes to use. The width and group in use change only
-// at the end of a lane test.
+// Lane unit of one link core, between the flit layer and PIPE. The transmit and receive halves
+// spread flits over the active group and send and check the lane blocks, while the lane test, the
+// error counters and the repair watch decide which lanes to use. The width and group in use change
+// only at the end of a lane test. An absent lane is dropped from the received blocks and losses as
+// they are registered, so nothing downstream ever sees it, and it sends nothing.
 module ikr_lane_unit
   import ikr_pkg::*;
 #(
@@ -10,6 +11,7 @@ module ikr_lane_unit
     input logic clk,
     input logic rst_n,
     input ikr_port_control_t control,
+    input ikr_lane_mask_t lanes_present,
     input logic tick_us,
 
     // Link state machine
@@ -67,6 +69,23 @@ module ikr_lane_unit
   ikr_lane_mask_t lane_lost;
 
   // ---------------------------------------------------------------------------
+  // Lanes present and width cap
+  // ---------------------------------------------------------------------------
+  // A core without lanes 4 to 7 caps its width at x4 in the control every lane block carries, so
+  // the partner takes the same cap
+  ikr_lane_mask_t present;
+  ikr_port_control_t lane_control;
+
+  assign present = Cfg.lanes_present & lanes_present;
+
+  always_comb begin
+    lane_control = control;
+    if (present[LaneCount-1:GroupLanes] != '1 && control.max_width > WidthX4) begin
+      lane_control.max_width = WidthX4;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
   // Unused lanes keep sending LT0 while the last flits drain at the start of a lane test
@@ -77,6 +96,7 @@ module ikr_lane_unit
   ) u_tx (
       .clk               (clk),
       .rst_n             (rst_n),
+      .lanes_present     (present),
       .choice            (choice_q),
       .lane_test_active  (lane_test_active),
       .block             (tx_block),
@@ -128,10 +148,10 @@ module ikr_lane_unit
       block_fields_q <= '0;
       lane_lost_q <= '0;
     end else begin
-      block_done_q <= block_done;
-      block_good_q <= block_good;
+      block_done_q <= block_done & present;
+      block_good_q <= block_good & present;
       block_fields_q <= block_fields;
-      lane_lost_q <= lane_lost;
+      lane_lost_q <= lane_lost & present;
     end
   end
 
@@ -148,7 +168,7 @@ module ikr_lane_unit
   ) u_test (
       .clk             (clk),
       .rst_n           (rst_n),
-      .control         (control),
+      .control         (lane_control),
       .lane_test_start (lane_test_start),
       .lane_test_active(lane_test_active),
       .long_request    (long_request),
@@ -173,7 +193,8 @@ module ikr_lane_unit
   ) u_errors (
       .clk           (clk),
       .rst_n         (rst_n),
-      .control       (control),
+      .control       (lane_control),
+      .lanes_present (present),
       .tick_us       (tick_us),
       .link_in_l0    (link_in_l0),
       .choice        (choice_q),
@@ -192,7 +213,7 @@ module ikr_lane_unit
   ) u_repair (
       .clk         (clk),
       .rst_n       (rst_n),
-      .control     (control),
+      .control     (lane_control),
       .tick_us     (tick_us),
       .link_in_l0  (link_in_l0),
       .choice      (choice_q),
@@ -239,8 +260,8 @@ module ikr_lane_unit
   logic lt1_seen_q;
   ikr_lane_mask_t seen_lt1;
 
-  // Before the first lane test ends every lane is active
-  assign active = (choice_q.width == WidthNone) ? '1 : ikr_group_mask(choice_q);
+  // Before the first lane test ends every lane present is active
+  assign active = ((choice_q.width == WidthNone) ? '1 : ikr_group_mask(choice_q)) & present;
   assign active_lost = lane_lost_q & active;
 
   always_comb begin
@@ -275,6 +296,21 @@ module ikr_lane_unit
   assert property (@(posedge clk) disable iff (!rst_n) !(lanes_some_lost && lanes_all_lost));
   a_bad_lanes_out :
   assert property (@(posedge clk) disable iff (!rst_n) (receive_live & bad_lanes) == '0);
+  // The lanes present change only with a port reset, which may follow them by a cycle
+  a_choice_present :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      present
+  ) |-> (ikr_group_mask(
+      choice_q
+  ) & ~present) == '0);
+  a_absent_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      present
+  ) |-> ((block_done_q | lane_lost_q | receive_live | bad_lanes) & ~present) == '0);
+  a_width_capped :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      present
+  ) && present[LaneCount-1:GroupLanes] != '1 |-> choice_q.width <= WidthX4);
   a_no_lt1_in_test :
   assert property (@(posedge clk) disable iff (!rst_n) lt1_seen |-> $past(!lane_test_active));
 `endif

@@ -1,7 +1,8 @@
-// One link port: transaction layer, flit layer and link control.
-// The datapath units share one port reset, which the global reset, the software soft reset and
-// the containment release all assert. The error unit stays on the global reset so that status,
-// counters and the header log survive a release.
+// One link core: transaction layer, flit layer and link control of one link.
+// The datapath units share one port reset, which the global reset, the software soft reset, the
+// containment release and the top's hold all assert. The error unit stays on the global reset so
+// that status, counters and the header log survive a release. A port has two of these, the x8 core
+// and the x4 core, whose configuration leaves lanes 4 to 7 out.
 module ikr_port
   import ikr_pkg::*;
 #(
@@ -11,6 +12,8 @@ module ikr_port
 ) (
     input logic clk,
     input logic rst_n,
+    input logic reset_hold,
+    input ikr_lane_mask_t lanes_present,
 
     // Register file
     input  ikr_port_control_t control,
@@ -48,8 +51,8 @@ module ikr_port
     input  axi_resp_t dma_resp,
 
     // PIPE
-    output ikr_pipe_tx_t pipe_tx,
-    input  ikr_pipe_rx_t pipe_rx
+    output ikr_link_pipe_tx_t pipe_tx,
+    input  ikr_link_pipe_rx_t pipe_rx
 );
 
   localparam int unsigned ReportCount = 7;
@@ -71,7 +74,7 @@ module ikr_port
   ikr_reset_sync u_port_reset (
       .clk      (clk),
       .rst_n    (rst_n),
-      .hold     (control.soft_reset || release_reset),
+      .hold     (control.soft_reset || release_reset || reset_hold),
       .rst_n_out(port_rst_n)
   );
 
@@ -607,6 +610,7 @@ module ikr_port
       .clk               (clk),
       .rst_n             (port_rst_n),
       .control           (control),
+      .lanes_present     (lanes_present),
       .tick_us           (tick_us),
       .lane_test_start   (lane_test_start),
       .lane_test_active  (lane_test_active),
