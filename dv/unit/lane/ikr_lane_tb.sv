@@ -69,43 +69,43 @@ module ikr_lane_tb
   // ---------------------------------------------------------------------------
   // Lane units
   // ---------------------------------------------------------------------------
-  ikr_port_control_t                       control           [Sides];
-  ikr_lane_mask_t                          lanes_present     [Sides];
-  logic                                    tick_us           [Sides];
-  logic                                    lane_test_start   [Sides];
-  logic                                    lane_test_active  [Sides];
-  logic                                    long_request      [Sides];
-  logic                                    link_in_l0        [Sides];
-  logic                                    lane_test_done    [Sides];
-  logic                                    lane_test_failed  [Sides];
-  ikr_lane_choice_t                        choice            [Sides];
-  logic                                    lt1_seen          [Sides];
-  logic                                    lanes_some_lost   [Sides];
-  logic                                    lanes_all_lost    [Sides];
-  logic                                    lane_marked       [Sides];
-  logic                                    repair_due        [Sides];
-  logic                                    long_test         [Sides];
-  ikr_lane_mask_t                          receive_mask      [Sides];
-  ikr_lane_mask_t                          partner_mask      [Sides];
-  ikr_lane_mask_t                          bad_lanes         [Sides];
-  logic              [LaneCount-1:0][15:0] lane_corrected    [Sides];
-  logic                                    beat_strobe       [Sides];
-  logic                                    strobe_first      [Sides];
-  logic              [BeatWidth-1:0]       tx_beat           [Sides];
-  logic                                    tx_beat_valid     [Sides];
-  logic                                    tx_beat_start     [Sides];
-  logic              [BeatWidth-1:0]       rx_beat           [Sides];
-  logic                                    rx_beat_valid     [Sides];
-  logic                                    rx_beat_start     [Sides];
-  ikr_fec_fix_t                            fec_fix           [Sides];
-  logic              [BeatWidth-1:0]       pipe_tx_data      [Sides];
-  logic                                    pipe_tx_data_valid[Sides];
-  logic                                    pipe_tx_start_flit[Sides];
-  logic              [BeatWidth-1:0]       pipe_rx_data      [Sides];
-  logic                                    pipe_rx_data_valid[Sides];
-  logic                                    pipe_rx_start_flit[Sides];
-  logic              [LaneCount-1:0]       pipe_rx_valid     [Sides];
-  logic              [LaneCount-1:0]       pipe_rx_elec_idle [Sides];
+  ikr_port_control_t                             control           [Sides];
+  ikr_lane_mask_t                                lanes_present     [Sides];
+  logic                                          tick_us           [Sides];
+  logic                                          lane_test_start   [Sides];
+  logic                                          lane_test_active  [Sides];
+  logic                                          long_request      [Sides];
+  logic                                          link_in_l0        [Sides];
+  logic                                          lane_test_done    [Sides];
+  logic                                          lane_test_failed  [Sides];
+  ikr_lane_choice_t                              choice            [Sides];
+  logic                                          lt1_seen          [Sides];
+  logic                                          lanes_some_lost   [Sides];
+  logic                                          lanes_all_lost    [Sides];
+  logic                                          lane_marked       [Sides];
+  logic                                          repair_due        [Sides];
+  logic                                          long_test         [Sides];
+  ikr_lane_mask_t                                receive_mask      [Sides];
+  ikr_lane_mask_t                                partner_mask      [Sides];
+  ikr_lane_mask_t                                bad_lanes         [Sides];
+  logic             [LaneCount-1:0][     15:0]   lane_corrected    [Sides];
+  logic                                          beat_strobe       [Sides];
+  logic                                          strobe_first      [Sides];
+  logic             [BeatWidth-1:0]              tx_beat           [Sides];
+  logic                                          tx_beat_valid     [Sides];
+  logic                                          tx_beat_start     [Sides];
+  logic             [BeatWidth-1:0]              rx_beat           [Sides];
+  logic                                          rx_beat_valid     [Sides];
+  logic                                          rx_beat_start     [Sides];
+  ikr_fec_fix_t                                  fec_fix           [Sides];
+  logic             [BeatWidth-1:0]              pipe_tx_data      [Sides];
+  logic                                          pipe_tx_data_valid[Sides];
+  logic                                          pipe_tx_start_flit[Sides];
+  logic             [BeatWidth-1:0]              pipe_rx_data      [Sides];
+  logic                                          pipe_rx_data_valid[Sides];
+  logic                                          pipe_rx_start_flit[Sides];
+  logic             [LaneCount-1:0]              pipe_rx_valid     [Sides];
+  logic             [LaneCount-1:0]              pipe_rx_elec_idle [Sides];
 
   for (genvar s = 0; s < Sides; s++) begin : g_side
     ikr_lane_unit #(
@@ -240,22 +240,22 @@ module ikr_lane_tb
   // ---------------------------------------------------------------------------
   // Wire, one direction per sending side
   // ---------------------------------------------------------------------------
-  fault_e                fault          [Sides] [LaneCount];
-  int unsigned           noise_ppm      [Sides] [LaneCount];
-  damage_e               damage         [Sides] [LaneCount];
-  int unsigned           damage_period  [Sides];
-  int unsigned           wire_delay     [Sides];
-  int unsigned           gap_permille   [Sides];
-  bit                    wire_on        [Sides];
-  longint unsigned       corrupted_bytes[Sides] [LaneCount];
-  int unsigned           unknown_cycles [Sides];
-  wire_cycle_t           wire_queue     [Sides] [        $];
-  int                    block_cycle    [Sides];
-  int unsigned           block_count    [Sides] [LaneCount];
-  bit              [7:0] block_bytes    [Sides] [LaneCount] [LaneBlockBytes];
-  bit                    damaging       [Sides] [LaneCount];
-  int                    damage_cycle   [Sides] [LaneCount];
-  bit              [7:0] sent_kind      [Sides];
+  fault_e                           fault          [Sides][LaneCount];
+  int unsigned                      noise_ppm      [Sides][LaneCount];
+  damage_e                          damage         [Sides][LaneCount];
+  int unsigned                      damage_period  [Sides];
+  int unsigned                      wire_delay     [Sides];
+  int unsigned                      gap_permille   [Sides];
+  bit                               wire_on        [Sides];
+  longint unsigned                  corrupted_bytes[Sides][LaneCount];
+  int unsigned                      unknown_cycles [Sides];
+  wire_cycle_t                      wire_queue     [Sides][$];
+  int                               block_cycle    [Sides];
+  int unsigned                      block_count    [Sides][LaneCount];
+  bit                 [        7:0] block_bytes    [Sides][LaneCount][LaneBlockBytes];
+  bit                               damaging       [Sides][LaneCount];
+  int                               damage_cycle   [Sides][LaneCount];
+  bit                 [        7:0] sent_kind      [Sides];
 
   function automatic void apply_damage(int d, int unsigned lane, ref wire_cycle_t c);
     bit [63:0] bytes = c.data[64*lane+:64];
@@ -375,32 +375,32 @@ module ikr_lane_tb
   // ---------------------------------------------------------------------------
   // Packer model: one beat per strobe, new flits only while transmitting
   // ---------------------------------------------------------------------------
-  link_e                           link_state    [Sides];
-  bit                              transmit      [Sides];
-  int unsigned                     packer_latency[Sides];
-  packer_beat_t                    packer_pipe   [Sides] [$];
-  int                              packer_index  [Sides];
-  int unsigned                     flit_sequence [Sides];
-  bit              [FlitWidth-1:0] current_flit  [Sides];
-  bit              [FlitWidth-1:0] sent_flit     [Sides] [int unsigned];
-  longint unsigned                 sent_cycle    [Sides] [int unsigned];
-  longint                          last_strobe   [Sides];
-  int unsigned                     strobe_count  [Sides];
-  int unsigned                     cadence_errors[Sides];
-  int unsigned                     done_count    [Sides];
-  int unsigned                     failed_count  [Sides];
-  longint unsigned                 done_cycle    [Sides];
-  int unsigned                     lt1_count     [Sides];
-  int unsigned                     marked_count  [Sides];
-  int unsigned                     repair_count  [Sides];
-  longint unsigned                 repair_cycle  [Sides];
+  link_e                           link_state     [Sides];
+  bit                              transmit       [Sides];
+  int unsigned                     packer_latency [Sides];
+  packer_beat_t                    packer_pipe    [Sides][$];
+  int                              packer_index   [Sides];
+  int unsigned                     flit_sequence  [Sides];
+  bit              [FlitWidth-1:0] current_flit   [Sides];
+  bit              [FlitWidth-1:0] sent_flit      [Sides][int unsigned];
+  longint unsigned                 sent_cycle     [Sides][int unsigned];
+  longint                          last_strobe    [Sides];
+  int unsigned                     strobe_count   [Sides];
+  int unsigned                     cadence_errors [Sides];
+  int unsigned                     done_count     [Sides];
+  int unsigned                     failed_count   [Sides];
+  longint unsigned                 done_cycle     [Sides];
+  int unsigned                     lt1_count      [Sides];
+  int unsigned                     marked_count   [Sides];
+  int unsigned                     repair_count   [Sides];
+  longint unsigned                 repair_cycle   [Sides];
 
   function automatic bit [FlitWidth-1:0] new_flit(int s, int unsigned number);
     bit [FlitWidth-1:0] flit;
     for (int i = 0; i < FlitBytes / 4; i++) flit[32*i+:32] = $urandom;
     for (int i = 0; i < 6; i++) flit[8*i+:8] = FlitMagic[47-8*i-:8];
-    flit[48+:8]  = 8'(s);
-    flit[56+:8]  = 8'h00;
+    flit[48+:8] = 8'(s);
+    flit[56+:8] = 8'h00;
     flit[64+:32] = number;
     return flit;
   endfunction
@@ -415,19 +415,11 @@ module ikr_lane_tb
       if (rst_n && beat_strobe[s] === 1'b1) begin
         // Strobe cadence in steady flit mode
         if (link_state[s] == LinkFlits && last_strobe[s] >= 0 && choice[s].width != WidthNone &&
-            longint'(cycle) - last_strobe[s] != longint'(strobe_spacing(
-                choice[s].width
-            ))) begin
+            longint'(cycle) - last_strobe[s] != longint'(strobe_spacing(choice[s].width))) begin
           cadence_errors[s]++;
           if (cadence_errors[s] <= 4)
-            $error(
-                "side %0d strobe %0d cycles after the last at %0d lanes",
-                s,
-                longint'(cycle) - last_strobe[s],
-                lanes_of(
-                    choice[s].width
-                )
-            );
+            $error("side %0d strobe %0d cycles after the last at %0d lanes", s,
+                   longint'(cycle) - last_strobe[s], lanes_of(choice[s].width));
         end
         last_strobe[s] = longint'(cycle);
         if (strobe_first[s] === 1'b1) begin
@@ -483,7 +475,7 @@ module ikr_lane_tb
       if (follow_link && link_state[s] == LinkFlits &&
           (lt1_seen[s] === 1'b1 || repair_due[s] === 1'b1)) begin
         link_state[s] = LinkLaneTest;
-        transmit[s]   = 1'b0;
+        transmit[s] = 1'b0;
         lane_test_start[s] <= 1'b1;
         lane_test_active[s] <= 1'b1;
         link_in_l0[s] <= 1'b0;
@@ -492,15 +484,15 @@ module ikr_lane_tb
       if (lane_test_done[s] === 1'b1) begin
         lane_test_active[s] <= 1'b0;
         link_state[s] = LinkFlits;
-        transmit[s]   = 1'b1;
+        transmit[s] = 1'b1;
         done_count[s]++;
-        done_cycle[s]  = cycle;
+        done_cycle[s] = cycle;
         last_strobe[s] = -1;
       end
       if (lane_test_failed[s] === 1'b1) begin
         lane_test_active[s] <= 1'b0;
         link_state[s] = LinkDown;
-        transmit[s]   = 1'b0;
+        transmit[s] = 1'b0;
         failed_count[s]++;
       end
       if (lt1_seen[s] === 1'b1) lt1_count[s]++;
@@ -523,14 +515,14 @@ module ikr_lane_tb
   // ---------------------------------------------------------------------------
   // Transmit lanes: flit bytes on the active group, LT0 on the others
   // ---------------------------------------------------------------------------
-  int                     capture_cycle [Sides];
-  ikr_lane_choice_t       capture_choice[Sides];
-  bit               [7:0] capture_bytes [Sides] [FlitBytes];
-  int unsigned            flits_striped [Sides];
-  int unsigned            lt0_blocks    [Sides];
-  int unsigned            stripe_errors [Sides];
-  int unsigned            drain_blocks  [Sides];
-  bit               [7:0] lt0_bytes     [Sides] [LaneCount] [LaneBlockBytes];
+  int                       capture_cycle [Sides];
+  ikr_lane_choice_t         capture_choice[Sides];
+  bit               [  7:0] capture_bytes [Sides][FlitBytes];
+  int unsigned              flits_striped [Sides];
+  int unsigned              lt0_blocks    [Sides];
+  int unsigned              stripe_errors [Sides];
+  int unsigned              drain_blocks  [Sides];
+  bit               [  7:0] lt0_bytes     [Sides][LaneCount][LaneBlockBytes];
 
   function automatic int unsigned flit_byte(ikr_lane_choice_t chosen, int step, int unsigned lane,
                                             int unsigned position);
@@ -547,8 +539,8 @@ module ikr_lane_tb
       bit [47:0] magic;
       capture_cycle[d] = -1;
       if (chosen.width != WidthNone) begin
-        active = ikr_lane_mask_t
-            '(((1 << lanes_of(chosen.width)) - 1) << (lanes_of(chosen.width) * chosen.group));
+        active = ikr_lane_mask_t'(((1 << lanes_of(chosen.width)) - 1) << (lanes_of(
+            chosen.width) * chosen.group));
         for (int unsigned lane = 0; lane < LaneCount; lane++)
         if (active[lane])
           for (int unsigned k = 0; k < 8; k++) begin
@@ -556,19 +548,18 @@ module ikr_lane_tb
             if (i < 6) magic[47-8*i-:8] = pipe_tx_data[d][64*lane+8*k+:8];
           end
         if (magic == FlitMagic) begin
-          capture_cycle[d]  = 0;
+          capture_cycle[d] = 0;
           capture_choice[d] = chosen;
         end
       end
     end
     if (capture_cycle[d] < 0) return;
-    lanes  = lanes_of(capture_choice[d].width);
+    lanes = lanes_of(capture_choice[d].width);
     active = ikr_lane_mask_t'(((1 << lanes) - 1) << (lanes * capture_choice[d].group));
     for (int unsigned lane = 0; lane < LaneCount; lane++)
     for (int unsigned k = 0; k < 8; k++) begin
       bit [7:0] value = pipe_tx_data[d][64*lane+8*k+:8];
-      if (active[lane])
-        capture_bytes[d][flit_byte(capture_choice[d], capture_cycle[d], lane, k)] = value;
+      if (active[lane]) capture_bytes[d][flit_byte(capture_choice[d], capture_cycle[d], lane, k)] = value;
       else lt0_bytes[d][lane][8*(capture_cycle[d]%LaneBlockCycles)+k] = value;
     end
 
@@ -584,27 +575,14 @@ module ikr_lane_tb
         if (bytes[0] inside {8'hC1, 8'hC2} && bytes[1] == 8'(lane) && crc == carried) begin
           drain_blocks[d]++;
           if (drain_blocks[d] <= 2)
-            $display(
-                "side %0d lane %0d carries a block of kind %02h beside flit bytes at cycle %0d",
-                d,
-                lane,
-                bytes[0],
-                cycle
-            );
+            $display("side %0d lane %0d carries a block of kind %02h beside flit bytes at cycle %0d",
+                     d, lane, bytes[0], cycle);
         end else if (bytes[0] != 8'hC0 || bytes[1] != 8'(lane) || crc != carried ||
                      bytes[2] != control[d].link_number) begin
           stripe_errors[d]++;
           if (stripe_errors[d] <= 4)
-            $error(
-                "side %0d lane %0d unused lane block %02h %02h %02h, CRC %08h carried %08h",
-                d,
-                lane,
-                bytes[0],
-                bytes[1],
-                bytes[2],
-                crc,
-                carried
-            );
+            $error("side %0d lane %0d unused lane block %02h %02h %02h, CRC %08h carried %08h",
+                   d, lane, bytes[0], bytes[1], bytes[2], crc, carried);
         end
       end
     capture_cycle[d]++;
@@ -624,16 +602,8 @@ module ikr_lane_tb
       if (capture_bytes[d][i] != flit[8*i+:8]) begin
         stripe_errors[d]++;
         if (stripe_errors[d] <= 4)
-          $error(
-              "side %0d flit %0d byte %0d on the lanes is %02h, packer gave %02h (%0d lanes, group %0d)",
-              d,
-              number,
-              i,
-              capture_bytes[d][i],
-              flit[8*i+:8],
-              lanes,
-              capture_choice[d].group
-          );
+          $error("side %0d flit %0d byte %0d on the lanes is %02h, packer gave %02h (%0d lanes, group %0d)",
+                 d, number, i, capture_bytes[d][i], flit[8*i+:8], lanes, capture_choice[d].group);
         break;
       end
     end
@@ -642,13 +612,13 @@ module ikr_lane_tb
   // ---------------------------------------------------------------------------
   // Receive beats, checked against the flits of the other side
   // ---------------------------------------------------------------------------
-  int                              receive_index    [Sides];
-  bit              [FlitWidth-1:0] receive_flit     [Sides];
-  int unsigned                     last_received    [Sides];
-  int unsigned                     flits_received   [Sides];
-  int unsigned                     receive_errors   [Sides];
-  longint unsigned                 expect_from      [Sides];
-  bit                              receive_checking;
+  int                                     receive_index  [Sides];
+  bit              [      FlitWidth-1:0]  receive_flit   [Sides];
+  int unsigned                            last_received  [Sides];
+  int unsigned                            flits_received [Sides];
+  int unsigned                            receive_errors [Sides];
+  longint unsigned                        expect_from    [Sides];
+  bit                                     receive_checking;
 
   function automatic void receive_flit_done(int s);
     int o = 1 - s;
@@ -728,7 +698,7 @@ module ikr_lane_tb
         damage[d][lane] = BlockIntact;
       end
       damage_period[d] = 0;
-      gap_permille[d]  = 0;
+      gap_permille[d] = 0;
     end
   endfunction
 
@@ -745,17 +715,17 @@ module ikr_lane_tb
       link_in_l0[s] <= 1'b0;
       fec_fix[s] <= '0;
       link_state[s] = LinkDown;
-      transmit[s]   = 1'b0;
+      transmit[s] = 1'b0;
       packer_pipe[s].delete();
-      packer_index[s]   = -1;
+      packer_index[s] = -1;
       packer_latency[s] = PackerLatency;
       sent_flit[s].delete();
       sent_cycle[s].delete();
       flit_sequence[s] = 0;
       last_received[s] = 0;
       receive_index[s] = -1;
-      expect_from[s]   = '1;
-      last_strobe[s]   = -1;
+      expect_from[s] = '1;
+      last_strobe[s] = -1;
       wire_queue[s].delete();
       wire_delay[s] = delay;
       wire_on[s] = 1'b1;
@@ -778,7 +748,7 @@ module ikr_lane_tb
 
   task automatic start_lane_test(int s, bit long_lane_test = 0);
     link_state[s] = LinkLaneTest;
-    transmit[s]   = 1'b0;
+    transmit[s] = 1'b0;
     lane_test_start[s] <= 1'b1;
     lane_test_active[s] <= 1'b1;
     long_request[s] <= long_lane_test;
@@ -795,7 +765,7 @@ module ikr_lane_tb
     int unsigned failed_before[Sides];
     bit finished[Sides];
     for (int s = 0; s < Sides; s++) begin
-      done_before[s]   = done_count[s];
+      done_before[s] = done_count[s];
       failed_before[s] = failed_count[s];
     end
     fork
@@ -807,7 +777,7 @@ module ikr_lane_tb
     join
     for (int unsigned i = 0; i < timeout; i++) begin
       for (int s = 0; s < Sides; s++)
-      finished[s] = done_count[s] != done_before[s] || failed_count[s] != failed_before[s];
+        finished[s] = done_count[s] != done_before[s] || failed_count[s] != failed_before[s];
       if (finished[0] && finished[1]) break;
       @(posedge clk);
     end
@@ -819,7 +789,7 @@ module ikr_lane_tb
     for (int s = 0; s < Sides; s++) begin
       lane_test_active[s] <= 1'b0;
       link_state[s] = LinkDown;
-      transmit[s]   = 1'b0;
+      transmit[s] = 1'b0;
     end
     @(posedge clk);
   endtask
@@ -842,50 +812,24 @@ module ikr_lane_tb
       check(!ended, $sformatf("%s: lane test ended with an empty receive mask", label));
       return;
     end
-    check(ended, $sformatf(
-          "%s: lane test did not end on both sides (done %0d %0d, failed %0d %0d)",
-          label,
-          done_count[0],
-          done_count[1],
-          failed_count[0],
-          failed_count[1]
-          ));
+    check(ended, $sformatf("%s: lane test did not end on both sides (done %0d %0d, failed %0d %0d)",
+                           label, done_count[0], done_count[1], failed_count[0], failed_count[1]));
     if (!ended) return;
     for (int s = 0; s < Sides; s++) begin
-      check(receive_mask[s] == good[1-s] && partner_mask[s] == good[s], $sformatf(
-            "%s: side %0d masks %02h and partner %02h, expected %02h and %02h",
-            label,
-            s,
-            receive_mask[s],
-            partner_mask[s],
-            good[1-s],
-            good[s]
-            ));
+      check(receive_mask[s] == good[1-s] && partner_mask[s] == good[s],
+            $sformatf("%s: side %0d masks %02h and partner %02h, expected %02h and %02h", label, s,
+                      receive_mask[s], partner_mask[s], good[1-s], good[s]));
       if (expected.lanes == 0) begin
-        check(link_state[s] == LinkDown, $sformatf(
-              "%s: side %0d ended at %0d lanes group %0d, no group is usable",
-              label,
-              s,
-              lanes_of(
-                  choice[s].width
-              ),
-              choice[s].group
-              ));
+        check(link_state[s] == LinkDown,
+              $sformatf("%s: side %0d ended at %0d lanes group %0d, no group is usable", label, s,
+                        lanes_of(choice[s].width), choice[s].group));
         continue;
       end
-      check(link_state[s] == LinkFlits && choice[s].width == width_code(expected.lanes
-            ) && (expected.lanes == 8 || choice[s].group == GroupWidth'(expected.group)), $sformatf(
-            "%s: side %0d ended at %0d lanes group %0d (failed %0d), expected %0d group %0d",
-            label,
-            s,
-            lanes_of(
-                choice[s].width
-            ),
-            choice[s].group,
-            link_state[s] == LinkDown,
-            expected.lanes,
-            expected.group
-            ));
+      check(link_state[s] == LinkFlits && choice[s].width == width_code(expected.lanes) &&
+                (expected.lanes == 8 || choice[s].group == GroupWidth'(expected.group)),
+            $sformatf("%s: side %0d ended at %0d lanes group %0d (failed %0d), expected %0d group %0d",
+                      label, s, lanes_of(choice[s].width), choice[s].group,
+                      link_state[s] == LinkDown, expected.lanes, expected.group));
     end
   endfunction
 
@@ -915,7 +859,7 @@ module ikr_lane_tb
     for (int s = 0; s < Sides; s++) begin
       link_in_l0[s] <= 1'b1;
       received_before[s] = flits_received[s];
-      striped_before[s]  = flits_striped[s];
+      striped_before[s] = flits_striped[s];
     end
     repeat (wire_delay[0] + wire_delay[1] + 40) @(posedge clk);
     receive_checking = 1'b1;
@@ -932,39 +876,22 @@ module ikr_lane_tb
       int unsigned q;
       if (sent_cycle[o].first(q))
         do
-        if (sent_cycle[o][q] >= start && sent_cycle[o][q] < stop && q > last_received[s])
-          sent_after++;
-        while (sent_cycle[o].next(
-            q
-        ));
-      check(sent_after == 0 && receive_errors[s] == 0, $sformatf(
-            "%s: side %0d %0d flits sent to it never arrived, %0d receive errors",
-            label,
-            s,
-            sent_after,
-            receive_errors[s]
-            ));
-      check(flits_received[s] - received_before[s] >= flits / 2, $sformatf(
-            "%s: side %0d received %0d flits, expected about %0d",
-            label,
-            s,
-            flits_received[s] - received_before[s],
-            flits
-            ));
-      check(
-          flits_striped[s] - striped_before[s] >= flits / 2 && stripe_errors[s] == 0 &&
+          if (sent_cycle[o][q] >= start && sent_cycle[o][q] < stop && q > last_received[s])
+            sent_after++;
+        while (sent_cycle[o].next(q));
+      check(sent_after == 0 && receive_errors[s] == 0,
+            $sformatf("%s: side %0d %0d flits sent to it never arrived, %0d receive errors", label,
+                      s, sent_after, receive_errors[s]));
+      check(flits_received[s] - received_before[s] >= flits / 2,
+            $sformatf("%s: side %0d received %0d flits, expected about %0d", label, s,
+                      flits_received[s] - received_before[s], flits));
+      check(flits_striped[s] - striped_before[s] >= flits / 2 && stripe_errors[s] == 0 &&
                 cadence_errors[s] == 0 && unknown_cycles[s] == 0,
-          $sformatf(
-          "%s: side %0d %0d flits on the lanes, %0d lane errors, %0d strobe errors, %0d unknown cycles",
-          label,
-          s,
-          flits_striped[s] - striped_before[s],
-          stripe_errors[s],
-          cadence_errors[s],
-          unknown_cycles[s]
-          ));
+            $sformatf("%s: side %0d %0d flits on the lanes, %0d lane errors, %0d strobe errors, %0d unknown cycles",
+                      label, s, flits_striped[s] - striped_before[s], stripe_errors[s],
+                      cadence_errors[s], unknown_cycles[s]));
       receive_errors[s] = 0;
-      stripe_errors[s]  = 0;
+      stripe_errors[s] = 0;
       cadence_errors[s] = 0;
       unknown_cycles[s] = 0;
     end
@@ -1004,41 +931,21 @@ module ikr_lane_tb
     int unsigned mismatches;
     begin_test("decision_function");
     for (int cap_own = 1; cap_own <= 3; cap_own++)
-      for (int cap_other = 1; cap_other <= 3; cap_other++)
-        for (int own = 0; own < 256; own++)
-          for (int other = 0; other < 256; other++) begin
-            width_t w = expected_width(
-                8'(own),
-                lanes_of(
-                    ikr_width_e'(cap_own)
-                ),
-                8'(other),
-                lanes_of(
-                    ikr_width_e'(cap_other))
-            );
-            ikr_lane_choice_t got = ikr_width_decision(
-                8'(own), ikr_width_e'(cap_own), 8'(other), ikr_width_e'(cap_other)
-            );
-            if (got.width != width_code(
-                    w.lanes
-                ) || (w.lanes != 0 && w.lanes != 8 && got.group != GroupWidth'(w.group))) begin
-              mismatches++;
-              if (mismatches <= 4)
-                $error(
-                    "decision %02h/%0d %02h/%0d gives %0d lanes group %0d, expected %0d group %0d",
-                    own,
-                    cap_own,
-                    other,
-                    cap_other,
-                    lanes_of(
-                        got.width
-                    ),
-                    got.group,
-                    w.lanes,
-                    w.group
-                );
-            end
-          end
+    for (int cap_other = 1; cap_other <= 3; cap_other++)
+    for (int own = 0; own < 256; own++)
+    for (int other = 0; other < 256; other++) begin
+      width_t w = expected_width(8'(own), lanes_of(ikr_width_e'(cap_own)), 8'(other),
+                                 lanes_of(ikr_width_e'(cap_other)));
+      ikr_lane_choice_t got = ikr_width_decision(8'(own), ikr_width_e'(cap_own), 8'(other),
+                                                 ikr_width_e'(cap_other));
+      if (got.width != width_code(w.lanes) || (w.lanes != 0 && w.lanes != 8 &&
+                                               got.group != GroupWidth'(w.group))) begin
+        mismatches++;
+        if (mismatches <= 4)
+          $error("decision %02h/%0d %02h/%0d gives %0d lanes group %0d, expected %0d group %0d",
+                 own, cap_own, other, cap_other, lanes_of(got.width), got.group, w.lanes, w.group);
+      end
+    end
     check(mismatches == 0, $sformatf("%0d decisions differ from the width rule", mismatches));
   endtask
 
@@ -1053,7 +960,7 @@ module ikr_lane_tb
       int unsigned group = item == 0 ? 0 : item < 3 ? item - 1 : item - 3;
       string label;
       good = '{8'hFF, 8'hFF};
-      cap  = '{8, 8};
+      cap = '{8, 8};
       // Break the lower groups, half of them in each direction
       if (lanes == 4 && group == 1) good[item%2] = 8'hFF & ~(8'h01 << $urandom_range(3));
       if (lanes == 2) begin
@@ -1109,11 +1016,11 @@ module ikr_lane_tb
     int unsigned cap[Sides] = '{cap0, cap1};
     begin_test($sformatf("every_mask_pair caps %0d %0d stride %0d", cap0, cap1, stride));
     for (int a = 0; a < 256; a++)
-      for (int k = 0; k < 256; k += stride) begin
-        good = '{8'(a), 8'((k + 11 * a) % 256)};
-        lane_test_case($sformatf("masks %02h %02h caps %0d %0d", good[0], good[1], cap0, cap1),
-                       good, cap);
-      end
+    for (int k = 0; k < 256; k += stride) begin
+      good = '{8'(a), 8'((k + 11 * a) % 256)};
+      lane_test_case($sformatf("masks %02h %02h caps %0d %0d", good[0], good[1], cap0, cap1),
+                     good, cap);
+    end
   endtask
 
   // Every Nth block of one lane damaged: that lane never counts good
@@ -1146,26 +1053,13 @@ module ikr_lane_tb
       lane_test(ended, 1500);
       check(!ended, "lane test ended although every seventh block was cut on every lane");
       damage[0][0] = BlockIntact;
-      for (
-          int unsigned i = 0;
-          i < 4000 && !(link_state[0] == LinkFlits && link_state[1] == LinkFlits);
-          i++
-      )
-      @(posedge clk);
-      check(
-          link_state[0] == LinkFlits && link_state[1] == LinkFlits && choice[0].width == WidthX8 &&
+      for (int unsigned i = 0; i < 4000 && !(link_state[0] == LinkFlits &&
+                                             link_state[1] == LinkFlits); i++)
+        @(posedge clk);
+      check(link_state[0] == LinkFlits && link_state[1] == LinkFlits && choice[0].width == WidthX8 &&
                 choice[1].width == WidthX8,
-          $sformatf(
-          "lane test after the cuts ended: %0d %0d, widths %0d %0d",
-          done_count[0],
-          done_count[1],
-          lanes_of(
-              choice[0].width
-          ),
-          lanes_of(
-              choice[1].width
-          )
-          ));
+            $sformatf("lane test after the cuts ended: %0d %0d, widths %0d %0d", done_count[0],
+                      done_count[1], lanes_of(choice[0].width), lanes_of(choice[1].width)));
     end
   endtask
 
@@ -1193,8 +1087,8 @@ module ikr_lane_tb
     heal_all();
     for (int s = 0; s < Sides; s++) link_in_l0[s] <= 1'b1;
     repeat (600) @(posedge clk);
-    check(lt1_count[0] == 0 && lt1_count[1] == 0, $sformatf(
-          "lt1_seen pulsed %0d and %0d times in L0 at x4", lt1_count[0], lt1_count[1]));
+    check(lt1_count[0] == 0 && lt1_count[1] == 0,
+          $sformatf("lt1_seen pulsed %0d and %0d times in L0 at x4", lt1_count[0], lt1_count[1]));
 
     // LT1 that arrive good on the unused lanes only
     for (int lane = 0; lane < 4; lane++) fault[1][lane] = LaneGarbage;
@@ -1209,11 +1103,8 @@ module ikr_lane_tb
     check(lt1_count[0] > seen_before, "no lt1_seen for LT1 on the active lanes");
     check(lt1_count[1] == 0, "lt1_seen pulsed on the side in its lane test");
     start_lane_test(0);
-    for (
-        int unsigned i = 0;
-        i < 6000 && !(link_state[0] == LinkFlits && link_state[1] == LinkFlits);
-        i++
-    )
+    for (int unsigned i = 0; i < 6000 && !(link_state[0] == LinkFlits && link_state[1] == LinkFlits);
+         i++)
       @(posedge clk);
     check(link_state[0] == LinkFlits && link_state[1] == LinkFlits && choice[0].width == WidthX8,
           "the lane test that lt1_seen started did not end at x8");
@@ -1255,19 +1146,14 @@ module ikr_lane_tb
 
     fault[0][3] = LaneUnlocked;
     watch_lost(1, 60, some_first, all_first);
-    check(some_first >= delay + 3 && some_first <= delay + 12 && all_first == NoLimit, $sformatf(
-          "one lane lost: some after %0d cycles, all after %0d, wire delay %0d",
-          some_first,
-          all_first,
-          delay
-          ));
+    check(some_first >= delay + 3 && some_first <= delay + 12 && all_first == NoLimit,
+          $sformatf("one lane lost: some after %0d cycles, all after %0d, wire delay %0d",
+                    some_first, all_first, delay));
     for (int lane = 0; lane < LaneCount; lane++) fault[0][lane] = LaneIdle;
     watch_lost(1, 60, some_first, all_first);
-    check(all_first <= delay + 12 && lanes_some_lost[1] !== 1'b1, $sformatf(
-          "every lane lost: all after %0d cycles, some_lost %b at the end",
-          all_first,
-          lanes_some_lost[1]
-          ));
+    check(all_first <= delay + 12 && lanes_some_lost[1] !== 1'b1,
+          $sformatf("every lane lost: all after %0d cycles, some_lost %b at the end", all_first,
+                    lanes_some_lost[1]));
     heal_all();
     repeat (40) @(posedge clk);
     check(lanes_some_lost[1] !== 1'b1 && lanes_all_lost[1] !== 1'b1,
@@ -1284,8 +1170,9 @@ module ikr_lane_tb
     check(some_first == NoLimit && all_first == NoLimit, "unused lanes lost were reported");
     fault[1][2] = LaneIdle;
     watch_lost(0, 60, some_first, all_first);
-    check(some_first <= delay + 12 && all_first == NoLimit, $sformatf(
-          "active lane 2 lost at x4: some after %0d, all after %0d", some_first, all_first));
+    check(some_first <= delay + 12 && all_first == NoLimit,
+          $sformatf("active lane 2 lost at x4: some after %0d, all after %0d", some_first,
+                    all_first));
     heal_all();
     repeat (40) @(posedge clk);
   endtask
@@ -1299,9 +1186,9 @@ module ikr_lane_tb
       for (int k = 0; k < FecCodewords; k++) begin
         int unsigned position;
         if ($urandom_range(2) == 0 && only_lane == 8'hFF) continue;
-        do
-        position = $urandom_range(FlitBytes - 1);
-        while (only_lane != 8'hFF && lanes * choice[s].group + position % lanes != only_lane);
+        do position = $urandom_range(FlitBytes - 1);
+        while (only_lane != 8'hFF &&
+               lanes * choice[s].group + position % lanes != only_lane);
         fix.valid[k] = 1'b1;
         fix.position[k] = 8'(position);
         expected[lanes*choice[s].group+position%lanes]++;
@@ -1319,13 +1206,9 @@ module ikr_lane_tb
     for (int lane = 0; lane < LaneCount; lane++) begin
       longint unsigned want = Cfg.fec_enable ? (expected[lane] > 16'hFFFF ? 16'hFFFF :
                                                 expected[lane]) : 0;
-      check(lane_corrected[s][lane] == want, $sformatf(
-            "%s: lane %0d corrected count %0d, expected %0d",
-            label,
-            lane,
-            lane_corrected[s][lane],
-            want
-            ));
+      check(lane_corrected[s][lane] == want,
+            $sformatf("%s: lane %0d corrected count %0d, expected %0d", label, lane,
+                      lane_corrected[s][lane], want));
     end
   endfunction
 
@@ -1372,7 +1255,7 @@ module ikr_lane_tb
         ikr_fec_fix_t fix = '0;
         fix.valid = '1;
         for (int k = 0; k < FecCodewords; k++)
-        fix.position[k] = 8'(2 * choice[1].group + 2 * $urandom_range(125));
+          fix.position[k] = 8'(2 * choice[1].group + 2 * $urandom_range(125));
         expected[2*choice[1].group] += FecCodewords;
         fec_fix[1] <= fix;
         @(posedge clk);
@@ -1438,18 +1321,17 @@ module ikr_lane_tb
     mark_lane(1, 2, 18);
     check(marked_count[1] == 0 && bad_lanes[1] == 0, "a lane marked at LIMIT");
     mark_lane(1, 6, 42);
-    check(marked_count[1] == 1 && bad_lanes[1] == 8'h40, $sformatf(
-          "lane 6 marked %0d times, BAD_LANES %02h", marked_count[1], bad_lanes[1]));
+    check(marked_count[1] == 1 && bad_lanes[1] == 8'h40,
+          $sformatf("lane 6 marked %0d times, BAD_LANES %02h", marked_count[1], bad_lanes[1]));
 
     // The mark keeps lane 6 out, then the repair comes after the hold-off and REPAIR_TIME
     lane_test(ended);
     check_outcome("lane 6 marked", ended, lane6_out, cap);
     enter_l0();
     wait_repair(1, 6 * repair_cycles, after);
-    check(
-        after >= 2 * repair_cycles && after <= 3 * repair_cycles, $sformatf(
-        "repair after the first mark due after %0d cycles, REPAIR_TIME is %0d", after, repair_cycles
-        ));
+    check(after >= 2 * repair_cycles && after <= 3 * repair_cycles,
+          $sformatf("repair after the first mark due after %0d cycles, REPAIR_TIME is %0d", after,
+                    repair_cycles));
     check(bad_lanes[1] == 0, $sformatf("BAD_LANES %02h after the hold-off", bad_lanes[1]));
     lane_test(ended);
     check_outcome("repair after the first mark", ended, all_good, cap);
@@ -1462,11 +1344,9 @@ module ikr_lane_tb
     check_outcome("lane 6 marked again", ended, lane6_out, cap);
     enter_l0();
     wait_repair(1, 8 * repair_cycles, after);
-    check(after >= 3 * repair_cycles && after <= 4 * repair_cycles, $sformatf(
-          "repair after the second mark due after %0d cycles, expected 3 REPAIR_TIME (%0d)",
-          after,
-          3 * repair_cycles
-          ));
+    check(after >= 3 * repair_cycles && after <= 4 * repair_cycles,
+          $sformatf("repair after the second mark due after %0d cycles, expected 3 REPAIR_TIME (%0d)",
+                    after, 3 * repair_cycles));
   endtask
 
   // Repair from a lane healed at x4: due on both sides, and never with REPAIR_ENABLE clear or
@@ -1487,7 +1367,7 @@ module ikr_lane_tb
       for (int s = 0; s < Sides; s++) begin
         ikr_port_control_t c = default_control();
         c.repair_time_us = 16'(RepairUs);
-        c.repair_enable  = variant != 1;
+        c.repair_enable = variant != 1;
         if (variant == 2 && s == 0) c.max_width = WidthX4;
         control[s] <= c;
       end
@@ -1503,13 +1383,11 @@ module ikr_lane_tb
         wait_repair(1, 4 * repair_cycles + 600, after[1]);
       join
       for (int s = 0; s < Sides; s++)
-      if (variant == 0)
-        check(
-            after[s] >= repair_cycles && after[s] <= 2 * repair_cycles + 2 * wire_delay[0] + 100,
-            $sformatf(
-            "%s: side %0d due after %0d cycles, REPAIR_TIME %0d", label, s, after[s], repair_cycles
-            ));
-      else check(after[s] == NoLimit, $sformatf("%s: side %0d repair due", label, s));
+        if (variant == 0)
+          check(after[s] >= repair_cycles && after[s] <= 2 * repair_cycles + 2 * wire_delay[0] + 100,
+                $sformatf("%s: side %0d due after %0d cycles, REPAIR_TIME %0d", label, s, after[s],
+                          repair_cycles));
+        else check(after[s] == NoLimit, $sformatf("%s: side %0d repair due", label, s));
     end
   endtask
 
@@ -1537,11 +1415,8 @@ module ikr_lane_tb
     enter_l0();
     for (int s = 0; s < Sides; s++) done_before[s] = done_count[s];
     follow_link = 1'b1;
-    for (
-        int unsigned i = 0;
-        i < 20000 && !(done_count[0] != done_before[0] && done_count[1] != done_before[1]);
-        i++
-    )
+    for (int unsigned i = 0; i < 20000 && !(done_count[0] != done_before[0] &&
+                                            done_count[1] != done_before[1]); i++)
       @(posedge clk);
     follow_link = 1'b0;
     ended = done_count[0] != done_before[0] && done_count[1] != done_before[1];
@@ -1558,8 +1433,8 @@ module ikr_lane_tb
     damage[0][3] = BlockCrc;
     damage_period[0] = 50;
     lane_test(ended, 20000, 0, 0, 1);
-    check(long_test[0] === 1'b1 && long_test[1] === 1'b1, $sformatf(
-          "long_test %b %b after a long request on side 0", long_test[0], long_test[1]));
+    check(long_test[0] === 1'b1 && long_test[1] === 1'b1,
+          $sformatf("long_test %b %b after a long request on side 0", long_test[0], long_test[1]));
     check_outcome("long lane test", ended, good, cap);
   endtask
 
@@ -1580,10 +1455,9 @@ module ikr_lane_tb
     lane_test(ended, 8000);
     check_outcome(label, ended, good, cap);
     repeat (2 * delay + 200) @(posedge clk);
-    check(
-        lt1_count[0] == 0 && lt1_count[1] == 0 && link_state[0] == LinkFlits &&
+    check(lt1_count[0] == 0 && lt1_count[1] == 0 && link_state[0] == LinkFlits &&
               link_state[1] == LinkFlits,
-        $sformatf("%s: lt1_seen %0d %0d after the lane test", label, lt1_count[0], lt1_count[1]));
+          $sformatf("%s: lt1_seen %0d %0d after the lane test", label, lt1_count[0], lt1_count[1]));
     if (ended) run_flits(label, 40);
   endtask
 
@@ -1688,35 +1562,17 @@ module ikr_lane_tb
   // Both sides at one width and group, the one the width rule gives for the frozen masks
   function automatic void check_same_width(string label);
     width_t expected = expected_width(receive_mask[0], 8, receive_mask[1], 8);
-    check(partner_mask[0] == receive_mask[1] && partner_mask[1] == receive_mask[0], $sformatf(
-          "%s: masks %02h and %02h, partner masks %02h and %02h",
-          label,
-          receive_mask[0],
-          receive_mask[1],
-          partner_mask[0],
-          partner_mask[1]
-          ));
-    check(expected.lanes != 0, $sformatf(
-          "%s: no usable group in the frozen masks %02h and %02h",
-          label,
-          receive_mask[0],
-          receive_mask[1]
-          ));
+    check(partner_mask[0] == receive_mask[1] && partner_mask[1] == receive_mask[0],
+          $sformatf("%s: masks %02h and %02h, partner masks %02h and %02h", label, receive_mask[0],
+                    receive_mask[1], partner_mask[0], partner_mask[1]));
+    check(expected.lanes != 0, $sformatf("%s: no usable group in the frozen masks %02h and %02h",
+                                         label, receive_mask[0], receive_mask[1]));
     for (int s = 0; s < Sides; s++)
-    check(link_state[s] == LinkFlits && choice[s].width == width_code(expected.lanes
-          ) && (expected.lanes == 8 || choice[s].group == GroupWidth'(expected.group)), $sformatf(
-          "%s: side %0d at %0d lanes group %0d, masks %02h %02h give %0d group %0d",
-          label,
-          s,
-          lanes_of(
-              choice[s].width
-          ),
-          choice[s].group,
-          receive_mask[0],
-          receive_mask[1],
-          expected.lanes,
-          expected.group
-          ));
+      check(link_state[s] == LinkFlits && choice[s].width == width_code(expected.lanes) &&
+                (expected.lanes == 8 || choice[s].group == GroupWidth'(expected.group)),
+            $sformatf("%s: side %0d at %0d lanes group %0d, masks %02h %02h give %0d group %0d",
+                      label, s, lanes_of(choice[s].width), choice[s].group, receive_mask[0],
+                      receive_mask[1], expected.lanes, expected.group));
   endfunction
 
   // Model case C1: Q has frozen and P counts its LT2 when one block fails on a frozen lane of Q.
@@ -1748,12 +1604,9 @@ module ikr_lane_tb
       start_lane_test(1);
     join
     for (int unsigned i = 0; i < 4000 && first_lt2_cycle[p] == '1; i++) @(posedge clk);
-    check(first_lt2_cycle[q] < first_lt2_cycle[p] && first_lt2_cycle[p] != '1, $sformatf(
-          "%s: first LT2 of Q at %0d and of P at %0d, Q must freeze first",
-          label,
-          first_lt2_cycle[q],
-          first_lt2_cycle[p]
-          ));
+    check(first_lt2_cycle[q] < first_lt2_cycle[p] && first_lt2_cycle[p] != '1,
+          $sformatf("%s: first LT2 of Q at %0d and of P at %0d, Q must freeze first", label,
+                    first_lt2_cycle[q], first_lt2_cycle[p]));
 
     // P froze on Q's LT2, so its next block on the lane reaches Q in Q's LT2
     fail_one_block(p, lane);
@@ -1762,20 +1615,15 @@ module ikr_lane_tb
     $display("%s: %0d and %0d lane tests, Q back in LT1 %0d times for %0d blocks", label,
              done_count[0] - done_before[0], done_count[1] - done_before[1], lt2_returns[q],
              refreeze_blocks[q]);
-    check(lt2_returns[q] != 0, $sformatf(
-          "%s: Q did not go back to LT1 after the failed block", label));
-    check(refreeze_blocks[q] != NoLimit && refreeze_blocks[q] >= QuietStable, $sformatf(
-          "%s: Q froze again after %0d LT1 blocks, STABLE_BLOCKS is %0d",
-          label,
-          refreeze_blocks[q],
-          QuietStable
-          ));
-    check(failed_count[0] == failed_before[0] && failed_count[1] == failed_before[1], $sformatf(
-          "%s: lane_test_failed on a side", label));
-    check(
-        settled, $sformatf(
-        "%s: the sides did not settle in flits (done %0d %0d)", label, done_count[0], done_count[1]
-        ));
+    check(lt2_returns[q] != 0, $sformatf("%s: Q did not go back to LT1 after the failed block",
+                                         label));
+    check(refreeze_blocks[q] != NoLimit && refreeze_blocks[q] >= QuietStable,
+          $sformatf("%s: Q froze again after %0d LT1 blocks, STABLE_BLOCKS is %0d", label,
+                    refreeze_blocks[q], QuietStable));
+    check(failed_count[0] == failed_before[0] && failed_count[1] == failed_before[1],
+          $sformatf("%s: lane_test_failed on a side", label));
+    check(settled, $sformatf("%s: the sides did not settle in flits (done %0d %0d)", label,
+                             done_count[0], done_count[1]));
     check_same_width(label);
   endtask
 
@@ -1795,15 +1643,9 @@ module ikr_lane_tb
       int unsigned tail_lane = $urandom_range(7);
       int unsigned done_before[Sides];
       int unsigned failed_before[Sides];
-      string label = $sformatf(
-          "model_c2 side %0d freezes first, wire delay %0d, offset %0d%s",
-          first,
-          delay,
-          offset,
-          tail_fails ? $sformatf(
-              ", LT2 fails on lane %0d", tail_lane
-          ) : ""
-      );
+      string label = $sformatf("model_c2 side %0d freezes first, wire delay %0d, offset %0d%s",
+                               first, delay, offset,
+                               tail_fails ? $sformatf(", LT2 fails on lane %0d", tail_lane) : "");
       bit ended;
       begin_test(label);
       reset_all(delay);
@@ -1836,28 +1678,17 @@ module ikr_lane_tb
       repeat (2 * delay + 400) @(posedge clk);
       $display("%s: side %0d ended %0d cycles after the first flit reached it", label, first,
                longint'(done_cycle[first]) - longint'(first_flit_in[first]));
-      check(first_lt2_cycle[first] < first_lt2_cycle[other], $sformatf(
-            "%s: first LT2 at %0d and %0d, side %0d must freeze first",
-            label,
-            first_lt2_cycle[0],
-            first_lt2_cycle[1],
-            first
-            ));
+      check(first_lt2_cycle[first] < first_lt2_cycle[other],
+            $sformatf("%s: first LT2 at %0d and %0d, side %0d must freeze first", label,
+                      first_lt2_cycle[0], first_lt2_cycle[1], first));
       if (tail_fails)
         check(corrupted_bytes[other][tail_lane] != 0, {label, ": the LT2 was not damaged"});
       for (int s = 0; s < Sides; s++)
-      check(
-          done_count[s] - done_before[s] == 1 && failed_count[s] == failed_before[s] &&
+        check(done_count[s] - done_before[s] == 1 && failed_count[s] == failed_before[s] &&
                   lt2_returns[s] == 0 && lt1_count[s] == 0,
-          $sformatf(
-          "%s: side %0d ended %0d, failed %0d, back in LT1 %0d, lt1_seen %0d",
-          label,
-          s,
-          done_count[s] - done_before[s],
-          failed_count[s] - failed_before[s],
-          lt2_returns[s],
-          lt1_count[s]
-          ));
+              $sformatf("%s: side %0d ended %0d, failed %0d, back in LT1 %0d, lt1_seen %0d",
+                        label, s, done_count[s] - done_before[s],
+                        failed_count[s] - failed_before[s], lt2_returns[s], lt1_count[s]));
       check_outcome(label, ended, good, cap);
       if (!ended) abandon_lane_test();
     end
@@ -1877,11 +1708,8 @@ module ikr_lane_tb
     int unsigned failed_before[Sides];
     bit long_seen[Sides] = '{1'b0, 1'b0};
     string label = $sformatf(
-        "model_c3 long lane test from L0, side %0d starts, lane %0d from side %0d noisy",
-        starter,
-        lane,
-        noisy_side
-    );
+        "model_c3 long lane test from L0, side %0d starts, lane %0d from side %0d noisy", starter,
+        lane, noisy_side);
     bit ended;
     begin_test(label);
     reset_all(delay);
@@ -1917,14 +1745,11 @@ module ikr_lane_tb
     end
     follow_link = 1'b0;
     ended = done_count[0] != done_before[0] && done_count[1] != done_before[1];
-    check(long_seen[0] && long_seen[1], $sformatf(
-          "%s: long_test %b %b during the lane test", label, long_seen[0], long_seen[1]));
-    check(failed_count[0] == failed_before[0] && failed_count[1] == failed_before[1], $sformatf(
-          "%s: lane_test_failed %0d %0d",
-          label,
-          failed_count[0] - failed_before[0],
-          failed_count[1] - failed_before[1]
-          ));
+    check(long_seen[0] && long_seen[1],
+          $sformatf("%s: long_test %b %b during the lane test", label, long_seen[0], long_seen[1]));
+    check(failed_count[0] == failed_before[0] && failed_count[1] == failed_before[1],
+          $sformatf("%s: lane_test_failed %0d %0d", label, failed_count[0] - failed_before[0],
+                    failed_count[1] - failed_before[1]));
     check(corrupted_bytes[noisy_side][lane] != 0, {label, ": no bit errors on the lane"});
     check_outcome(label, ended, good, cap);
     heal_all();
@@ -1934,7 +1759,7 @@ module ikr_lane_tb
   initial begin
     passed = 0;
     failed = 0;
-    rst_n  = 1'b0;
+    rst_n = 1'b0;
     for (int s = 0; s < Sides; s++) begin
       control[s] = default_control();
       lanes_present[s] = '1;
@@ -1976,11 +1801,9 @@ module ikr_lane_tb
     test_model_c2(200, 1);
     test_model_c3();
     for (int s = 0; s < Sides; s++)
-    check(drain_blocks[s] == 0, $sformatf(
-          "side %0d sent %0d lane test blocks on unused lanes beside the flit that drains at the start of a lane test, not LT0",
-          s,
-          drain_blocks[s]
-          ));
+      check(drain_blocks[s] == 0,
+            $sformatf("side %0d sent %0d lane test blocks on unused lanes beside the flit that drains at the start of a lane test, not LT0",
+                      s, drain_blocks[s]));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "lane unit tests failed");
     $finish;
