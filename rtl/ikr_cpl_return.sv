@@ -50,6 +50,7 @@ module ikr_cpl_return
 );
 
   localparam int unsigned SlotCount = Cfg.tag_count;
+  localparam int unsigned SlotIndexWidth = $clog2(SlotCount);
   localparam int unsigned FetchDepth = 4;
   localparam int unsigned OutputDepth = 4;
   localparam int unsigned BeatIndexWidth = 4;
@@ -78,16 +79,31 @@ module ikr_cpl_return
   logic                                     fetched_push_ready;
   logic          [$clog2(FetchDepth+1)-1:0] fetched_count;
 
+  // Slots count over the whole tag space, and a ring of fewer tags takes their low bits
+  logic          [      SlotIndexWidth-1:0] grant_index;
+  logic          [      SlotIndexWidth-1:0] finish_index;
+  logic          [      SlotIndexWidth-1:0] fetch_index;
+
+  assign grant_index  = grant_slot[SlotIndexWidth-1:0];
+  assign finish_index = finish_slot[SlotIndexWidth-1:0];
+  assign fetch_index  = fetch_pointer[SlotIndexWidth-1:0];
+
+  if (SlotIndexWidth < SlotWidth) begin : g_short_ring
+    logic unused_slot_bits;
+    assign unused_slot_bits = ^{grant_slot[SlotWidth-1:SlotIndexWidth],
+        finish_slot[SlotWidth-1:SlotIndexWidth]};
+  end
+
   ikr_ram_1r1w #(
       .Width($bits(return_entry_t)),
       .Depth(SlotCount)
   ) u_ring (
       .clk          (clk),
       .write_enable (grant_valid),
-      .write_address(grant_slot),
+      .write_address(grant_index),
       .write_data   (grant_entry),
       .read_enable  (fetch),
-      .read_address (fetch_pointer),
+      .read_address (fetch_index),
       .read_data    (ring_entry)
   );
 
@@ -97,15 +113,15 @@ module ikr_cpl_return
   ) u_records (
       .clk          (clk),
       .write_enable (finish_valid),
-      .write_address(finish_slot),
+      .write_address(finish_index),
       .write_data   (finish_record),
       .read_enable  (fetch),
-      .read_address (fetch_pointer),
+      .read_address (fetch_index),
       .read_data    (ring_record)
   );
 
   // Fetch only when the fetched queue has room for everything already in flight
-  assign fetch = (pending != '0) && (done[fetch_pointer] || contained)
+  assign fetch = (pending != '0) && (done[fetch_index] || contained)
       && (32'(fetched_count) + 32'(fetch_returning) < FetchDepth);
   assign fetch_slot = fetch_pointer;
 
@@ -118,19 +134,19 @@ module ikr_cpl_return
       fetch_flushed <= 1'b0;
     end else begin
       fetch_returning <= fetch;
-      fetch_flushed   <= !done[fetch_pointer];
+      fetch_flushed   <= !done[fetch_index];
       if (fetch) begin
         fetch_pointer <= fetch_pointer + 1'b1;
       end
       pending <= pending + (SlotWidth + 1)'(grant_valid) - (SlotWidth + 1)'(fetch);
       if (grant_valid) begin
-        done[grant_slot] <= 1'b0;
+        done[grant_index] <= 1'b0;
       end
       if (finish_valid) begin
-        done[finish_slot] <= 1'b1;
+        done[finish_index] <= 1'b1;
       end
       if (fetch) begin
-        done[fetch_pointer] <= 1'b0;
+        done[fetch_index] <= 1'b0;
       end
     end
   end

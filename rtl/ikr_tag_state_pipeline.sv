@@ -28,6 +28,8 @@ module ikr_tag_state_pipeline
 );
 
   localparam int unsigned TagCount = Cfg.tag_count;
+  localparam int unsigned TagIndexWidth = $clog2(TagCount);
+  localparam logic [TagWidth-1:0] TagHighBits = ~TagWidth'(TagCount - 1);
 
   // ---------------------------------------------------------------------------
   // Stage registers
@@ -58,10 +60,10 @@ module ikr_tag_state_pipeline
   ) u_table (
       .clk          (clk),
       .write_enable (write_enable),
-      .write_address(write_tag),
+      .write_address(write_tag[TagIndexWidth-1:0]),
       .write_data   (write_entry),
       .read_enable  (op_valid),
-      .read_address (op.tag),
+      .read_address (op.tag[TagIndexWidth-1:0]),
       .read_data    (table_entry)
   );
 
@@ -85,10 +87,11 @@ module ikr_tag_state_pipeline
   tag_entry_t current_entry;
   logic       current_waiting;
 
-  // A flush ends every request, so nothing waits while it lasts
+  // A flush ends every request, so nothing waits while it lasts. A core with fewer tags than the
+  // tag field holds indexes its table with the low bits, and a tag above them was never granted.
   always_comb begin
     current_entry   = table_entry;
-    current_waiting = waiting[read_op.tag];
+    current_waiting = waiting[read_op.tag[TagIndexWidth-1:0]];
     if (write_valid && write_enable && write_tag == read_op.tag) begin
       current_entry   = write_entry;
       current_waiting = write_waiting;
@@ -96,7 +99,7 @@ module ikr_tag_state_pipeline
       current_entry   = last_entry;
       current_waiting = last_waiting;
     end
-    if (flush) begin
+    if (flush || (read_op.tag & TagHighBits) != '0) begin
       current_waiting = 1'b0;
     end
   end
@@ -276,7 +279,7 @@ module ikr_tag_state_pipeline
       if (flush) begin
         waiting <= '0;
       end else if (write_valid && write_enable) begin
-        waiting[write_tag] <= write_waiting;
+        waiting[write_tag[TagIndexWidth-1:0]] <= write_waiting;
       end
     end
   end

@@ -37,6 +37,8 @@ module ikr_tag_tracker
   localparam int unsigned ChunkCount = Cfg.cpl_buffer_bytes / ChunkBytes;
   localparam int unsigned BankDepth = ChunkCount / 2;
   localparam int unsigned CountWidth = $clog2(TagCount + 1);
+  localparam int unsigned TagIndexWidth = $clog2(TagCount);
+  localparam int unsigned BankAddressWidth = $clog2(BankDepth);
   localparam int unsigned DescriptorDepth = 8;
   localparam logic [TimeWidth-1:0] TimeoutMin = TimeWidth'(50);
   localparam logic [TimeWidth-1:0] TimeoutMax = TimeWidth'(50000);
@@ -185,10 +187,10 @@ module ikr_tag_tracker
   ) u_quarantine_start (
       .clk          (clk),
       .write_enable (quarantine_push),
-      .write_address(release_tag),
+      .write_address(release_tag[TagIndexWidth-1:0]),
       .write_data   (now),
       .read_enable  (quarantine_valid),
-      .read_address (quarantine_head),
+      .read_address (quarantine_head[TagIndexWidth-1:0]),
       .read_data    (quarantine_start)
   );
 
@@ -271,10 +273,10 @@ module ikr_tag_tracker
   ) u_timeout_ring (
       .clk          (clk),
       .write_enable (grant),
-      .write_address(grant_slot),
+      .write_address(grant_slot[TagIndexWidth-1:0]),
       .write_data   (timeout_write),
       .read_enable  (probe_room),
-      .read_address (probe_slot),
+      .read_address (probe_slot[TagIndexWidth-1:0]),
       .read_data    (probe_entry)
   );
 
@@ -479,6 +481,15 @@ module ikr_tag_tracker
       .busy              (writer_busy)
   );
 
+  // Chunk numbers run over the largest buffer, and a smaller one takes their low bits as a ring
+  if (BankAddressWidth < ChunkWidth - 1) begin : g_short_banks
+    logic unused_bank_bits;
+    assign unused_bank_bits = ^{bank_write_address[0][ChunkWidth-2:BankAddressWidth],
+        bank_write_address[1][ChunkWidth-2:BankAddressWidth],
+        bank_read_address[0][ChunkWidth-2:BankAddressWidth],
+        bank_read_address[1][ChunkWidth-2:BankAddressWidth]};
+  end
+
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     ikr_ram_1r1w #(
         .Width(BeatWidth),
@@ -486,10 +497,10 @@ module ikr_tag_tracker
     ) u_chunks (
         .clk          (clk),
         .write_enable (bank_write_enable[bank]),
-        .write_address(bank_write_address[bank]),
+        .write_address(bank_write_address[bank][BankAddressWidth-1:0]),
         .write_data   (bank_write_data[bank]),
         .read_enable  (bank_read_enable[bank]),
-        .read_address (bank_read_address[bank]),
+        .read_address (bank_read_address[bank][BankAddressWidth-1:0]),
         .read_data    (bank_read_data[bank])
     );
   end
