@@ -563,10 +563,10 @@ module ikr_lane_tb
       else lt0_bytes[d][lane][8*(capture_cycle[d]%LaneBlockCycles)+k] = value;
     end
 
-    // LT0 block on each unused lane at every fourth cycle of the flit
+    // LT0 block on each unused lane at every fourth cycle of the flit, and nothing on an absent one
     if (capture_cycle[d] % LaneBlockCycles == LaneBlockCycles - 1)
       for (int unsigned lane = 0; lane < LaneCount; lane++)
-      if (!active[lane]) begin
+      if (!active[lane] && lanes_present[d][lane]) begin
         bit [7:0] bytes[LaneBlockBytes] = lt0_bytes[d][lane];
         bit [31:0] crc = block_crc(bytes);
         bit [31:0] carried = {bytes[28], bytes[29], bytes[30], bytes[31]};
@@ -608,6 +608,46 @@ module ikr_lane_tb
       end
     end
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Absent lanes: nothing sent on them, and the width cap that lane test blocks carry
+  // ---------------------------------------------------------------------------
+  ikr_lane_mask_t              present_next  [Sides];
+  bit                          cap_watch;
+  int unsigned                 absent_sent   [Sides];
+  int unsigned                 caps_checked  [Sides];
+  int unsigned                 cap_errors    [Sides];
+
+  // A side without lanes 4 to 7 takes at most four lanes, whatever MAX_WIDTH says
+  function automatic int unsigned present_cap(ikr_lane_mask_t present, int unsigned cap);
+    return (present[7:4] != 4'hF && cap > 4) ? 4 : cap;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int s = 0; s < Sides; s++) begin
+      if (!rst_n || pipe_tx_data_valid[s] !== 1'b1) continue;
+      for (int unsigned lane = 0; lane < LaneCount; lane++) begin
+        bit [63:0] word = pipe_tx_data[s][64*lane+:64];
+        if (!lanes_present[s][lane]) begin
+          if (word != '0) begin
+            absent_sent[s]++;
+            if (absent_sent[s] <= 4)
+              $error("side %0d sent %016h on absent lane %0d at cycle %0d", s, word, lane, cycle);
+          end
+        end else if (cap_watch && pipe_tx_start_flit[s] === 1'b1 &&
+                     word[7:0] inside {8'hC1, 8'hC2} && word[15:8] == 8'(lane)) begin
+          int unsigned want = present_cap(lanes_present[s], lanes_of(control[s].max_width));
+          caps_checked[s]++;
+          if (word[39:32] != 8'(want)) begin
+            cap_errors[s]++;
+            if (cap_errors[s] <= 4)
+              $error("side %0d lane %0d block %02h carries cap %0d, expected %0d", s, lane,
+                     word[7:0], word[39:32], want);
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Receive beats, checked against the flits of the other side
@@ -708,7 +748,7 @@ module ikr_lane_tb
     heal_all();
     for (int s = 0; s < Sides; s++) begin
       control[s] <= default_control();
-      lanes_present[s] <= '1;
+      lanes_present[s] <= present_next[s];
       lane_test_start[s] <= 1'b0;
       lane_test_active[s] <= 1'b0;
       long_request[s] <= 1'b0;
@@ -1756,12 +1796,182 @@ module ikr_lane_tb
     if (!ended) abandon_lane_test();
   endtask
 
+  // Lanes that work from side d once the absent lanes of both sides are out, and caps with the
+  // x4 limit of a side without lanes 4 to 7
+  function automatic void present_outcome(input ikr_lane_mask_t good[Sides],
+                                          input int unsigned cap[Sides],
+                                          output ikr_lane_mask_t usable[Sides],
+                                          output int unsigned capped[Sides]);
+    for (int d = 0; d < Sides; d++) begin
+      usable[d] = good[d] & present_next[d] & present_next[1-d];
+      capped[d] = present_cap(present_next[d], cap[d]);
+    end
+  endfunction
+
+  task automatic present_lane_test(string label, ikr_lane_mask_t good[Sides],
+                                   int unsigned cap[Sides]);
+    ikr_lane_mask_t usable[Sides];
+    int unsigned capped[Sides];
+    bit ended;
+    present_outcome(good, cap, usable, capped);
+    break_lanes(good, 1);
+    @(posedge clk);
+    lane_test(ended, (usable[0] == 0 || usable[1] == 0) ? 600 : 3000);
+    check_outcome(label, ended, usable, capped);
+    for (int s = 0; s < Sides; s++)
+      check((receive_mask[s] & ~lanes_present[s]) == 0 && (partner_mask[s] & ~lanes_present[1-s]) == 0,
+            $sformatf("%s: side %0d masks %02h and %02h hold absent lanes", label, s,
+                      receive_mask[s], partner_mask[s]));
+    if (!ended) abandon_lane_test();
+  endtask
+
+  // Degraded to x2 on the pair the broken lane leaves, then healed: the repair lane test that one
+  // side's repair_due starts and the other joins must come back at the widest group both have
+  task automatic present_degrade_repair(string label, int unsigned broken_lane);
+    ikr_lane_mask_t good[Sides] = '{8'hFF, 8'hFF};
+    ikr_lane_mask_t all_good[Sides] = '{8'hFF, 8'hFF};
+    ikr_lane_mask_t usable[Sides];
+    int unsigned cap[Sides] = '{8, 8};
+    int unsigned capped[Sides];
+    int unsigned done_before[Sides];
+    bit ended;
+    good[$urandom_range(1)][broken_lane] = 1'b0;
+    present_lane_test($sformatf("%s, lane %0d broken", label, broken_lane), good, cap);
+    check(choice[0].width == WidthX2 && choice[0].group == GroupWidth'(broken_lane < 2 ? 1 : 0),
+          $sformatf("%s: lane %0d broken gave %0d lanes group %0d", label, broken_lane,
+                    lanes_of(choice[0].width), choice[0].group));
+    heal_all();
+    enter_l0();
+    for (int s = 0; s < Sides; s++) done_before[s] = done_count[s];
+    follow_link = 1'b1;
+    for (int unsigned i = 0; i < 20000 && !(done_count[0] != done_before[0] &&
+                                            done_count[1] != done_before[1]); i++)
+      @(posedge clk);
+    follow_link = 1'b0;
+    ended = done_count[0] != done_before[0] && done_count[1] != done_before[1];
+    present_outcome(all_good, cap, usable, capped);
+    check_outcome({label, ", repaired"}, ended, usable, capped);
+    check(choice[0].width == WidthX4 && choice[0].group == 0,
+          $sformatf("%s: repaired to %0d lanes group %0d", label, lanes_of(choice[0].width),
+                    choice[0].group));
+  endtask
+
+  task automatic test_lanes_present();
+    ikr_lane_mask_t all_good[Sides] = '{8'hFF, 8'hFF};
+    ikr_lane_mask_t presents[3] = '{8'hFF, 8'h0F, 8'h0F};
+    int unsigned cap[Sides] = '{8, 8};
+    int unsigned caps[3] = '{8, 4, 2};
+    int unsigned some_first;
+    int unsigned all_first;
+    int unsigned delay = 6;
+    longint unsigned after[Sides];
+    begin_test("lanes_present");
+    cap_watch = 1'b1;
+
+    // Side 0 has lanes 0 to 3 only and side 1 all eight, which sends good blocks on lanes 4 to 7
+    present_next = '{8'h0F, 8'hFF};
+    reset_all(delay);
+    for (int s = 0; s < Sides; s++) begin
+      ikr_port_control_t c = default_control();
+      c.repair_time_us = 16'd20;
+      control[s] <= c;
+    end
+    repeat (40) @(posedge clk);
+
+    // Before the first lane test only the lanes present are watched
+    for (int lane = 4; lane < LaneCount; lane++)
+      fault[1][lane] = lane % 2 == 0 ? LaneIdle : LaneUnlocked;
+    watch_lost(0, 60, some_first, all_first);
+    check(some_first == NoLimit && all_first == NoLimit,
+          $sformatf("absent lanes lost before a lane test: some after %0d, all after %0d",
+                    some_first, all_first));
+    for (int lane = 0; lane < 4; lane++) fault[1][lane] = LaneIdle;
+    watch_lost(0, 60, some_first, all_first);
+    check(all_first <= delay + 12 && some_first == NoLimit,
+          $sformatf("lanes 0 to 3 lost beside absent lanes: all after %0d, some after %0d",
+                    all_first, some_first));
+    heal_all();
+    repeat (40) @(posedge clk);
+
+    // x4 on lanes 0 to 3, and flits striped over them
+    present_lane_test("lanes 4 to 7 absent on side 0", all_good, cap);
+    check(choice[0].width == WidthX4 && choice[1].width == WidthX4 && choice[0].group == 0,
+          "side 0 without lanes 4 to 7 did not come up at x4 on lanes 0 to 3");
+    run_flits("x4 with lanes 4 to 7 absent on side 0", 120);
+
+    // Absent lanes lost are no event, and no repair to x8 follows in L0
+    for (int lane = 4; lane < LaneCount; lane++) fault[1][lane] = LaneIdle;
+    watch_lost(0, 60, some_first, all_first);
+    check(some_first == NoLimit && all_first == NoLimit, "absent lanes lost at x4 were reported");
+    fault[1][1] = LaneUnlocked;
+    watch_lost(0, 60, some_first, all_first);
+    check(some_first <= delay + 12 && all_first == NoLimit,
+          $sformatf("lane 1 lost at x4 beside absent lanes: some after %0d, all after %0d",
+                    some_first, all_first));
+    heal_all();
+    fork
+      wait_repair(0, 4 * 20 * tick_period + 600, after[0]);
+      wait_repair(1, 4 * 20 * tick_period + 600, after[1]);
+    join
+    check(after[0] == NoLimit && after[1] == NoLimit,
+          $sformatf("repair due at x4 with lanes 4 to 7 absent, after %0d and %0d cycles",
+                    after[0], after[1]));
+
+    // Degrade onto each pair of lanes 0 to 3 and repair to x4, against an x8 and an x4 side
+    for (int pairing = 0; pairing < 2; pairing++) begin
+      string label = pairing == 0 ? "x8 side against lanes 0 to 3" : "lanes 0 to 3 on both sides";
+      int unsigned broken_lane = $urandom_range(3);
+      present_next = '{8'h0F, pairing == 0 ? 8'hFF : 8'h0F};
+      reset_all($urandom_range(24, 2));
+      for (int s = 0; s < Sides; s++) begin
+        ikr_port_control_t c = default_control();
+        c.repair_time_us = 16'd20;
+        control[s] <= c;
+      end
+      @(posedge clk);
+      present_degrade_repair(label, broken_lane);
+      present_degrade_repair(label, broken_lane < 2 ? 2 + $urandom_range(1) : $urandom_range(1));
+    end
+
+    // Random masks and caps with lanes 4 to 7 absent on one side, the other or both
+    for (int unsigned i = 0; i < 24; i++) begin
+      ikr_lane_mask_t good[Sides];
+      int unsigned draw_cap[Sides];
+      for (int d = 0; d < Sides; d++) begin
+        present_next[d] = presents[$urandom_range(2)];
+        good[d] = 8'hFF;
+        repeat ($urandom_range(2)) good[d][$urandom_range(7)] = 1'b0;
+        draw_cap[d] = caps[$urandom_range(2)];
+      end
+      reset_all($urandom_range(24, 2));
+      for (int s = 0; s < Sides; s++) begin
+        ikr_port_control_t c = default_control();
+        c.max_width = width_code(draw_cap[s]);
+        c.stable_blocks = 8'd2;
+        control[s] <= c;
+      end
+      present_lane_test($sformatf("present %02h %02h, masks %02h %02h, caps %0d %0d",
+                                  present_next[0], present_next[1], good[0], good[1], draw_cap[0],
+                                  draw_cap[1]), good, draw_cap);
+    end
+
+    for (int s = 0; s < Sides; s++) begin
+      check(absent_sent[s] == 0 && cap_errors[s] == 0 && caps_checked[s] != 0,
+            $sformatf("side %0d sent on absent lanes %0d times, %0d of %0d block caps wrong", s,
+                      absent_sent[s], cap_errors[s], caps_checked[s]));
+    end
+    cap_watch = 1'b0;
+    present_next = '{8'hFF, 8'hFF};
+    reset_all();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
     rst_n = 1'b0;
     for (int s = 0; s < Sides; s++) begin
       control[s] = default_control();
+      present_next[s] = '1;
       lanes_present[s] = '1;
       fec_fix[s] = '0;
       lane_test_start[s] = 1'b0;
@@ -1800,6 +2010,7 @@ module ikr_lane_tb
     test_model_c2(200, 0);
     test_model_c2(200, 1);
     test_model_c3();
+    test_lanes_present();
     for (int s = 0; s < Sides; s++)
       check(drain_blocks[s] == 0,
             $sformatf("side %0d sent %0d lane test blocks on unused lanes beside the flit that drains at the start of a lane test, not LT0",
