@@ -355,6 +355,24 @@ blocks, watches every lane and decides the width.
 The code is the one in LANE_STATUS and LANE_CONTROL.MAX_WIDTH, and code 0 means no width. Port
 TX lane k is wired to partner RX lane k and back. There is no lane reversal and no x1.
 
+Lanes present
+~~~~~~~~~~~~~
+
+A link core has a mask of the lanes it has at all, the AND of its configuration's mask and the
+mask the top drives. The x8 core of a bifurcated port has lanes 0 to 3 only, and so has the x4
+core, whose lanes 0 to 3 the lane steering wires to PIPE lanes 4 to 7. The lane unit drops an
+absent lane as it registers the checkers' results. Such a lane never counts good, so it is never
+in a receive mask or a repair view, its failed blocks, lost lock and electrical idle are no lane
+event, and it is never marked bad. The core drives zero on it. Lane numbers in the blocks and the
+striping stay the core's own, so the x4 core numbers its lanes 0 to 3.
+
+A core that lacks any of lanes 4 to 7 takes x4 as its cap while MAX_WIDTH is x8. The lane unit
+uses this cap wherever MAX_WIDTH counts (the cap in LT0, LT1 and LT2, the frozen cap and the
+repair watch), so the partner decides within it as well. The register keeps the value software
+wrote. Such a link comes up at x4 on lanes 0 to 3, degrades to x2 on lanes 0-1 or 2-3 and repairs
+to x4, as a link of eight lanes does within group 0. With every lane present the lane unit
+behaves as without the mask.
+
 Flit bytes on the lanes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
