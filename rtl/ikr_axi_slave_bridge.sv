@@ -15,31 +15,32 @@ module ikr_axi_slave_bridge
     input logic clk,
     input logic rst_n,
     input ikr_host_control_t host_control,
-    input ikr_port_control_t [PortCount-1:0] port_control,
+    input ikr_port_mode_e [PortCount-1:0] port_mode,
+    input ikr_port_control_t [LinkTargetCount-1:0] port_control,
     input axi_req_t axi_req,
     output axi_resp_t axi_resp,
-    output logic [PortCount-1:0] host_p_hdr_valid,
-    input logic [PortCount-1:0] host_p_hdr_ready,
-    output ikr_tlp_hdr_t [PortCount-1:0] host_p_hdr,
-    output logic [PortCount-1:0] host_p_beat_valid,
-    input logic [PortCount-1:0] host_p_beat_ready,
-    output ikr_beat_t [PortCount-1:0] host_p_beat,
-    output logic [PortCount-1:0] host_np_valid,
-    input logic [PortCount-1:0] host_np_ready,
-    output ikr_tlp_hdr_t [PortCount-1:0] host_np_hdr,
-    output logic [PortCount-1:0][31:0] host_np_data,
-    output logic [PortCount-1:0] tag_request_valid,
-    input logic [PortCount-1:0] tag_request_ready,
-    output ikr_tag_request_t [PortCount-1:0] tag_request,
-    input logic [PortCount-1:0][TagWidth-1:0] tag_grant,
-    input logic [PortCount-1:0] host_return_valid,
-    output logic [PortCount-1:0] host_return_ready,
-    input ikr_host_return_t [PortCount-1:0] host_return,
-    input logic [PortCount-1:0] port_available,
-    input logic [PortCount-1:0] port_contained,
-    input logic [PortCount-1:0] port_in_reset,
-    output logic [PortCount-1:0] host_idle,
-    output logic [PortCount-1:0] host_admission_timeout
+    output logic [LinkTargetCount-1:0] host_p_hdr_valid,
+    input logic [LinkTargetCount-1:0] host_p_hdr_ready,
+    output ikr_tlp_hdr_t [LinkTargetCount-1:0] host_p_hdr,
+    output logic [LinkTargetCount-1:0] host_p_beat_valid,
+    input logic [LinkTargetCount-1:0] host_p_beat_ready,
+    output ikr_beat_t [LinkTargetCount-1:0] host_p_beat,
+    output logic [LinkTargetCount-1:0] host_np_valid,
+    input logic [LinkTargetCount-1:0] host_np_ready,
+    output ikr_tlp_hdr_t [LinkTargetCount-1:0] host_np_hdr,
+    output logic [LinkTargetCount-1:0][31:0] host_np_data,
+    output logic [LinkTargetCount-1:0] tag_request_valid,
+    input logic [LinkTargetCount-1:0] tag_request_ready,
+    output ikr_tag_request_t [LinkTargetCount-1:0] tag_request,
+    input logic [LinkTargetCount-1:0][TagWidth-1:0] tag_grant,
+    input logic [LinkTargetCount-1:0] host_return_valid,
+    output logic [LinkTargetCount-1:0] host_return_ready,
+    input ikr_host_return_t [LinkTargetCount-1:0] host_return,
+    input logic [LinkTargetCount-1:0] port_available,
+    input logic [LinkTargetCount-1:0] port_contained,
+    input logic [LinkTargetCount-1:0] port_in_reset,
+    output logic [LinkTargetCount-1:0] host_idle,
+    output logic [LinkTargetCount-1:0] host_admission_timeout
 );
 
   localparam int unsigned RSources = PortCount + 1;
@@ -47,6 +48,88 @@ module ikr_axi_slave_bridge
   localparam int unsigned RSourceWidth = $clog2(RSources);
   localparam int unsigned BusyWidth = $clog2(Cfg.host_writes_per_port + 1);
   localparam int unsigned LocalOutputDepth = 2;
+
+  // ---------------------------------------------------------------------------
+  // Link targets
+  // ---------------------------------------------------------------------------
+  // Only link A of each port is served for now. Link B targets answer DECERR, because their
+  // windows are not decoded, and their request outputs stay idle.
+  ikr_port_control_t [PortCount-1:0] a_port_control;
+  logic [PortCount-1:0] a_host_p_hdr_valid;
+  logic [PortCount-1:0] a_host_p_hdr_ready;
+  ikr_tlp_hdr_t [PortCount-1:0] a_host_p_hdr;
+  logic [PortCount-1:0] a_host_p_beat_valid;
+  logic [PortCount-1:0] a_host_p_beat_ready;
+  ikr_beat_t [PortCount-1:0] a_host_p_beat;
+  logic [PortCount-1:0] a_host_np_valid;
+  logic [PortCount-1:0] a_host_np_ready;
+  ikr_tlp_hdr_t [PortCount-1:0] a_host_np_hdr;
+  logic [PortCount-1:0][31:0] a_host_np_data;
+  logic [PortCount-1:0] a_tag_request_valid;
+  logic [PortCount-1:0] a_tag_request_ready;
+  ikr_tag_request_t [PortCount-1:0] a_tag_request;
+  logic [PortCount-1:0][TagWidth-1:0] a_tag_grant;
+  logic [PortCount-1:0] a_host_return_valid;
+  logic [PortCount-1:0] a_host_return_ready;
+  ikr_host_return_t [PortCount-1:0] a_host_return;
+  logic [PortCount-1:0] a_port_available;
+  logic [PortCount-1:0] a_port_contained;
+  logic [PortCount-1:0] a_port_in_reset;
+  logic [PortCount-1:0] a_host_idle;
+  logic [PortCount-1:0] a_host_admission_timeout;
+  logic [PortCount-1:0][AddrWidth-1:0] a_mmio_base;
+  logic [PortCount-1:0][AddrWidth-1:0] a_mmio_limit;
+  ikr_port_mode_e [PortCount-1:0] port_mode_unused;
+
+  logic [AddrWidth-1:0] config_b_base_unused;
+
+  assign port_mode_unused = port_mode;
+  assign config_b_base_unused = host_control.config_b_base;
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_link
+    localparam int unsigned TargetA = LinkCount * port + LinkA;
+    localparam int unsigned TargetB = LinkCount * port + LinkB;
+
+    assign a_port_control[port] = port_control[TargetA];
+    assign a_host_p_hdr_ready[port] = host_p_hdr_ready[TargetA];
+    assign a_host_p_beat_ready[port] = host_p_beat_ready[TargetA];
+    assign a_host_np_ready[port] = host_np_ready[TargetA];
+    assign a_tag_request_ready[port] = tag_request_ready[TargetA];
+    assign a_tag_grant[port] = tag_grant[TargetA];
+    assign a_host_return_valid[port] = host_return_valid[TargetA];
+    assign a_host_return[port] = host_return[TargetA];
+    assign a_port_available[port] = port_available[TargetA];
+    assign a_port_contained[port] = port_contained[TargetA];
+    assign a_port_in_reset[port] = port_in_reset[TargetA];
+    assign a_mmio_base[port] = host_control.mmio_base[TargetA];
+    assign a_mmio_limit[port] = host_control.mmio_limit[TargetA];
+
+    assign host_p_hdr_valid[TargetA] = a_host_p_hdr_valid[port];
+    assign host_p_hdr[TargetA] = a_host_p_hdr[port];
+    assign host_p_beat_valid[TargetA] = a_host_p_beat_valid[port];
+    assign host_p_beat[TargetA] = a_host_p_beat[port];
+    assign host_np_valid[TargetA] = a_host_np_valid[port];
+    assign host_np_hdr[TargetA] = a_host_np_hdr[port];
+    assign host_np_data[TargetA] = a_host_np_data[port];
+    assign tag_request_valid[TargetA] = a_tag_request_valid[port];
+    assign tag_request[TargetA] = a_tag_request[port];
+    assign host_return_ready[TargetA] = a_host_return_ready[port];
+    assign host_idle[TargetA] = a_host_idle[port];
+    assign host_admission_timeout[TargetA] = a_host_admission_timeout[port];
+
+    assign host_p_hdr_valid[TargetB] = 1'b0;
+    assign host_p_hdr[TargetB] = '0;
+    assign host_p_beat_valid[TargetB] = 1'b0;
+    assign host_p_beat[TargetB] = '0;
+    assign host_np_valid[TargetB] = 1'b0;
+    assign host_np_hdr[TargetB] = '0;
+    assign host_np_data[TargetB] = '0;
+    assign tag_request_valid[TargetB] = 1'b0;
+    assign tag_request[TargetB] = '0;
+    assign host_return_ready[TargetB] = 1'b0;
+    assign host_idle[TargetB] = 1'b1;
+    assign host_admission_timeout[TargetB] = 1'b0;
+  end
 
   // ---------------------------------------------------------------------------
   // AXI request fields
@@ -89,10 +172,10 @@ module ikr_axi_slave_bridge
   ikr_host_decode u_aw_decode (
       .clk           (clk),
       .rst_n         (rst_n),
-      .mmio_base     (host_control.mmio_base),
-      .mmio_limit    (host_control.mmio_limit),
+      .mmio_base     (a_mmio_base),
+      .mmio_limit    (a_mmio_limit),
       .config_base   (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
-      .port_available(port_available),
+      .port_available(a_port_available),
       .ax_room       (aw_room),
       .ax_valid      (axi_req.aw_valid),
       .ax_ready      (aw_ready),
@@ -105,10 +188,10 @@ module ikr_axi_slave_bridge
   ikr_host_decode u_ar_decode (
       .clk           (clk),
       .rst_n         (rst_n),
-      .mmio_base     (host_control.mmio_base),
-      .mmio_limit    (host_control.mmio_limit),
+      .mmio_base     (a_mmio_base),
+      .mmio_limit    (a_mmio_limit),
       .config_base   (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
-      .port_available(port_available),
+      .port_available(a_port_available),
       .ax_room       (1'b1),
       .ax_valid      (axi_req.ar_valid),
       .ax_ready      (ar_ready),
@@ -190,7 +273,7 @@ module ikr_axi_slave_bridge
   ) u_write_admit (
       .clk           (clk),
       .rst_n         (rst_n),
-      .port_available(port_available),
+      .port_available(a_port_available),
       .aw_accepted   (aw_accepted),
       .aw_room       (aw_room),
       .request_valid (aw_request_valid),
@@ -215,7 +298,7 @@ module ikr_axi_slave_bridge
   ikr_host_write_split u_write_split (
       .clk               (clk),
       .rst_n             (rst_n),
-      .port_control      (port_control),
+      .port_control      (a_port_control),
       .write_valid       (write_valid),
       .write_ready       (write_ready),
       .write             (write),
@@ -245,8 +328,8 @@ module ikr_axi_slave_bridge
   ikr_host_payload u_payload (
       .clk               (clk),
       .rst_n             (rst_n),
-      .port_contained    (port_contained),
-      .port_in_reset     (port_in_reset),
+      .port_contained    (a_port_contained),
+      .port_in_reset     (a_port_in_reset),
       .header_valid      (split_header_valid),
       .header_ready      (split_header_ready),
       .header            (split_header),
@@ -257,12 +340,12 @@ module ikr_axi_slave_bridge
       .ring_write_address(ring_write_address),
       .ring_write_data   (ring_write_data),
       .ring_free_pointer (ring_free_pointer),
-      .host_p_hdr_valid  (host_p_hdr_valid),
-      .host_p_hdr_ready  (host_p_hdr_ready),
-      .host_p_hdr        (host_p_hdr),
-      .host_p_beat_valid (host_p_beat_valid),
-      .host_p_beat_ready (host_p_beat_ready),
-      .host_p_beat       (host_p_beat),
+      .host_p_hdr_valid  (a_host_p_hdr_valid),
+      .host_p_hdr_ready  (a_host_p_hdr_ready),
+      .host_p_hdr        (a_host_p_hdr),
+      .host_p_beat_valid (a_host_p_beat_valid),
+      .host_p_beat_ready (a_host_p_beat_ready),
+      .host_p_beat       (a_host_p_beat),
       .posted_b_valid    (posted_b_valid),
       .posted_b_ready    (posted_b_ready),
       .posted_b          (posted_b)
@@ -342,7 +425,7 @@ module ikr_axi_slave_bridge
       .clk                   (clk),
       .rst_n                 (rst_n),
       .admission_timeout     (host_control.admission_timeout),
-      .port_available        (port_available),
+      .port_available        (a_port_available),
       .request_valid         (ar_request_valid),
       .request_ready         (ar_request_ready),
       .request               (ar_request),
@@ -360,7 +443,7 @@ module ikr_axi_slave_bridge
       .local_valid           (local_read_valid),
       .local_ready           (local_read_ready),
       .local_read            (local_read),
-      .host_admission_timeout(host_admission_timeout)
+      .host_admission_timeout(a_host_admission_timeout)
   );
 
   // ---------------------------------------------------------------------------
@@ -385,24 +468,24 @@ module ikr_axi_slave_bridge
     ) u_issue (
         .clk              (clk),
         .rst_n            (rst_n),
-        .requester_id     (port_control[port].requester_id),
-        .max_read_request (port_control[port].max_read_request),
-        .port_contained   (port_contained[port]),
-        .port_in_reset    (port_in_reset[port]),
+        .requester_id     (a_port_control[port].requester_id),
+        .max_read_request (a_port_control[port].max_read_request),
+        .port_contained   (a_port_contained[port]),
+        .port_in_reset    (a_port_in_reset[port]),
         .read_valid       (read_valid[port]),
         .read_ready       (read_ready[port]),
         .read             (read),
         .cfg_write_valid  (cfg_write_valid[port]),
         .cfg_write_ready  (cfg_write_ready[port]),
         .cfg_write        (cfg_write),
-        .tag_request_valid(tag_request_valid[port]),
-        .tag_request_ready(tag_request_ready[port]),
-        .tag_request      (tag_request[port]),
-        .tag_grant        (tag_grant[port]),
-        .host_np_valid    (host_np_valid[port]),
-        .host_np_ready    (host_np_ready[port]),
-        .host_np_hdr      (host_np_hdr[port]),
-        .host_np_data     (host_np_data[port]),
+        .tag_request_valid(a_tag_request_valid[port]),
+        .tag_request_ready(a_tag_request_ready[port]),
+        .tag_request      (a_tag_request[port]),
+        .tag_grant        (a_tag_grant[port]),
+        .host_np_valid    (a_host_np_valid[port]),
+        .host_np_ready    (a_host_np_ready[port]),
+        .host_np_hdr      (a_host_np_hdr[port]),
+        .host_np_data     (a_host_np_data[port]),
         .order_valid      (order_valid),
         .order_ready      (order_ready),
         .order            (order),
@@ -416,15 +499,15 @@ module ikr_axi_slave_bridge
     ) u_rebuild (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .port_in_reset       (port_in_reset[port]),
+        .port_in_reset       (a_port_in_reset[port]),
         .order_valid         (order_valid),
         .order_ready         (order_ready),
         .order               (order),
         .granted_valid       (granted_valid),
         .granted_beats       (granted_beats),
-        .host_return_valid   (host_return_valid[port]),
-        .host_return_ready   (host_return_ready[port]),
-        .host_return         (host_return[port]),
+        .host_return_valid   (a_host_return_valid[port]),
+        .host_return_ready   (a_host_return_ready[port]),
+        .host_return         (a_host_return[port]),
         .cfg_b_valid         (cfg_b_valid[port]),
         .cfg_b_ready         (cfg_b_ready[port]),
         .cfg_b               (cfg_b[port]),
@@ -449,7 +532,7 @@ module ikr_axi_slave_bridge
       end
     end
 
-    assign host_idle[port] = !issue_busy[port] && !returns_pending[port] && writes_busy[port] == '0;
+    assign a_host_idle[port] = !issue_busy[port] && !returns_pending[port] && writes_busy[port] == '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -654,8 +737,8 @@ module ikr_axi_slave_bridge
   for (genvar port = 0; port < PortCount; port++) begin : g_check
     idle_means_nothing_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        host_idle[port] |-> !tag_request_valid[port] && !host_np_valid[port]
-        && !host_p_hdr_valid[port] && !host_p_beat_valid[port]);
+        a_host_idle[port] |-> !a_tag_request_valid[port] && !a_host_np_valid[port]
+        && !a_host_p_hdr_valid[port] && !a_host_p_beat_valid[port]);
     writes_busy_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         writes_busy[port] <= BusyWidth'(Cfg.host_writes_per_port));
