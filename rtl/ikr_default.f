@@ -33,6 +33,7 @@ rtl/ikr_host_decode.sv
 rtl/ikr_host_id_table.sv
 rtl/ikr_host_issue.sv
 rtl/ikr_host_payload.sv
+rtl/ikr_host_r_merge.sv
 rtl/ikr_host_read_admit.sv
 rtl/ikr_host_rebuild.sv
 rtl/ikr_host_write_admit.sv

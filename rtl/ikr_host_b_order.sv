@@ -1,9 +1,9 @@
 // B release in per-ID order.
-// Finished writes wait in one queue per source (posted and configuration writes of each port, and
+// Finished writes wait in one queue per source (posted and configuration writes of each link, and
 // writes answered by the bridge), each in AW order. A queue head leaves once every earlier write
 // of its ID has had its B, which the ID table shows as an answered count equal to its ticket.
 // Ready heads are merged in turn between port 0, port 1 and unowned answers. A bridge answer for a
-// port's request takes that port's turn, which it shares with the port's own two queues.
+// port's request takes that port's turn, which it shares with the four queues of the port's links.
 module ikr_host_b_order
   import ikr_pkg::*;
   import ikr_host_pkg::*;
@@ -13,15 +13,15 @@ module ikr_host_b_order
     input logic clk,
     input logic rst_n,
 
-    input  logic              [PortCount-1:0] posted_valid,
-    output logic              [PortCount-1:0] posted_ready,
-    input  ikr_host_b_t       [PortCount-1:0] posted,
-    input  logic              [PortCount-1:0] config_valid,
-    output logic              [PortCount-1:0] config_ready,
-    input  ikr_host_b_t       [PortCount-1:0] config_b,
-    input  logic                              local_valid,
-    output logic                              local_ready,
-    input  ikr_host_local_b_t                 local_b,
+    input  logic              [LinkTargetCount-1:0] posted_valid,
+    output logic              [LinkTargetCount-1:0] posted_ready,
+    input  ikr_host_b_t       [LinkTargetCount-1:0] posted,
+    input  logic              [LinkTargetCount-1:0] config_valid,
+    output logic              [LinkTargetCount-1:0] config_ready,
+    input  ikr_host_b_t       [LinkTargetCount-1:0] config_b,
+    input  logic                                    local_valid,
+    output logic                                    local_ready,
+    input  ikr_host_local_b_t                       local_b,
 
     // ID table
     output logic [ResponseSources-1:0][ AxiIdWidth-1:0] head_id,
@@ -34,6 +34,7 @@ module ikr_host_b_order
     output logic             b_done_config,
     output logic             b_done_owned,
     output logic             b_done_port,
+    output logic             b_done_link,
 
     output logic                  b_valid,
     input  logic                  b_ready,
@@ -41,13 +42,14 @@ module ikr_host_b_order
     output logic [           1:0] b_resp
 );
 
-  localparam int unsigned LocalSource = 2 * PortCount;
+  localparam int unsigned LocalSource = 2 * LinkTargetCount;
   localparam int unsigned SourceWidth = $clog2(ResponseSources);
   localparam int unsigned Owners = PortCount + 1;
   localparam int unsigned UnownedOwner = PortCount;
   localparam int unsigned OwnerWidth = $clog2(Owners);
-  localparam int unsigned Members = 3;  // posted, configuration, bridge-answered
-  localparam int unsigned LocalMember = 2;
+  localparam int unsigned PortSources = 2 * LinkCount;  // posted and configuration of each link
+  localparam int unsigned Members = PortSources + 1;  // and the bridge's answers
+  localparam int unsigned LocalMember = PortSources;
   localparam int unsigned MemberWidth = $clog2(Members);
 
   logic [ResponseSources-1:0] head_valid;
@@ -56,23 +58,27 @@ module ikr_host_b_order
   logic [ResponseSources-1:0] eligible;
 
   // Queues per source
-  for (genvar port = 0; port < PortCount; port++) begin : g_port
-    logic [$clog2(Cfg.host_writes_per_port+1)-1:0] posted_count_unused;
+  for (genvar link = 0; link < LinkTargetCount; link++) begin : g_link
+    // Link B has writes only while bifurcated, and then half the port's
+    localparam int unsigned PostedDepth = (link % LinkCount == LinkA) ? Cfg.host_writes_per_port
+        : Cfg.host_writes_per_port / LinkCount;
+
+    logic [$clog2(PostedDepth+1)-1:0] posted_count_unused;
     logic [$clog2(CfgWritesPerPort+1)-1:0] config_count_unused;
 
     ikr_fifo #(
         .item_t(ikr_host_b_t),
-        .Depth (Cfg.host_writes_per_port)
+        .Depth (PostedDepth)
     ) u_posted_queue (
         .clk       (clk),
         .rst_n     (rst_n),
         .flush     (1'b0),
-        .push_valid(posted_valid[port]),
-        .push_ready(posted_ready[port]),
-        .push_item (posted[port]),
-        .pop_valid (head_valid[2*port]),
-        .pop_ready (head_pop[2*port]),
-        .pop_item  (head[2*port]),
+        .push_valid(posted_valid[link]),
+        .push_ready(posted_ready[link]),
+        .push_item (posted[link]),
+        .pop_valid (head_valid[2*link]),
+        .pop_ready (head_pop[2*link]),
+        .pop_item  (head[2*link]),
         .count     (posted_count_unused)
     );
 
@@ -83,12 +89,12 @@ module ikr_host_b_order
         .clk       (clk),
         .rst_n     (rst_n),
         .flush     (1'b0),
-        .push_valid(config_valid[port]),
-        .push_ready(config_ready[port]),
-        .push_item (config_b[port]),
-        .pop_valid (head_valid[2*port+1]),
-        .pop_ready (head_pop[2*port+1]),
-        .pop_item  (head[2*port+1]),
+        .push_valid(config_valid[link]),
+        .push_ready(config_ready[link]),
+        .push_item (config_b[link]),
+        .pop_valid (head_valid[2*link+1]),
+        .pop_ready (head_pop[2*link+1]),
+        .pop_item  (head[2*link+1]),
         .count     (config_count_unused)
     );
   end
@@ -132,6 +138,7 @@ module ikr_host_b_order
   logic b_local;
   logic b_local_owned;
   logic b_local_port;
+  logic b_local_link;
 
   assign load = !b_valid || b_ready;
 
@@ -139,8 +146,7 @@ module ikr_host_b_order
     for (int port = 0; port < PortCount; port++) begin
       member_eligible[port] = {
         answer_takes_turn(eligible[LocalSource], local_head.owned, local_head.port, port),
-        eligible[2*port+1],
-        eligible[2*port]
+        eligible[PortSources*port+:PortSources]
       };
       owner_eligible[port] = |member_eligible[port];
     end
@@ -177,7 +183,7 @@ module ikr_host_b_order
     chosen = SourceWidth'(LocalSource);
     for (int port = 0; port < PortCount; port++) begin
       if (chosen_owner == OwnerWidth'(port) && port_member[port] != MemberWidth'(LocalMember)) begin
-        chosen = SourceWidth'(2 * port) + SourceWidth'(port_member[port]);
+        chosen = SourceWidth'(PortSources * port) + SourceWidth'(port_member[port]);
       end
     end
 
@@ -205,9 +211,11 @@ module ikr_host_b_order
     if (!rst_n) begin
       b_local_owned <= 1'b0;
       b_local_port  <= 1'b0;
+      b_local_link  <= 1'b0;
     end else if (load && chosen_valid && chosen == SourceWidth'(LocalSource)) begin
       b_local_owned <= local_head.owned;
       b_local_port  <= local_head.port;
+      b_local_link  <= local_head.link;
     end
   end
 
@@ -223,10 +231,11 @@ module ikr_host_b_order
   assign serve_id = b_id;
   assign b_done_valid = serve_valid;
   assign b_local = b_source == SourceWidth'(LocalSource);
-  assign b_done_target = b_local ? TargetLocal : ikr_host_target_e'({1'b0, b_source[1]});
+  assign b_done_target = b_local ? TargetLocal : ikr_host_target_e'({1'b0, b_source[2:1]});
   assign b_done_config = b_source[0] && !b_local;
   assign b_done_owned = b_local ? b_local_owned : 1'b1;
-  assign b_done_port = b_local ? b_local_port : b_source[1];
+  assign b_done_port = b_local ? b_local_port : b_source[2];
+  assign b_done_link = b_local ? b_local_link : b_source[1];
 
 `ifndef SYNTHESIS
   b_stable :

@@ -2,18 +2,21 @@
 // The request is registered at the handshake, its byte range is computed in the next stage and
 // the window compares in the stage after that. The decoded request waits in the last stage until
 // the admission logic takes it. The caller can hold the handshake off (ax_room low) for a limit
-// counted from the handshake. Port availability is sampled at the handshake and travels with the
-// request, so a port that was not available then refuses the request however long it waits.
+// counted from the handshake. Link availability is sampled at the handshake and travels with the
+// request, so a link that was not available then refuses the request however long it waits. Link
+// B windows come after every link A window and decode to nothing while their port is unbifurcated.
 module ikr_host_decode
   import ikr_pkg::*;
   import ikr_host_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic [PortCount-1:0][AddrWidth-1:0] mmio_base,
-    input logic [PortCount-1:0][AddrWidth-1:0] mmio_limit,
+    input logic [LinkTargetCount-1:0][AddrWidth-1:0] mmio_base,
+    input logic [LinkTargetCount-1:0][AddrWidth-1:0] mmio_limit,
     input logic [AddrWidth-1:ConfigWindowBits] config_base,
-    input logic [PortCount-1:0] port_available,
+    input logic [AddrWidth-1:ConfigWindowBits] config_b_base,
+    input ikr_port_mode_e [PortCount-1:0] port_mode,
+    input logic [LinkTargetCount-1:0] port_available,
 
     input  logic         ax_room,
     input  logic         ax_valid,
@@ -34,10 +37,10 @@ module ikr_host_decode
 
   logic input_valid;
   ikr_host_ax_t input_ax;
-  logic [PortCount-1:0] input_available;
+  logic [LinkTargetCount-1:0] input_available;
   logic range_valid;
   ikr_host_ax_t range_ax;
-  logic [PortCount-1:0] range_available;
+  logic [LinkTargetCount-1:0] range_available;
   logic [SpanWidth-1:0] range_end;
   logic range_unsupported;
   logic range_config_bad;
@@ -115,19 +118,38 @@ module ikr_host_decode
 
   // Window compares
   ikr_host_request_t decoded;
+  logic [PortCount-1:0][AddrWidth-1:0] base_a;
+  logic [PortCount-1:0][AddrWidth-1:0] limit_a;
+  logic [PortCount-1:0][AddrWidth-1:0] base_b;
+  logic [PortCount-1:0][AddrWidth-1:0] limit_b;
+
+  for (genvar port = 0; port < PortCount; port++) begin : g_window
+    assign base_a[port]  = mmio_base[LinkCount*port+LinkA];
+    assign limit_a[port] = mmio_limit[LinkCount*port+LinkA];
+    assign base_b[port]  = mmio_base[LinkCount*port+LinkB];
+    assign limit_b[port] = mmio_limit[LinkCount*port+LinkB];
+  end
 
   always_comb begin
     logic crosses;
     logic [AddrWidth-1:0] last_address;
     logic config_hit;
+    logic config_b_hit;
     logic [PortCount-1:0] mmio_hit;
     logic [PortCount-1:0] mmio_inside;
+    logic [PortCount-1:0] mmio_b_hit;
+    logic [PortCount-1:0] mmio_b_inside;
     crosses = range_end[SpanWidth-1:PageWidth] != '0;
     last_address = {range_ax.addr[AddrWidth-1:PageWidth], range_end[PageWidth-1:0]};
     config_hit = range_ax.addr[AddrWidth-1:ConfigWindowBits] == config_base;
+    config_b_hit = range_ax.addr[AddrWidth-1:ConfigWindowBits] == config_b_base
+        && port_mode[range_ax.addr[ConfigSelectBit]] == ModeBifurcated;
     for (int port = 0; port < PortCount; port++) begin
-      mmio_hit[port] = (range_ax.addr >= mmio_base[port]) && (range_ax.addr <= mmio_limit[port]);
-      mmio_inside[port] = !crosses && (last_address <= mmio_limit[port]);
+      mmio_hit[port] = (range_ax.addr >= base_a[port]) && (range_ax.addr <= limit_a[port]);
+      mmio_inside[port] = !crosses && (last_address <= limit_a[port]);
+      mmio_b_hit[port] = (range_ax.addr >= base_b[port]) && (range_ax.addr <= limit_b[port])
+          && port_mode[port] == ModeBifurcated;
+      mmio_b_inside[port] = !crosses && (last_address <= limit_b[port]);
     end
 
     decoded = '0;
@@ -145,6 +167,19 @@ module ikr_host_decode
     end else if (mmio_hit[1]) begin
       decoded.port  = 1'b1;
       decoded.error = range_unsupported || !mmio_inside[1];
+    end else if (config_b_hit) begin
+      decoded.port = range_ax.addr[ConfigSelectBit];
+      decoded.link = 1'(LinkB);
+      decoded.configuration = 1'b1;
+      decoded.error = range_unsupported || range_config_bad;
+    end else if (mmio_b_hit[0]) begin
+      decoded.port  = 1'b0;
+      decoded.link  = 1'(LinkB);
+      decoded.error = range_unsupported || !mmio_b_inside[0];
+    end else if (mmio_b_hit[1]) begin
+      decoded.port  = 1'b1;
+      decoded.link  = 1'(LinkB);
+      decoded.error = range_unsupported || !mmio_b_inside[1];
     end else begin
       decoded.error = 1'b1;
       decoded.resp  = AxiRespDecerr;
@@ -173,6 +208,14 @@ module ikr_host_decode
   ));
   no_ready_before_running :
   assert property (@(posedge clk) !running |-> !ax_ready);
+  link_b_only_bifurcated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_ready && range_valid && !decoded.error && decoded.link == 1'(LinkB)
+      |-> port_mode[decoded.port] == ModeBifurcated);
+  link_a_decode_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_ready && range_valid && decoded.link == 1'(LinkB)
+      |-> range_ax.addr[AddrWidth-1:ConfigWindowBits] != config_base);
 `endif
 
 endmodule

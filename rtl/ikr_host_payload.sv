@@ -1,24 +1,24 @@
-// MWr headers and payload toward the ports' posted queues.
-// Headers wait in a queue per port. Payload jobs read the beat ring in order and rotate the data
+// MWr headers and payload toward the links' posted queues.
+// Headers wait in a queue per link. Payload jobs read the beat ring in order and rotate the data
 // so that each TLP's payload starts at byte 0; a job starts only once its header has left, so a
-// port never sees payload ahead of its header. A port reset discards every TLP whose header was
-// offered before the reset, and the write then ends with SLVERR.
+// link never sees payload ahead of its header. A link's port reset discards every TLP whose header
+// was offered before the reset, and the write then ends with SLVERR.
 module ikr_host_payload
   import ikr_pkg::*;
   import ikr_host_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic [PortCount-1:0] port_contained,
-    input logic [PortCount-1:0] port_in_reset,
+    input logic [LinkTargetCount-1:0] port_contained,
+    input logic [LinkTargetCount-1:0] port_in_reset,
 
     // From the write splitter
-    input  logic          [PortCount-1:0] header_valid,
-    output logic          [PortCount-1:0] header_ready,
-    input  ikr_tlp_hdr_t                  header,
-    input  logic                          job_valid,
-    output logic                          job_ready,
-    input  ikr_host_job_t                 job,
+    input  logic          [LinkTargetCount-1:0] header_valid,
+    output logic          [LinkTargetCount-1:0] header_ready,
+    input  ikr_tlp_hdr_t                        header,
+    input  logic                                job_valid,
+    output logic                                job_ready,
+    input  ikr_host_job_t                       job,
 
     // Beat ring
     input  logic                        ring_write_enable,
@@ -27,17 +27,17 @@ module ikr_host_payload
     output logic [RingPointerWidth-1:0] ring_free_pointer,
 
     // Posted queues
-    output logic         [PortCount-1:0] host_p_hdr_valid,
-    input  logic         [PortCount-1:0] host_p_hdr_ready,
-    output ikr_tlp_hdr_t [PortCount-1:0] host_p_hdr,
-    output logic         [PortCount-1:0] host_p_beat_valid,
-    input  logic         [PortCount-1:0] host_p_beat_ready,
-    output ikr_beat_t    [PortCount-1:0] host_p_beat,
+    output logic         [LinkTargetCount-1:0] host_p_hdr_valid,
+    input  logic         [LinkTargetCount-1:0] host_p_hdr_ready,
+    output ikr_tlp_hdr_t [LinkTargetCount-1:0] host_p_hdr,
+    output logic         [LinkTargetCount-1:0] host_p_beat_valid,
+    input  logic         [LinkTargetCount-1:0] host_p_beat_ready,
+    output ikr_beat_t    [LinkTargetCount-1:0] host_p_beat,
 
     // Finished posted writes
-    output logic        [PortCount-1:0] posted_b_valid,
-    input  logic        [PortCount-1:0] posted_b_ready,
-    output ikr_host_b_t                 posted_b
+    output logic        [LinkTargetCount-1:0] posted_b_valid,
+    input  logic        [LinkTargetCount-1:0] posted_b_ready,
+    output ikr_host_b_t                       posted_b
 );
 
   localparam int unsigned HeaderDepth = 4;
@@ -58,7 +58,7 @@ module ikr_host_payload
   typedef struct packed {
     ikr_beat_t beat;
     logic has_beat;
-    logic port;
+    logic [TargetWidth-1:0] target;
     logic dropped;
     logic [GenerationWidth-1:0] generation;
     logic write_done;
@@ -66,19 +66,19 @@ module ikr_host_payload
     logic [TicketWidth-1:0] ticket;
   } output_t;
 
-  logic [PortCount-1:0][GenerationWidth-1:0] generation;
-  logic [PortCount-1:0] in_reset_previous;
+  logic [LinkTargetCount-1:0][GenerationWidth-1:0] generation;
+  logic [LinkTargetCount-1:0] in_reset_previous;
 
-  // Generation advances as a port leaves reset
+  // Generation advances as a link leaves reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       generation <= '0;
       in_reset_previous <= '0;
     end else begin
       in_reset_previous <= port_in_reset;
-      for (int port = 0; port < PortCount; port++) begin
-        if (in_reset_previous[port] && !port_in_reset[port]) begin
-          generation[port] <= generation[port] + 1'b1;
+      for (int link = 0; link < LinkTargetCount; link++) begin
+        if (in_reset_previous[link] && !port_in_reset[link]) begin
+          generation[link] <= generation[link] + 1'b1;
         end
       end
     end
@@ -87,12 +87,12 @@ module ikr_host_payload
   // ---------------------------------------------------------------------------
   // Headers
   // ---------------------------------------------------------------------------
-  logic [PortCount-1:0] outcome_push_ready;
-  logic [PortCount-1:0] outcome_valid;
-  logic [PortCount-1:0] outcome_pop;
-  outcome_t [PortCount-1:0] outcome;
+  logic [LinkTargetCount-1:0] outcome_push_ready;
+  logic [LinkTargetCount-1:0] outcome_valid;
+  logic [LinkTargetCount-1:0] outcome_pop;
+  outcome_t [LinkTargetCount-1:0] outcome;
 
-  for (genvar port = 0; port < PortCount; port++) begin : g_header
+  for (genvar link = 0; link < LinkTargetCount; link++) begin : g_header
     logic queued_valid;
     logic queued_pop;
     ikr_tlp_hdr_t queued;
@@ -106,8 +106,8 @@ module ikr_host_payload
         .clk       (clk),
         .rst_n     (rst_n),
         .flush     (1'b0),
-        .push_valid(header_valid[port]),
-        .push_ready(header_ready[port]),
+        .push_valid(header_valid[link]),
+        .push_ready(header_ready[link]),
         .push_item (header),
         .pop_valid (queued_valid),
         .pop_ready (queued_pop),
@@ -115,12 +115,12 @@ module ikr_host_payload
         .count     (header_count_unused)
     );
 
-    // Headers offered to a port in reset are dropped
-    assign host_p_hdr_valid[port] = queued_valid && outcome_push_ready[port]
-        && !port_in_reset[port];
-    assign host_p_hdr[port] = queued;
-    assign queued_pop = queued_valid && outcome_push_ready[port]
-        && (port_in_reset[port] || host_p_hdr_ready[port]);
+    // Headers offered to a link in reset are dropped
+    assign host_p_hdr_valid[link] = queued_valid && outcome_push_ready[link]
+        && !port_in_reset[link];
+    assign host_p_hdr[link] = queued;
+    assign queued_pop = queued_valid && outcome_push_ready[link]
+        && (port_in_reset[link] || host_p_hdr_ready[link]);
 
     ikr_fifo #(
         .item_t(outcome_t),
@@ -130,11 +130,11 @@ module ikr_host_payload
         .rst_n     (rst_n),
         .flush     (1'b0),
         .push_valid(queued_pop),
-        .push_ready(outcome_push_ready[port]),
-        .push_item ('{dropped: port_in_reset[port], generation: generation[port]}),
-        .pop_valid (outcome_valid[port]),
-        .pop_ready (outcome_pop[port]),
-        .pop_item  (outcome[port]),
+        .push_ready(outcome_push_ready[link]),
+        .push_item ('{dropped: port_in_reset[link], generation: generation[link]}),
+        .pop_valid (outcome_valid[link]),
+        .pop_ready (outcome_pop[link]),
+        .pop_item  (outcome[link]),
         .count     (outcome_count_unused)
     );
   end
@@ -180,7 +180,7 @@ module ikr_host_payload
   output_t stage_item;
   logic [DwordIndexWidth-1:0] stage_offset;
 
-  assign job_loadable = queued_job_valid && (queued_job.marker || outcome_valid[queued_job.port]);
+  assign job_loadable = queued_job_valid && (queued_job.marker || outcome_valid[queued_job.target]);
   assign step = current_valid
       && (OutputCountWidth'(output_count) + 1'b1 + OutputCountWidth'(stage_valid)
       <= OutputCountWidth'(OutputDepth));
@@ -191,7 +191,7 @@ module ikr_host_payload
   always_comb begin
     outcome_pop = '0;
     if (load && !queued_job.marker) begin
-      outcome_pop[queued_job.port] = 1'b1;
+      outcome_pop[queued_job.target] = 1'b1;
     end
   end
 
@@ -230,7 +230,7 @@ module ikr_host_payload
   always_ff @(posedge clk) begin
     if (load) begin
       current <= queued_job;
-      current_outcome <= queued_job.marker ? '0 : outcome[queued_job.port];
+      current_outcome <= queued_job.marker ? '0 : outcome[queued_job.target];
     end
   end
 
@@ -252,7 +252,7 @@ module ikr_host_payload
 
     step_item = '0;
     step_item.has_beat = step_output;
-    step_item.port = current.port;
+    step_item.target = current.target;
     step_item.dropped = current_outcome.dropped;
     step_item.generation = current_outcome.generation;
     step_item.write_done = current.write_done && last_step;
@@ -321,7 +321,7 @@ module ikr_host_payload
   output_t head;
   logic head_discard;
   logic head_error;
-  logic [PortCount-1:0] error_sticky;
+  logic [LinkTargetCount-1:0] error_sticky;
   logic output_push_ready_unused;
 
   ikr_fifo #(
@@ -340,23 +340,23 @@ module ikr_host_payload
       .count     (output_count)
   );
 
-  assign head_discard = head.dropped || head.generation != generation[head.port]
-      || port_in_reset[head.port];
-  assign head_error = head.has_beat && (head_discard || port_contained[head.port]);
+  assign head_discard = head.dropped || head.generation != generation[head.target]
+      || port_in_reset[head.target];
+  assign head_error = head.has_beat && (head_discard || port_contained[head.target]);
 
   always_comb begin
     logic delivered;
-    delivered = !head.has_beat || head_discard || host_p_beat_ready[head.port];
-    head_pop  = head_valid && delivered && (!head.write_done || posted_b_ready[head.port]);
-    for (int port = 0; port < PortCount; port++) begin
-      host_p_beat_valid[port] = head_valid && head.has_beat && !head_discard && head.port == 1'(port)
-          && (!head.write_done || posted_b_ready[port]);
-      host_p_beat[port] = head.beat;
-      posted_b_valid[port] = head_pop && head.write_done && head.port == 1'(port);
+    delivered = !head.has_beat || head_discard || host_p_beat_ready[head.target];
+    head_pop  = head_valid && delivered && (!head.write_done || posted_b_ready[head.target]);
+    for (int link = 0; link < LinkTargetCount; link++) begin
+      host_p_beat_valid[link] = head_valid && head.has_beat && !head_discard
+          && head.target == TargetWidth'(link) && (!head.write_done || posted_b_ready[link]);
+      host_p_beat[link] = head.beat;
+      posted_b_valid[link] = head_pop && head.write_done && head.target == TargetWidth'(link);
     end
     posted_b.id = head.id;
     posted_b.ticket = head.ticket;
-    posted_b.resp = (error_sticky[head.port] || head_error) ? AxiRespSlverr : AxiRespOkay;
+    posted_b.resp = (error_sticky[head.target] || head_error) ? AxiRespSlverr : AxiRespOkay;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -364,26 +364,26 @@ module ikr_host_payload
       error_sticky <= '0;
     end else if (head_pop) begin
       if (head.write_done) begin
-        error_sticky[head.port] <= 1'b0;
+        error_sticky[head.target] <= 1'b0;
       end else if (head_error) begin
-        error_sticky[head.port] <= 1'b1;
+        error_sticky[head.target] <= 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  for (genvar port = 0; port < PortCount; port++) begin : g_check
+  for (genvar link = 0; link < LinkTargetCount; link++) begin : g_check
     beat_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || port_in_reset[port])
-        host_p_beat_valid[port] && !host_p_beat_ready[port]
-        |=> host_p_beat_valid[port] && $stable(
-        host_p_beat[port]
+    assert property (@(posedge clk) disable iff (!rst_n || port_in_reset[link])
+        host_p_beat_valid[link] && !host_p_beat_ready[link]
+        |=> host_p_beat_valid[link] && $stable(
+        host_p_beat[link]
     ));
     header_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || port_in_reset[port])
-        host_p_hdr_valid[port] && !host_p_hdr_ready[port]
-        |=> host_p_hdr_valid[port] && $stable(
-        host_p_hdr[port]
+    assert property (@(posedge clk) disable iff (!rst_n || port_in_reset[link])
+        host_p_hdr_valid[link] && !host_p_hdr_ready[link]
+        |=> host_p_hdr_valid[link] && $stable(
+        host_p_hdr[link]
     ));
   end
   output_room :

@@ -2,12 +2,16 @@
 package ikr_host_pkg;
   import ikr_pkg::*;
 
-  // Targets of a host request
-  typedef enum logic [1:0] {
-    TargetPort0 = 2'd0,
-    TargetPort1 = 2'd1,
-    TargetLocal = 2'd2
+  // Targets of a host request, link targets numbered 2 * port + link
+  typedef enum logic [2:0] {
+    TargetPort0LinkA = 3'd0,
+    TargetPort0LinkB = 3'd1,
+    TargetPort1LinkA = 3'd2,
+    TargetPort1LinkB = 3'd3,
+    TargetLocal      = 3'd4
   } ikr_host_target_e;
+
+  localparam int unsigned TargetWidth = $clog2(LinkTargetCount);
 
   localparam int unsigned IdCount = 1 << AxiIdWidth;
   localparam int unsigned TicketWidth = 8;
@@ -20,7 +24,7 @@ package ikr_host_pkg;
   localparam int unsigned CfgWritesPerPort = 8;
   localparam int unsigned ErrorReadsPerPort = 4;
   localparam int unsigned LocalRequests = 8;
-  localparam int unsigned ResponseSources = 2 * PortCount + 1;
+  localparam int unsigned ResponseSources = 2 * LinkTargetCount + 1;
   localparam int unsigned RingDepth = 32;
   localparam int unsigned RingIndexWidth = $clog2(RingDepth);
   localparam int unsigned RingPointerWidth = RingIndexWidth + 1;
@@ -37,13 +41,23 @@ package ikr_host_pkg;
   // Decoded request
   typedef struct packed {
     ikr_host_ax_t         ax;
-    logic                 port;
-    logic                 configuration;
-    logic                 error;
-    logic [1:0]           resp;
-    logic [PageWidth-1:0] last_offset;          // page offset of the last byte
-    logic [PortCount-1:0] handshake_available;
+    logic                       port;
+    logic                       link;
+    logic                       configuration;
+    logic                       error;
+    logic [1:0]                 resp;
+    logic [PageWidth-1:0]       last_offset;          // page offset of the last byte
+    logic [LinkTargetCount-1:0] handshake_available;
   } ikr_host_request_t;
+
+  // Link target of a port's link
+  function automatic logic [TargetWidth-1:0] link_target(logic port, logic link);
+    return {port, link};
+  endfunction
+
+  function automatic ikr_host_target_e target_of(logic port, logic link);
+    return ikr_host_target_e'({1'b0, port, link});
+  endfunction
 
   typedef enum logic [1:0] {
     WriteDrain  = 2'd0,
@@ -56,6 +70,7 @@ package ikr_host_pkg;
     ikr_host_write_kind_e   kind;
     logic                   owned;
     logic                   port;
+    logic                   link;
     logic [AxiIdWidth-1:0]  id;
     logic [TicketWidth-1:0] ticket;
     logic [AddrWidth-1:0]   addr;
@@ -76,6 +91,7 @@ package ikr_host_pkg;
     ikr_host_b_t b;
     logic        owned;
     logic        port;
+    logic        link;
   } ikr_host_local_b_t;
 
   // Bridge answer for a port's request, which takes that port's turn on B or R
@@ -84,7 +100,7 @@ package ikr_host_pkg;
     return valid && owned && 32'(owner_port) == port;
   endfunction
 
-  // Configuration write toward a port
+  // Configuration write toward a link
   typedef struct packed {
     logic [AxiIdWidth-1:0]  id;
     logic [TicketWidth-1:0] ticket;
@@ -93,7 +109,7 @@ package ikr_host_pkg;
     logic [31:0]            data;
   } ikr_host_cfg_write_t;
 
-  // Admitted read toward a port
+  // Admitted read toward a link
   typedef struct packed {
     logic [AxiIdWidth-1:0]  id;
     logic [AddrWidth-1:0]   addr;
@@ -113,7 +129,7 @@ package ikr_host_pkg;
     logic                   port;
   } ikr_host_local_read_t;
 
-  // Entry in the return order of one port, in tag grant order
+  // Entry in the return order of one link target, in tag grant order
   typedef struct packed {
     logic                        cfg_write;
     logic                        error_only;
@@ -131,7 +147,7 @@ package ikr_host_pkg;
   // MWr payload to read out of the beat ring, or the end of a write without payload
   typedef struct packed {
     logic                        marker;
-    logic                        port;
+    logic [TargetWidth-1:0]      target;
     logic                        write_done;
     logic [AxiIdWidth-1:0]       id;
     logic [TicketWidth-1:0]      ticket;

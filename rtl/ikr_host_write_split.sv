@@ -9,7 +9,7 @@ module ikr_host_write_split
 (
     input logic clk,
     input logic rst_n,
-    input ikr_port_control_t [PortCount-1:0] port_control,
+    input ikr_port_control_t [LinkTargetCount-1:0] port_control,
 
     input  logic            write_valid,
     output logic            write_ready,
@@ -28,20 +28,20 @@ module ikr_host_write_split
     input  logic [RingPointerWidth-1:0] ring_free_pointer,
 
     // MWr headers and payload jobs
-    output logic          [PortCount-1:0] header_valid,
-    input  logic          [PortCount-1:0] header_ready,
-    output ikr_tlp_hdr_t                  header,
-    output logic                          job_valid,
-    input  logic                          job_ready,
-    output ikr_host_job_t                 job,
+    output logic          [LinkTargetCount-1:0] header_valid,
+    input  logic          [LinkTargetCount-1:0] header_ready,
+    output ikr_tlp_hdr_t                        header,
+    output logic                                job_valid,
+    input  logic                                job_ready,
+    output ikr_host_job_t                       job,
 
     // Configuration writes and bridge-answered writes
-    output logic                [PortCount-1:0] cfg_write_valid,
-    input  logic                [PortCount-1:0] cfg_write_ready,
-    output ikr_host_cfg_write_t                 cfg_write,
-    output logic                                local_b_valid,
-    input  logic                                local_b_ready,
-    output ikr_host_local_b_t                   local_b
+    output logic                [LinkTargetCount-1:0] cfg_write_valid,
+    input  logic                [LinkTargetCount-1:0] cfg_write_ready,
+    output ikr_host_cfg_write_t                       cfg_write,
+    output logic                                      local_b_valid,
+    input  logic                                      local_b_ready,
+    output ikr_host_local_b_t                         local_b
 );
 
   localparam int unsigned DwordCount = BeatDwords;
@@ -55,7 +55,7 @@ module ikr_host_write_split
     logic [AddrWidth-1:0] chunk_address;
     logic payload_end;
     logic last;
-    logic port;
+    logic [TargetWidth-1:0] target;
     logic [AxiIdWidth-1:0] id;
     logic [TicketWidth-1:0] ticket;
   } beat_t;
@@ -77,6 +77,7 @@ module ikr_host_write_split
   beat_t beat;
   logic [PageWidth-1:0] next_offset;
   logic [BeatBytes-1:0] lane_mask;
+  logic [TargetWidth-1:0] write_target;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,13 +87,14 @@ module ikr_host_write_split
     end
   end
 
+  assign write_target = link_target(write.port, write.link);
   assign ring_room = RingPointerWidth'(ring_write_pointer - ring_free_pointer)
       != RingPointerWidth'(RingDepth);
 
   always_comb begin
     unique case (write.kind)
       WritePosted: intake_room = ring_room && (!scan_valid || scan_release);
-      WriteConfig: intake_room = cfg_write_ready[write.port];
+      WriteConfig: intake_room = cfg_write_ready[write_target];
       default: intake_room = local_b_ready;
     endcase
   end
@@ -119,7 +121,7 @@ module ikr_host_write_split
         & ({BeatBytes{1'b1}} >> (ChunkBits'(BeatBytes - 1) - lane_high));
     next_offset = (offset & ~size_mask) + size_bytes;
 
-    unique case (port_control[write.port].max_payload)
+    unique case (port_control[write_target].max_payload)
       3'd0: payload_mask = 3'b001;
       3'd1: payload_mask = 3'b011;
       default: payload_mask = 3'b111;
@@ -133,7 +135,7 @@ module ikr_host_write_split
     };
     beat.payload_end = (offset[ChunkBits+:PayloadChunkBits] & payload_mask) == payload_mask;
     beat.last = beat_last;
-    beat.port = write.port;
+    beat.target = write_target;
     beat.id = write.id;
     beat.ticket = write.ticket;
   end
@@ -168,8 +170,9 @@ module ikr_host_write_split
     cfg_write.offset = {write.addr[27:2], 2'b00};
     cfg_write.byte_enable = strobes[4*dword+:4];
     cfg_write.data = w_data[32*dword+:32];
-    for (int port = 0; port < PortCount; port++) begin
-      cfg_write_valid[port] = w_accept && write.kind == WriteConfig && write.port == 1'(port);
+    for (int index = 0; index < LinkTargetCount; index++) begin
+      cfg_write_valid[index] = w_accept && write.kind == WriteConfig
+          && write_target == TargetWidth'(index);
     end
   end
 
@@ -178,7 +181,8 @@ module ikr_host_write_split
   assign local_b = '{
           b: '{id: write.id, ticket: write.ticket, resp: write.resp},
           owned: write.owned,
-          port: write.port
+          port: write.port,
+          link: write.link
       };
 
   // ---------------------------------------------------------------------------
@@ -208,7 +212,7 @@ module ikr_host_write_split
   logic beat_done;
   logic [LengthWidth-1:0] emit_length;
 
-  assign step = scan_valid && job_ready && header_ready[scan_beat.port];
+  assign step = scan_valid && job_ready && header_ready[scan_beat.target];
 
   always_comb begin
     logic [DwordCount-1:0] candidates;
@@ -259,11 +263,11 @@ module ikr_host_write_split
     emit = 1'b0;
     beat_done = 1'b0;
     emit_length = '0;
-    job.port = scan_beat.port;
+    job.target = scan_beat.target;
     job.id = scan_beat.id;
     job.ticket = scan_beat.ticket;
     header.kind = KindMemWrite;
-    header.requester_id = port_control[scan_beat.port].requester_id;
+    header.requester_id = port_control[scan_beat.target].requester_id;
 
     if (close_previous) begin
       emit = 1'b1;
@@ -301,8 +305,8 @@ module ikr_host_write_split
 
   assign scan_release = step && beat_done;
   assign job_valid = step && (emit || (job.marker && scan_beat.last));
-  for (genvar port = 0; port < PortCount; port++) begin : g_header
-    assign header_valid[port] = step && emit && scan_beat.port == port;
+  for (genvar index = 0; index < LinkTargetCount; index++) begin : g_header
+    assign header_valid[index] = step && emit && scan_beat.target == TargetWidth'(index);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
