@@ -17,6 +17,7 @@ rtl/ikr_cpl_return.sv
 rtl/ikr_cpl_writer.sv
 rtl/ikr_credit_manager.sv
 rtl/ikr_dma_completion.sv
+rtl/ikr_dma_merge.sv
 rtl/ikr_dma_read.sv
 rtl/ikr_dma_write.sv
 rtl/ikr_error_unit.sv
@@ -41,6 +42,7 @@ rtl/ikr_lane_block_check.sv
 rtl/ikr_lane_errors.sv
 rtl/ikr_lane_repair.sv
 rtl/ikr_lane_rx.sv
+rtl/ikr_lane_steering.sv
 rtl/ikr_lane_test.sv
 rtl/ikr_lane_tx.sv
 rtl/ikr_lane_unit.sv

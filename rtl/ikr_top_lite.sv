@@ -20,13 +20,13 @@ module ikr_top_lite
     input  ikr_axi_req_t  host_req,
     output ikr_axi_resp_t host_resp,
 
-    output ikr_axi_req_t  [PortCount-1:0] dma_req,
-    input  ikr_axi_resp_t [PortCount-1:0] dma_resp,
+    output ikr_dma_req_t  [PortCount-1:0] dma_req,
+    input  ikr_dma_resp_t [PortCount-1:0] dma_resp,
 
     output ikr_pipe_tx_t [PortCount-1:0] pipe_tx,
     input  ikr_pipe_rx_t [PortCount-1:0] pipe_rx,
 
-    output logic [PortCount-1:0] irq
+    output logic [LinkTargetCount-1:0] irq
 );
 
   ikr_top #(

@@ -17,3 +17,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/*.sv" -match "*'Cfg'*"
 
 // The error-log encoder takes the whole decoded header and uses only the completion fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ikr_tag_pkg.sv" -match "*'header'*"
+
+// Lanes 4 to 7 of the x4 core are absent, so its transmit data there goes nowhere
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ikr_lane_steering.sv" -match "*'core_tx'*"

@@ -23,11 +23,11 @@ module ikr_gate_reset_tb;
   logic pslverr;
   ikr_axi_req_t host_req;
   ikr_axi_resp_t host_resp;
-  ikr_axi_req_t [PortCount-1:0] dma_req;
-  ikr_axi_resp_t [PortCount-1:0] dma_resp;
+  ikr_dma_req_t [PortCount-1:0] dma_req;
+  ikr_dma_resp_t [PortCount-1:0] dma_resp;
   ikr_pipe_tx_t [PortCount-1:0] pipe_tx;
   ikr_pipe_rx_t [PortCount-1:0] pipe_rx;
-  logic [PortCount-1:0] irq;
+  logic [LinkTargetCount-1:0] irq;
 
   ikr_top dut (
       .clk(clk),
@@ -78,6 +78,7 @@ module ikr_gate_reset_tb;
         bits[{prefix, "pipe elec_idle"}] = 64'(pipe_tx[port].elec_idle);
         bits[{prefix, "pipe power_down"}] = 64'(pipe_tx[port].power_down);
         bits[{prefix, "pipe phy_reset_n"}] = 64'(pipe_tx[port].phy_reset_n);
+        bits[{prefix, "pipe mode"}] = 64'(pipe_tx[port].mode);
       end
       foreach (bits[name]) begin
         if ($isunknown(bits[name])) begin

@@ -5,8 +5,8 @@ module ikr_top
     parameter ikr_cfg_t Cfg = IkrDefaultCfg,
     parameter type host_req_t = ikr_axi_req_t,
     parameter type host_resp_t = ikr_axi_resp_t,
-    parameter type dma_req_t = ikr_axi_req_t,
-    parameter type dma_resp_t = ikr_axi_resp_t
+    parameter type dma_req_t = ikr_dma_req_t,
+    parameter type dma_resp_t = ikr_dma_resp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +32,7 @@ module ikr_top
     output ikr_pipe_tx_t [PortCount-1:0] pipe_tx,
     input  ikr_pipe_rx_t [PortCount-1:0] pipe_rx,
 
-    output logic [PortCount-1:0] irq
+    output logic [LinkTargetCount-1:0] irq
 );
 
   // The netlist is the default build only
