@@ -58,7 +58,6 @@ rtl/ikr_rx_checker.sv
 rtl/ikr_rx_queue_posted.sv
 rtl/ikr_tag_state_pipeline.sv
 rtl/ikr_tag_tracker.sv
-rtl/ikr_dma_merge.sv
 rtl/ikr_top.sv
 rtl/ikr_tx_arbiter.sv
 rtl/ikr_tx_queues.sv
