@@ -1,6 +1,8 @@
-// APB4 register file: global block at 0x000 and one block of 0x100 bytes per port.
-// The setup phase registers the read data and the decode, so every transfer completes in its
-// access phase with no wait state. Writes take effect in the access phase, byte by byte.
+// APB4 register file: global block at 0x000 and one block of 0x100 bytes per link, the link A
+// blocks from 0x100 and the link B blocks after them. The setup phase registers the read data and
+// the decode, so every transfer completes in its access phase with no wait state. Writes take
+// effect in the access phase, byte by byte. PORT_MODE turns a write into a one-cycle mode command
+// for the port's lane steering, which holds the effective mode and reports a refusal back.
 module ikr_apb_registers
   import ikr_pkg::*;
 #(
@@ -18,33 +20,56 @@ module ikr_apb_registers
     output logic [ApbDataWidth-1:0] prdata,
     output logic pready,
     output logic pslverr,
-    output ikr_port_control_t [PortCount-1:0] port_control,
-    input ikr_port_status_t [PortCount-1:0] port_status,
-    output ikr_host_control_t host_control
+    output ikr_port_control_t [LinkTargetCount-1:0] port_control,
+    input ikr_port_status_t [LinkTargetCount-1:0] port_status,
+    output ikr_host_control_t host_control,
+    output ikr_mode_command_t [PortCount-1:0] mode_command,
+    input ikr_port_mode_e [PortCount-1:0] port_mode,
+    input logic [PortCount-1:0] mode_refused
 );
 
   localparam int unsigned OffsetWidth = 6;
   localparam int unsigned BlockWidth = ApbAddrWidth - OffsetWidth - 2;
+  localparam int unsigned TargetIndexWidth = $clog2(LinkTargetCount);
 
   // Global block word offsets
   localparam int unsigned RegId = 'h00;
   localparam int unsigned RegBuild = 'h01;
-  localparam int unsigned RegMmio = 'h04;  // four words per port
+  localparam int unsigned RegMmio = 'h04;  // four words per port, link A windows
   localparam int unsigned MmioWords = 4;
-  localparam int unsigned PortIndexWidth = (PortCount > 1) ? $clog2(PortCount) : 1;
   localparam int unsigned RegConfigBaseLow = RegMmio + MmioWords * PortCount;
   localparam int unsigned RegConfigBaseHigh = RegConfigBaseLow + 1;
   localparam int unsigned RegAdmission = RegConfigBaseHigh + 1;
+  localparam int unsigned RegMmioB = 'h10;  // link B windows
+  localparam int unsigned RegConfigBBaseLow = RegMmioB + MmioWords * PortCount;
+  localparam int unsigned RegConfigBBaseHigh = RegConfigBBaseLow + 1;
+
+  // Link block word offset, above the last register of ikr_reg_port
+  localparam int unsigned RegPortMode = 'h3C;
 
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h494B_0100;
   localparam int unsigned ConfigWindowBits = 29;  // 512 MB
+  localparam int unsigned ConfigEnableBit = 0;
 
+  // The second configuration window has a base only, so no base value can leave it empty. It
+  // carries an enable in bit 0 of its base instead, which the slave decode checks, and its base
+  // resets to the top of the address space.
   localparam ikr_host_control_t HostReset = '{
       mmio_base: '1,
       mmio_limit: '0,
       config_base: '0,
+      config_b_base: {{(AddrWidth - ConfigWindowBits) {1'b1}}, ConfigWindowBits'(0)},
       admission_timeout: 16'd3200
   };
+
+  // Link A blocks from 0x100, then the link B blocks
+  function automatic int unsigned target_block(input int unsigned target);
+    return (target % LinkCount == LinkA) ? target / LinkCount + 1 : PortCount + target / LinkCount + 1;
+  endfunction
+
+  function automatic int unsigned mmio_window(input int unsigned target);
+    return ((target % LinkCount == LinkA) ? RegMmio : RegMmioB) / MmioWords + target / LinkCount;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -65,27 +90,77 @@ module ikr_apb_registers
   assign write_valid = psel && penable && pwrite && pready_q;
 
   // ---------------------------------------------------------------------------
-  // Port blocks
+  // Link blocks
   // ---------------------------------------------------------------------------
-  logic [PortCount-1:0][ApbDataWidth-1:0] port_read_data;
-  logic [PortCount-1:0] port_read_hit;
+  logic [LinkTargetCount-1:0][ApbDataWidth-1:0] port_read_data;
+  logic [LinkTargetCount-1:0] port_read_hit;
 
-  for (genvar port = 0; port < PortCount; port++) begin : g_port
+  for (genvar target = 0; target < LinkTargetCount; target++) begin : g_port
     ikr_reg_port #(
         .OffsetWidth(OffsetWidth)
     ) u_reg_port (
         .clk         (clk),
         .presetn     (presetn),
         .offset      (offset),
-        .write_valid (write_valid && (int'(block) == port + 1)),
+        .write_valid (write_valid && (int'(block) == target_block(target))),
         .write_data  (pwdata),
         .write_strobe(pstrb),
-        .read_data   (port_read_data[port]),
-        .read_hit    (port_read_hit[port]),
-        .control     (port_control[port]),
-        .status      (port_status[port])
+        .read_data   (port_read_data[target]),
+        .read_hit    (port_read_hit[target]),
+        .control     (port_control[target]),
+        .status      (port_status[target])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Port mode
+  // ---------------------------------------------------------------------------
+  ikr_mode_command_t [PortCount-1:0] command_q;
+  logic [PortCount-1:0] refused_q;
+  logic [PortCount-1:0] mode_write;
+  logic [PortCount-1:0] command_write;
+  logic [PortCount-1:0] refused_clear;
+  logic [LinkTargetCount-1:0][ApbDataWidth-1:0] mode_view;
+
+  // Only the link A block takes writes
+  for (genvar port = 0; port < PortCount; port++) begin : g_mode
+    assign mode_write[port] = write_valid && (int'(block) == target_block(
+        LinkCount * port + LinkA
+    )) && (int'(offset) == RegPortMode);
+    assign command_write[port] = mode_write[port] && pstrb[0] && pwdata[4];
+    assign refused_clear[port] = mode_write[port] && pstrb[1] && pwdata[8];
+
+    for (genvar link = 0; link < LinkCount; link++) begin : g_view
+      always_comb begin
+        mode_view[LinkCount*port+link] = '0;
+        mode_view[LinkCount*port+link][0] = port_mode[port];
+        mode_view[LinkCount*port+link][1] = (link == LinkA) || (port_mode[port] == ModeBifurcated);
+        mode_view[LinkCount*port+link][8] = refused_q[port];
+      end
+    end
+  end
+
+  // A refusal in the cycle of a clear wins, because it belongs to a later command
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      command_q <= '0;
+      refused_q <= '0;
+    end else begin
+      for (int port = 0; port < PortCount; port++) begin
+        command_q[port].valid <= command_write[port];
+        if (command_write[port]) begin
+          command_q[port].mode <= ikr_port_mode_e'(pwdata[0]);
+        end
+        if (mode_refused[port]) begin
+          refused_q[port] <= 1'b1;
+        end else if (refused_clear[port]) begin
+          refused_q[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign mode_command = command_q;
 
   // ---------------------------------------------------------------------------
   // Global block
@@ -95,14 +170,30 @@ module ikr_apb_registers
   logic [ApbDataWidth-1:0] global_value;
   logic global_hit;
   logic [ApbDataWidth-1:0] global_merged;
-  logic [PortIndexWidth-1:0] mmio_port;
+  logic mmio_hit;
+  logic [TargetIndexWidth-1:0] mmio_target;
 
   assign build_value = {
-    16'(Cfg.replay_depth), 6'd0, Cfg.selective_replay, Cfg.fec_enable, 4'd0, 4'(PortCount)
+    16'(Cfg.replay_depth),
+    5'd0,
+    1'(LinkCount > 1),
+    Cfg.selective_replay,
+    Cfg.fec_enable,
+    4'd0,
+    4'(PortCount)
   };
 
-  // Four words per port from RegMmio on
-  assign mmio_port = PortIndexWidth'(offset[OffsetWidth-1:2] - 1'b1);
+  // Four words per link target, base low, base high, limit low, limit high
+  always_comb begin
+    mmio_hit = 1'b0;
+    mmio_target = '0;
+    for (int target = 0; target < LinkTargetCount; target++) begin
+      if (int'(offset[OffsetWidth-1:2]) == mmio_window(target)) begin
+        mmio_hit = 1'b1;
+        mmio_target = TargetIndexWidth'(target);
+      end
+    end
+  end
 
   always_comb begin
     global_value = '0;
@@ -111,13 +202,12 @@ module ikr_apb_registers
       global_value = IdValue;
     end else if (int'(offset) == RegBuild) begin
       global_value = build_value;
-    end else if (int'(offset) >= RegMmio && int'(offset) < RegConfigBaseLow) begin
-      // Base low, base high, limit low, limit high
+    end else if (mmio_hit) begin
       unique case (offset[1:0])
-        2'd0: global_value = host_q.mmio_base[mmio_port][31:0];
-        2'd1: global_value = host_q.mmio_base[mmio_port][63:32];
-        2'd2: global_value = host_q.mmio_limit[mmio_port][31:0];
-        default: global_value = host_q.mmio_limit[mmio_port][63:32];
+        2'd0: global_value = host_q.mmio_base[mmio_target][31:0];
+        2'd1: global_value = host_q.mmio_base[mmio_target][63:32];
+        2'd2: global_value = host_q.mmio_limit[mmio_target][31:0];
+        default: global_value = host_q.mmio_limit[mmio_target][63:32];
       endcase
     end else if (int'(offset) == RegConfigBaseLow) begin
       global_value = host_q.config_base[31:0];
@@ -125,6 +215,10 @@ module ikr_apb_registers
       global_value = host_q.config_base[63:32];
     end else if (int'(offset) == RegAdmission) begin
       global_value[15:0] = host_q.admission_timeout;
+    end else if (int'(offset) == RegConfigBBaseLow) begin
+      global_value = host_q.config_b_base[31:0];
+    end else if (int'(offset) == RegConfigBBaseHigh) begin
+      global_value = host_q.config_b_base[63:32];
     end else begin
       global_hit = 1'b0;
     end
@@ -138,12 +232,12 @@ module ikr_apb_registers
     if (!presetn) begin
       host_q <= HostReset;
     end else if (write_valid && block == '0) begin
-      if (int'(offset) >= RegMmio && int'(offset) < RegConfigBaseLow) begin
+      if (mmio_hit) begin
         unique case (offset[1:0])
-          2'd0: host_q.mmio_base[mmio_port][31:0] <= global_merged;
-          2'd1: host_q.mmio_base[mmio_port][63:32] <= global_merged;
-          2'd2: host_q.mmio_limit[mmio_port][31:0] <= global_merged;
-          default: host_q.mmio_limit[mmio_port][63:32] <= global_merged;
+          2'd0: host_q.mmio_base[mmio_target][31:0] <= global_merged;
+          2'd1: host_q.mmio_base[mmio_target][63:32] <= global_merged;
+          2'd2: host_q.mmio_limit[mmio_target][31:0] <= global_merged;
+          default: host_q.mmio_limit[mmio_target][63:32] <= global_merged;
         endcase
       end else if (int'(offset) == RegConfigBaseLow) begin
         host_q.config_base[31:0] <= {global_merged[31:ConfigWindowBits], ConfigWindowBits'(0)};
@@ -151,6 +245,14 @@ module ikr_apb_registers
         host_q.config_base[63:32] <= global_merged;
       end else if (int'(offset) == RegAdmission) begin
         host_q.admission_timeout <= global_merged[15:0];
+      end else if (int'(offset) == RegConfigBBaseLow) begin
+        host_q.config_b_base[31:0] <= {
+          global_merged[31:ConfigWindowBits],
+          (ConfigWindowBits - 1)'(0),
+          global_merged[ConfigEnableBit]
+        };
+      end else if (int'(offset) == RegConfigBBaseHigh) begin
+        host_q.config_b_base[63:32] <= global_merged;
       end
     end
   end
@@ -170,10 +272,15 @@ module ikr_apb_registers
       read_value = global_value;
       read_hit   = global_hit;
     end
-    for (int port = 0; port < PortCount; port++) begin
-      if (int'(block) == port + 1) begin
-        read_value = port_read_data[port];
-        read_hit   = port_read_hit[port];
+    for (int target = 0; target < LinkTargetCount; target++) begin
+      if (int'(block) == target_block(target)) begin
+        if (int'(offset) == RegPortMode) begin
+          read_value = mode_view[target];
+          read_hit   = 1'b1;
+        end else begin
+          read_value = port_read_data[target];
+          read_hit   = port_read_hit[target];
+        end
       end
     end
   end
@@ -234,6 +341,22 @@ module ikr_apb_registers
   assert property (@(posedge clk) disable iff (!presetn) (psel && !penable && !pready) |=> pready);
   a_known_response :
   assert property (@(posedge clk) disable iff (!presetn) !$isunknown({pready, pslverr}));
+
+  // Mode commands and refusals
+  for (genvar port = 0; port < PortCount; port++) begin : g_mode_checks
+    a_command_pulse :
+    assert property (@(posedge clk) disable iff (!presetn)
+        mode_command[port].valid |=> !mode_command[port].valid);
+    a_command_from_write :
+    assert property (@(posedge clk) disable iff (!presetn) mode_command[port].valid |-> $past(
+        command_write[port]
+    ));
+    a_refusal_sticks :
+    assert property (@(posedge clk) disable iff (!presetn) mode_refused[port] |=> refused_q[port]);
+  end
+  a_config_b_unused_bits :
+  assert property (@(posedge clk) disable iff (!presetn)
+      host_q.config_b_base[ConfigWindowBits-1:1] == '0);
 `endif
 
 endmodule

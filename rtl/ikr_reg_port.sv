@@ -1,4 +1,4 @@
-// Register block of one port: control fields, pulses and the status read view.
+// Register block of one link core: control fields, pulses and the status read view.
 // Reads decode the word offset combinationally, and the APB front end registers the result in
 // the setup phase. Writes arrive in the access phase, at the same offset, with their byte strobes.
 module ikr_reg_port
