@@ -14,14 +14,25 @@
 #define IKR_CONFIG_BASE_LO               0x030u
 #define IKR_CONFIG_BASE_HI               0x034u
 #define IKR_ADMISSION                    0x038u
+#define IKR_MMIO_B_BASE_LO(port)         (0x040u + 0x10u * (port))
+#define IKR_MMIO_B_BASE_HI(port)         (0x044u + 0x10u * (port))
+#define IKR_MMIO_B_LIMIT_LO(port)        (0x048u + 0x10u * (port))
+#define IKR_MMIO_B_LIMIT_HI(port)        (0x04Cu + 0x10u * (port))
+#define IKR_CONFIG_B_BASE_LO             0x060u
+#define IKR_CONFIG_B_BASE_HI             0x064u
 
 #define IKR_ID_VALUE                     0x494B0100u
 #define IKR_BUILD_PORTS_MASK             0x0000000Fu
 #define IKR_BUILD_FEC                    (1u << 8)
 #define IKR_BUILD_SELECTIVE              (1u << 9)
+#define IKR_BUILD_BIFURCATION            (1u << 10)
 #define IKR_BUILD_REPLAY_DEPTH_SHIFT     16
 #define IKR_BUILD_REPLAY_DEPTH_MASK      0xFFFF0000u
 #define IKR_CONFIG_BASE_LO_MASK          0xE0000000u
+#define IKR_CONFIG_B_BASE_LO_MASK        0xE0000000u
+#define IKR_CONFIG_B_ENABLE              (1u << 0)
+#define IKR_CONFIG_B_BASE_LO_RESET       0xE0000000u
+#define IKR_CONFIG_B_BASE_HI_RESET       0xFFFFFFFFu
 #define IKR_ADMISSION_TIMEOUT_MASK       0x0000FFFFu
 #define IKR_ADMISSION_RESET              3200u
 
@@ -29,9 +40,11 @@
 #define IKR_WINDOW_BASE_RESET            0xFFFFFFFFu
 #define IKR_WINDOW_LIMIT_RESET           0x00000000u
 
-/* Port blocks */
+/* Link blocks: a port's link A block, then the link B blocks with the same layout */
 #define IKR_PORT_COUNT                   2u
 #define IKR_PORT_BASE(port)              (0x100u * ((port) + 1u))
+#define IKR_LINK_B_BASE(port)            (0x300u + 0x100u * (port))
+#define IKR_MAP_END                      0x500u
 
 #define IKR_PORT_CONTROL                 0x000u
 #define IKR_PORT_COMMAND                 0x004u
@@ -72,6 +85,7 @@
 #define IKR_LANE_RECOVERY                0x0D8u
 #define IKR_LANE_STATUS                  0x0DCu
 #define IKR_LANE_CORRECTED(pair)         (0x0E0u + 4u * (pair))
+#define IKR_PORT_MODE                    0x0F0u
 
 /* PORT_CONTROL */
 #define IKR_PORT_CONTROL_ENABLE          (1u << 0)
@@ -240,9 +254,25 @@
 #define IKR_LANE_CORRECTED_MASK(lane)    (0xFFFFu << IKR_LANE_CORRECTED_SHIFT(lane))
 #define IKR_LANE_CORRECTED_REG(lane)     IKR_LANE_CORRECTED((lane) / 2u)
 
+/* PORT_MODE; COMMAND and REFUSED_CLEAR are taken in the link A block only */
+#define IKR_PORT_MODE_MODE               (1u << 0)
+#define IKR_PORT_MODE_PRESENT            (1u << 1)
+#define IKR_PORT_MODE_COMMAND            (1u << 4)
+#define IKR_PORT_MODE_REFUSED            (1u << 8)
+#define IKR_PORT_MODE_REFUSED_CLEAR      (1u << 8)
+#define IKR_PORT_MODE_X8                 0u
+#define IKR_PORT_MODE_BIFURCATED         1u
+#define IKR_PORT_MODE_RESET              IKR_PORT_MODE_PRESENT
+#define IKR_PORT_MODE_B_RESET            0x00000000u
+
 static inline uint32_t ikr_port_reg(uint32_t port, uint32_t offset)
 {
     return IKR_PORT_BASE(port) + offset;
+}
+
+static inline uint32_t ikr_link_b_reg(uint32_t port, uint32_t offset)
+{
+    return IKR_LINK_B_BASE(port) + offset;
 }
 
 #endif /* IKR_REGS_H */
