@@ -2,10 +2,28 @@ Registers
 =========
 
 Software sees Ikaite-RC through one APB4 register port with 32-bit registers at byte addresses.
-The map holds a global block at 0x000 and one block of 0x100 bytes per port, port 0 at 0x100 and
-port 1 at 0x200. A register in a port block is named below by its offset in the block, so the
-error status of port 1 is at 0x200 + 0x030 = 0x230. The C header ``sw/ikr_regs.h`` carries the
-same addresses, field positions and reset values.
+The map holds a global block at 0x000 and one block of 0x100 bytes per link. Each port has two
+links. Link A is the x8 core, which runs the whole port when it is not bifurcated, and link B is
+the x4 core on lanes 4 to 7, which exists only while the port is bifurcated. The link blocks are
+placed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Port 0
+     - Port 1
+   * - Link A (the port block of release 1.1)
+     - 0x100
+     - 0x200
+   * - Link B
+     - 0x300
+     - 0x400
+
+Both kinds of block have the same layout. A register in a link block is named below by its offset
+in the block, so the error status of port 1 link B is at 0x400 + 0x030 = 0x430. An unbifurcated
+port is controlled through its link A block alone, exactly as in release 1.1. The C header
+``sw/ikr_regs.h`` carries the same addresses, field positions and reset values.
 
 Access rules
 ------------
@@ -26,7 +44,7 @@ when ``presetn`` was released) completes after one wait state.
      - Only the bytes whose ``pstrb`` bit is set are written. Reserved bits are ignored.
    * - Write of a read-only register
      - Ignored, ``pslverr`` low.
-   * - Address with no register (any hole in a block, 0x300 and above)
+   * - Address with no register (any hole in a block, 0x500 and above)
      - ``pslverr`` high on read and write, read data zero, nothing written.
    * - ``paddr[1:0]``
      - Ignored, the register is selected by ``paddr[15:2]``.
@@ -58,17 +76,26 @@ visible.
   until software sets ENABLE again.
 * DISABLE_LINK drops to 0 and SOFT_RESET drops to 0. A port that was disabled goes to detect and
   waits there for ENABLE. A port held in soft reset leaves reset.
-* The MMIO, DMA and MSI windows become empty and the configuration window moves to address 0.
-  Host requests outside the configuration window then get DECERR, and inbound requests from the
-  partner fall outside the DMA window.
+* The MMIO, DMA and MSI windows become empty, the first configuration window moves to address 0
+  and the second one is turned off. Host requests outside the first configuration window then get
+  DECERR, and inbound requests from the partner fall outside the DMA window.
+* The port mode does not change. The effective mode lives in the lane steering, which is on
+  ``rst_n``, and PORT_MODE only reads it back, so a bifurcated port stays bifurcated and both of
+  its links keep running. REFUSED clears. A mode command is a single-cycle pulse and the register
+  file keeps nothing pending, so a ``presetn`` that falls in the cycle of the pulse ends it, and
+  the lane steering either took the command at the clock edge before or never sees it.
 * Timeouts, masks and severities return to their reset values and take effect at once.
 * Error status, counters, the header log, containment and quiesced live in the error unit, which
   is on ``rst_n``, so they keep their values. POSTED_DROPPED, the sequence numbers and the partner
-  credits belong to the port and keep their values too. No release or clear pulse is generated.
+  credits belong to the port and keep their values too. No release, clear or mode command pulse is
+  generated.
+
+These effects apply to link B blocks as they do to link A blocks.
 
 When ``rst_n`` alone is asserted, the register file keeps every value. The ports and bridges are
 reset, error status, counters and the header log are cleared, and a port with ENABLE still set
-trains again from detect.
+trains again from detect. The lane steering returns every port to x8, so MODE reads 0 afterwards
+while REFUSED keeps its value.
 
 Global block
 ------------
@@ -113,6 +140,13 @@ Global block
      - 1 when selective replay is built in
    * -
      -
+     - 10
+     - BIFURCATION
+     - RO
+     - 1
+     - 1 when each port can be split into two x4 links with PORT_MODE
+   * -
+     -
      - 31:16
      - REPLAY_DEPTH
      - RO
@@ -152,7 +186,7 @@ Global block
      - CONFIG_BASE
      - RW
      - 0
-     - Base of the 512 MB configuration window, bits 28:0 read as zero
+     - Base of the 512 MB configuration window of the link A targets, bits 28:0 read as zero
    * - 0x038
      - ADMISSION
      - 15:0
@@ -160,10 +194,67 @@ Global block
      - RW
      - 3200
      - Cycles a host read may wait at the head of AR for a port's read slot
+   * - 0x040, 0x044
+     - MMIO0_B_BASE_LO, _HI
+     - 63:0
+     - MMIO_BASE
+     - RW
+     - all ones
+     - First byte address of the port 0 link B MMIO window
+   * - 0x048, 0x04C
+     - MMIO0_B_LIMIT_LO, _HI
+     - 63:0
+     - MMIO_LIMIT
+     - RW
+     - 0
+     - Last byte address of the port 0 link B MMIO window
+   * - 0x050, 0x054
+     - MMIO1_B_BASE_LO, _HI
+     - 63:0
+     - MMIO_BASE
+     - RW
+     - all ones
+     - First byte address of the port 1 link B MMIO window
+   * - 0x058, 0x05C
+     - MMIO1_B_LIMIT_LO, _HI
+     - 63:0
+     - MMIO_LIMIT
+     - RW
+     - 0
+     - Last byte address of the port 1 link B MMIO window
+   * - 0x060
+     - CONFIG_B_BASE_LO
+     - 0
+     - ENABLE
+     - RW
+     - 0
+     - The second configuration window decodes requests
+   * -
+     -
+     - 31:29
+     - CONFIG_B_BASE
+     - RW
+     - all ones
+     - Bits 31:29 of the second configuration window's base, bits 28:1 read as zero
+   * - 0x064
+     - CONFIG_B_BASE_HI
+     - 31:0
+     - CONFIG_B_BASE
+     - RW
+     - all ones
+     - Bits 63:32 of the second configuration window's base
 
 A window decodes the addresses from its base to its limit, both included. A window whose limit is
-below its base is empty, which is the reset state. Inside the configuration window, address bit 28
-selects the port.
+below its base is empty, which is the reset state. The MMIO windows at 0x010 to 0x02C belong to the
+link A targets and those at 0x040 to 0x05C to the link B targets. Inside either configuration
+window, address bit 28 selects the port. The first window reaches link A and the second one
+link B.
+
+The second configuration window has a base and no limit, so no base value would leave it empty. It
+is turned on by ENABLE instead, which is 0 after reset, so software written for release 1.1 sees the
+decode it always had. The base resets to the top 512 MB of the address space (CONFIG_B_BASE_LO reads
+0xE000_0000 and CONFIG_B_BASE_HI 0xFFFF_FFFF). Requests for a link B target, through its MMIO window
+or the second configuration window, get DECERR while the port is not bifurcated (Host AXI4 slave).
 
 The admission timeout of 3,200 cycles (8 us) is longer than the wait for a read slot at a healthy
 port, which is bounded by the partner's read latency (up to 4 us), the 1 us round trip and the
@@ -173,10 +264,15 @@ the AR channel for at most one admission timeout per containment and then shares
 about 3,700 cycles in all. That is under 5% of any measurement window of 185 us or more (Host AXI4
 slave, section Admission timeout).
 
-Port block
-----------
+Link blocks
+-----------
 
-Port p's block starts at 0x100 × (p + 1). Offsets 0x0F0 to 0x0FC are holes.
+Port p's link A block starts at 0x100 × (p + 1) and its link B block at 0x300 + 0x100 × p.
+Offsets 0x0F4 to 0x0FC are holes. Every control field of a link B block has the same reset value
+as in a link A block, and the two blocks of a port are written independently. A link B block
+controls and shows the x4 core. While the port is not bifurcated that core is held in reset, so
+its control fields are stored but have no effect, and its status registers read as a core in
+reset.
 
 Control registers
 ~~~~~~~~~~~~~~~~~
@@ -697,6 +793,68 @@ value 0xF800, so error 16 is unmasked. LANE_STATUS, the lane counters
 and the marks of bad lanes are in the port datapath and are cleared by every port reset, and
 ERROR_COUNT16 and the severity are in the error unit like the other errors.
 
+Port mode
+~~~~~~~~~
+
+PORT_MODE is at offset 0x0F0 of both blocks of a port. It shows the port's effective mode, which
+the lane steering holds, and in the link A block it takes the mode command. The link B block's
+PORT_MODE ignores writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Field
+     - Type
+     - Reset
+     - Description
+   * - 0x0F0
+     - PORT_MODE
+     - 0
+     - MODE
+     - RO
+     - 0
+     - Effective mode of the port: 0 one x8 link, 1 two x4 links. On a write to the link A block
+       with COMMAND set, this bit gives the mode requested.
+   * -
+     -
+     - 1
+     - PRESENT
+     - RO
+     - 1 (A), 0 (B)
+     - The block's link exists: always 1 in a link A block, equal to MODE in a link B block
+   * -
+     -
+     - 4
+     - COMMAND
+     - W1P
+     - 0
+     - Link A block only. Send a mode command for the mode in bit 0 to the lane steering.
+   * -
+     -
+     - 8
+     - REFUSED
+     - W1C (A), RO (B)
+     - 0
+     - The lane steering refused a mode command since this bit was last cleared. Set in both
+       blocks of the port. A write of 1 to the link A block clears it.
+
+The command reaches the lane steering in the cycle after the access phase of the write and lasts one
+cycle. A write with COMMAND set and byte 0 strobed sends exactly one command, and no other write,
+reset or block sends one. The steering takes a command only while both links of the port are
+disabled and have nothing outstanding at AXI, and refuses it otherwise (Lane steering). A taken
+command changes MODE and resets both cores of the port, and both links then train from detect. A
+refused one leaves MODE as it was and sets REFUSED in the cycle after the steering reports it. If a
+refusal and a write that clears REFUSED arrive in the same cycle, REFUSED is set, so a refusal is
+never lost.
+
+Software disables both links first (ENABLE low, or DISABLE_LINK set, in both blocks), then writes
+0x0000_0111 or 0x0000_0110 to the link A block's PORT_MODE, which clears REFUSED and asks for
+the bifurcated or the x8 mode. It then polls PORT_MODE until MODE shows the requested mode or
+REFUSED reads 1.
+
 Bring-up example
 ----------------
 
@@ -705,3 +863,11 @@ windows (0x140 to 0x15C), the requester ID (0x108), and then sets ENABLE (0x100 
 which keeps the payload and read request sizes at 512 bytes). Software then polls LINK_STATUS
 (0x134) until LINK_UP reads 1. The configuration window at CONFIG_BASE is usable from reset, so
 enumeration of the partner can start as soon as the link is up.
+
+To run port 0 as two x4 links, software first bifurcates it. After reset both links are disabled,
+so the command is taken. Software writes 0x0000_0111 to 0x1F0 and polls 0x1F0 until it reads
+0x0000_0003. It then sets up link A through the block at 0x100 as above and link B through its
+MMIO window at 0x040 to 0x04C and its block at 0x300, and points the second configuration window
+at free address space with ENABLE set (for example 0x060 = 0x4000_0001 and 0x064 = 0 for a window
+at 0x4000_0000). Link B's partner is then enumerated through that window with address bit 28
+clear.
