@@ -70,6 +70,7 @@ module ikr_lane_tb
   // Lane units
   // ---------------------------------------------------------------------------
   ikr_port_control_t                             control           [Sides];
+  ikr_lane_mask_t                                lanes_present     [Sides];
   logic                                          tick_us           [Sides];
   logic                                          lane_test_start   [Sides];
   logic                                          lane_test_active  [Sides];
@@ -113,6 +114,7 @@ module ikr_lane_tb
         .clk(clk),
         .rst_n(rst_n),
         .control(control[s]),
+        .lanes_present(lanes_present[s]),
         .tick_us(tick_us[s]),
         .lane_test_start(lane_test_start[s]),
         .lane_test_active(lane_test_active[s]),
@@ -706,6 +708,7 @@ module ikr_lane_tb
     heal_all();
     for (int s = 0; s < Sides; s++) begin
       control[s] <= default_control();
+      lanes_present[s] <= '1;
       lane_test_start[s] <= 1'b0;
       lane_test_active[s] <= 1'b0;
       long_request[s] <= 1'b0;
@@ -1759,6 +1762,7 @@ module ikr_lane_tb
     rst_n = 1'b0;
     for (int s = 0; s < Sides; s++) begin
       control[s] = default_control();
+      lanes_present[s] = '1;
       fec_fix[s] = '0;
       lane_test_start[s] = 1'b0;
       lane_test_active[s] = 1'b0;
