@@ -64,7 +64,8 @@ module ikr_apb_registers
 
   // Link A blocks from 0x100, then the link B blocks
   function automatic int unsigned target_block(input int unsigned target);
-    return (target % LinkCount == LinkA) ? target / LinkCount + 1 : PortCount + target / LinkCount + 1;
+    int unsigned port = target / LinkCount;
+    return (target % LinkCount == LinkA) ? port + 1 : PortCount + port + 1;
   endfunction
 
   function automatic int unsigned mmio_window(input int unsigned target);

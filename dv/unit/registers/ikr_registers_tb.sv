@@ -303,7 +303,8 @@ module ikr_registers_tb;
     check_read(16'h05C, 32'h0000_0034);
     check_read(16'h010, 32'hFFFF_FFFF);
     check_read(16'h018, 32'h0000_FFFF);
-    if (host_control.mmio_base[1] !== 64'h12_4000_0000 || host_control.mmio_limit[1] !== 64'h12_7FFF_FFFF
+    if (host_control.mmio_base[1] !== 64'h12_4000_0000
+        || host_control.mmio_limit[1] !== 64'h12_7FFF_FFFF
         || host_control.mmio_base[3] !== 64'hFFFF_FFFF_FFFF_10FF
         || host_control.mmio_limit[3] !== 64'h34_0000_0000
         || host_control.mmio_base[0] !== '1 || host_control.mmio_base[2] !== '1
@@ -645,7 +646,8 @@ module ikr_registers_tb;
       errors++;
     end
     check_read(16'h1F0, 32'h0000_0002);
-    if (command_pulses[0] != 1 || command_pulses[1] != 0 || command_mode[0] !== ModeBifurcated) begin
+    if (command_pulses[0] != 1 || command_pulses[1] != 0
+        || command_mode[0] !== ModeBifurcated) begin
       $error("mode command count %0d %0d", command_pulses[0], command_pulses[1]);
       errors++;
     end
@@ -665,8 +667,8 @@ module ikr_registers_tb;
       errors++;
     end
     write(16'h2F0, 32'h0000_0010);
-    if (mode_command[1].valid !== 1 || mode_command[1].mode !== ModeX8 || mode_command[0].valid !== 0)
-      begin
+    if (mode_command[1].valid !== 1 || mode_command[1].mode !== ModeX8
+        || mode_command[0].valid !== 0) begin
       $error("port 1 mode command");
       errors++;
     end
