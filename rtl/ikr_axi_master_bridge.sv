@@ -121,7 +121,9 @@ module ikr_axi_master_bridge
       .idle             (read_idle)
   );
 
-  ikr_dma_completion u_completion (
+  ikr_dma_completion #(
+      .Cfg(Cfg)
+  ) u_completion (
       .clk           (clk),
       .rst_n         (rst_n),
       .completer_id  (control.requester_id),

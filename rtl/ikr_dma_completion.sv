@@ -2,12 +2,16 @@
 // R beats of one read at a time are held for one cycle so that each completion payload beat can be
 // taken from two neighbouring R beats: the first completion is rotated from the DW of the address
 // to byte 0, and every later completion starts on a 64-byte boundary and needs no rotation. Once a
-// read's last beat is written, its completion headers follow at one a cycle, or a single completer
-// abort if any beat of the read came back with an error.
+// read's last beat is written, a record of the read waits for its completion headers, which follow
+// at one a cycle, or a single completer abort if any beat of the read came back with an error.
+// Payload slots are reserved at AR issue and the record queue has an entry for every outstanding
+// read, so R is taken in every cycle out of reset.
 module ikr_dma_completion
   import ikr_pkg::*;
   import ikr_order_pkg::*;
-(
+#(
+    parameter ikr_cfg_t Cfg = IkrDefaultCfg
+) (
     input logic clk,
     input logic rst_n,
     input logic [IdWidth-1:0] completer_id,
@@ -35,7 +39,8 @@ module ikr_dma_completion
 );
 
   localparam int unsigned DwordsPerBeat = BeatBytes / 4;
-  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned RecordDepth = Cfg.dma_reads;
+  localparam int unsigned RecordCountWidth = $clog2(RecordDepth + 1);
   localparam logic [AxiIdWidth-1:0] ReadId = '0;
 
   typedef struct packed {
@@ -63,7 +68,7 @@ module ikr_dma_completion
   finished_t finished;
   logic beat_ends_read;
   finished_t beat_record;
-  logic [$clog2(RecordDepth+1)-1:0] record_count;
+  logic [RecordCountWidth-1:0] record_count;
   logic held_valid;
   logic [BeatWidth-1:0] held_data;
   logic [SlotBeatsWidth-1:0] held_index;
@@ -73,7 +78,6 @@ module ikr_dma_completion
   logic start_new;
   logic out_free;
   logic record_push_ready;
-  logic record_room;
   logic r_handshake;
   logic flush;
   logic emit;
@@ -81,11 +85,10 @@ module ikr_dma_completion
 
   assign out_free = !cpl_beat_valid || cpl_beat_ready;
   assign start_new = !held_valid || held_last;
-  assign record_room = !(held_valid && held_last)
-      || ((record_count + 3'(cpl_beat_valid && beat_ends_read)) < 3'(RecordDepth));
-  assign r_ready = active && out_free && record_room && (!start_new || read_valid);
+  // The transmit queue takes every payload beat, its slots being reserved
+  assign r_ready = active && out_free;
   assign r_handshake = r_valid && r_ready;
-  assign flush = held_valid && held_last && !r_handshake && out_free && record_room;
+  assign flush = held_valid && held_last && !r_handshake && out_free;
   assign emit = (r_handshake && held_valid) || flush;
   assign read_ready = r_handshake && start_new;
   assign new_error = r.resp[1];
@@ -197,7 +200,7 @@ module ikr_dma_completion
       || (cpl_beat_valid && cpl_beat_ready && beat_ends_read);
   assign record_item = (cpl_beat_valid && beat_ends_read) ? beat_record : finished;
 
-  ikr_fifo #(
+  ikr_order_ram_fifo #(
       .item_t(finished_t),
       .Depth (RecordDepth)
   ) u_finished (
@@ -307,7 +310,10 @@ module ikr_dma_completion
   emit_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> out_free);
   records_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) record_count <= 3'(RecordDepth));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_count <= RecordCountWidth'(RecordDepth));
+  r_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> r_ready);
   payload_within_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       emit && slot_has_beat |-> beat_cpl_left != '0);

@@ -434,7 +434,7 @@ module ikr_dma_merge
   ));
   owed_beats_cover_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
-      burst_valid |-> beats_owed[burst.core] > OwedWidth'(w_beat));
+      burst_valid |-> beats_owed[burst.core] + OwedWidth'(w_beat) > OwedWidth'(burst.len));
   drain_beats_empty :
   assert property (@(posedge clk) disable iff (!rst_n) w_take && w_drain |-> w_staged.strb == '0);
   beat_within_burst :

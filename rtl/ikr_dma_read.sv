@@ -1,7 +1,9 @@
 // Inbound read requests on the DMA master.
 // An MRd waits in one stage until the B counts cover its ordering stamp, then reserves its
 // completion payload slots in the transmit queue and goes out on AR with read ID 0. Its
-// descriptor goes to the completion assembler, which finds R data in the same order.
+// descriptor goes to the completion assembler, which finds R data in the same order. The limit on
+// outstanding reads also reserves the read's record in the assembler, which carries all of its
+// completion headers.
 module ikr_dma_read
   import ikr_pkg::*;
   import ikr_order_pkg::*;

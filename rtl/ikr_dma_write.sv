@@ -1,7 +1,9 @@
 // Inbound posted writes on the DMA master.
 // Each MWr from the receive posted queue becomes one AW and its W beats on write ID 0, strictly in
-// arrival order. A write into the MSI window, or any write without RO in write-fence mode, waits
-// until every earlier write has its B. B responses are counted in total and per requester bucket.
+// arrival order. W beats are formatted into a buffer ahead of their AW, and the AW goes out only
+// once its whole burst is buffered, so W then follows at one beat a cycle. A write into the MSI
+// window, or any write without RO in write-fence mode, waits until every earlier write has its B.
+// B responses are counted in total and per requester bucket.
 module ikr_dma_write
   import ikr_pkg::*;
 #(
@@ -47,6 +49,11 @@ module ikr_dma_write
   localparam int unsigned ShiftWidth = $clog2(DwordsPerBeat);
   localparam int unsigned BurstBeatsWidth = 4;  // at most 9 beats
   localparam int unsigned InFlightWidth = $clog2(Cfg.dma_writes + 1);
+  localparam int unsigned JobDepth = 4;
+  // Room for a burst going out and the next one filling behind it, rounded up to the RAM's rows
+  localparam int unsigned BufferBeats = 32;
+  localparam int unsigned SettleCycles = 2;
+  localparam int unsigned BufferCountWidth = $clog2(BufferBeats + 1);
   localparam logic [AxiIdWidth-1:0] WriteId = '0;
   localparam logic [3:0] CacheNonBufferable = 4'b0010;
   localparam logic [2:0] DmaProt = 3'b010;  // unprivileged, non-secure, data
@@ -87,6 +94,7 @@ module ikr_dma_write
   logic [LengthWidth+1:0] burst_end;
   logic header_move;
   logic entry_push_ready;
+  logic job_push_ready;
   logic [InFlightWidth-1:0] in_flight;
 
   assign burst_end = (LengthWidth + 2)'(dma_p_hdr.address[5:0])
@@ -113,7 +121,7 @@ module ikr_dma_write
   assign incoming_fence = ((dma_p_hdr.address >= msi_base) && (dma_p_hdr.address <= msi_limit))
       || (write_fence && !dma_p_hdr.ro);
 
-  assign header_move = header_valid && entry_push_ready
+  assign header_move = header_valid && entry_push_ready && job_push_ready
       && (in_flight < InFlightWidth'(Cfg.dma_writes)) && (!header_fence || (in_flight == '0));
   assign dma_p_hdr_ready = active && (!header_valid || header_move);
 
@@ -132,14 +140,18 @@ module ikr_dma_write
   end
 
   // ---------------------------------------------------------------------------
-  // AW issue
+  // AW issue, once the whole burst waits in the W buffer
   // ---------------------------------------------------------------------------
   write_entry_t aw_entry;
   logic entry_valid;
   logic aw_handshake;
-  logic job_push_ready;
   logic bucket_push_ready;
   logic [1:0] entry_count;
+  logic [BufferCountWidth-1:0] bursts_buffered;  // whole bursts in the buffer without their AW
+  logic [BufferCountWidth-1:0] bursts_issued;  // bursts with their AW and W beats left
+  logic burst_formatted;
+  logic [SettleCycles-1:0] burst_settling;
+  logic burst_sent;
 
   ikr_fifo #(
       .item_t(write_entry_t),
@@ -157,13 +169,28 @@ module ikr_dma_write
       .count     (entry_count)
   );
 
-  // AW waits for room in the W job queue, so that an accepted AW always has its job
-  assign aw_valid = entry_valid && job_push_ready;
+  assign aw_valid = entry_valid && (bursts_buffered != '0);
   assign aw = aw_entry.aw;
   assign aw_handshake = aw_valid && aw_ready;
 
+  // A beat written into the buffer's RAM can take three cycles to reach its head, so a burst
+  // counts as buffered two cycles after its last beat, and its W then never waits on the RAM.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_settling  <= '0;
+      bursts_buffered <= '0;
+      bursts_issued   <= '0;
+    end else begin
+      burst_settling <= {burst_settling[SettleCycles-2:0], burst_formatted};
+      bursts_buffered <= bursts_buffered + BufferCountWidth'(burst_settling[SettleCycles-1])
+          - BufferCountWidth'(aw_handshake);
+      bursts_issued <= bursts_issued + BufferCountWidth'(aw_handshake)
+          - BufferCountWidth'(burst_sent);
+    end
+  end
+
   // ---------------------------------------------------------------------------
-  // W beats, rotated to the byte lanes of the address
+  // W beats, rotated to the byte lanes of the address, into the buffer
   // ---------------------------------------------------------------------------
   logic job_valid;
   write_job_t job;
@@ -171,24 +198,28 @@ module ikr_dma_write
   logic [BurstBeatsWidth-1:0] w_index;
   logic [BurstBeatsWidth-1:0] payload_beats;
   logic need_payload;
-  logic w_free;
   logic w_step;
   logic [BeatWidth-1:0] previous;
   logic [BeatWidth-1:0] current;
   logic [BeatWidth-1:0] window;
   logic [BeatBytes-1:0] strobe;
-  logic [2:0] job_count;
+  logic [$clog2(JobDepth+1)-1:0] job_count;
+  ikr_axi_w_t formatted;
+  logic buffer_push_ready;
+  logic buffer_valid;
+  ikr_axi_w_t buffer_head;
+  logic [BufferCountWidth-1:0] buffer_count;
 
   ikr_fifo #(
       .item_t(write_job_t),
-      .Depth (4)
+      .Depth (JobDepth)
   ) u_jobs (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (1'b0),
-      .push_valid(aw_handshake),
+      .push_valid(header_move),
       .push_ready(job_push_ready),
-      .push_item (aw_entry.job),
+      .push_item (header_entry.job),
       .pop_valid (job_valid),
       .pop_ready (job_pop),
       .pop_item  (job),
@@ -197,10 +228,10 @@ module ikr_dma_write
 
   assign payload_beats = BurstBeatsWidth'(({1'b0, job.length} + 11'd15) >> 4);
   assign need_payload = (w_index < payload_beats);
-  assign w_free = !w_valid || w_ready;
-  assign w_step = job_valid && w_free && (!need_payload || dma_p_beat_valid);
-  assign dma_p_beat_ready = job_valid && w_free && need_payload;
+  assign w_step = job_valid && buffer_push_ready && (!need_payload || dma_p_beat_valid);
+  assign dma_p_beat_ready = job_valid && buffer_push_ready && need_payload;
   assign job_pop = w_step && (w_index == job.burst_beats - 1'b1);
+  assign burst_formatted = job_pop;
   assign current = need_payload ? dma_p_beat.data : '0;
   assign window = BeatWidth'({current, previous} >> (32 * (DwordsPerBeat - int'(job.shift))));
 
@@ -222,25 +253,40 @@ module ikr_dma_write
     end
   end
 
+  assign formatted.data = (job.shift == '0) ? current : window;
+  assign formatted.strb = strobe;
+  assign formatted.last = job_pop;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_index  <= '0;
       previous <= '0;
-      w_valid  <= 1'b0;
-      w        <= '0;
-    end else begin
-      if (w_step) begin
-        w_index  <= job_pop ? '0 : w_index + 1'b1;
-        previous <= current;
-        w_valid  <= 1'b1;
-        w.data   <= (job.shift == '0) ? current : window;
-        w.strb   <= strobe;
-        w.last   <= job_pop;
-      end else if (w_ready) begin
-        w_valid <= 1'b0;
-      end
+    end else if (w_step) begin
+      w_index  <= job_pop ? '0 : w_index + 1'b1;
+      previous <= current;
     end
   end
+
+  ikr_order_ram_fifo #(
+      .item_t(ikr_axi_w_t),
+      .Depth (BufferBeats)
+  ) u_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(w_step),
+      .push_ready(buffer_push_ready),
+      .push_item (formatted),
+      .pop_valid (buffer_valid),
+      .pop_ready (w_ready && w_valid),
+      .pop_item  (buffer_head),
+      .count     (buffer_count)
+  );
+
+  // W follows its AW, never goes ahead of it
+  assign w_valid = buffer_valid && (bursts_issued != '0);
+  assign w = buffer_head;
+  assign burst_sent = w_valid && w_ready && buffer_head.last;
 
   // ---------------------------------------------------------------------------
   // B responses
@@ -283,7 +329,7 @@ module ikr_dma_write
     end
   end
 
-  assign idle = !header_valid && (in_flight == '0) && !job_valid && !w_valid;
+  assign idle = !header_valid && (in_flight == '0) && !job_valid && !buffer_valid;
 
 `ifndef SYNTHESIS
   aw_holds :
@@ -320,7 +366,20 @@ module ikr_dma_write
       && dma_p_beat.first == (w_index == '0)
       && (dma_p_beat.last || dma_p_beat.bytes == 7'(BeatBytes)));
   job_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) job_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) job_count <= 3'(JobDepth));
+  b_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> b_ready);
+  // Once an AW is out, its beats are all buffered: W waits only for w_ready
+  w_follows_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) bursts_issued != '0 |-> w_valid);
+  buffer_holds_buffered_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      BufferCountWidth'(bursts_buffered + bursts_issued) + BufferCountWidth'($countones(
+      burst_settling
+  )) <= buffer_count);
+  burst_fits_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> 32'(job.burst_beats) <= BufferBeats);
 `endif
 
 endmodule

@@ -116,6 +116,7 @@ module ikr_master_bridge_tb;
   int unsigned read_target;
   int unsigned error_percent;
   int unsigned ready_percent;
+  int unsigned header_percent;
   logic [7:0] cpl_stream[$];
   int unsigned cpl_stream_beats[$];  // valid bytes of each stored beat
 
@@ -362,8 +363,9 @@ module ikr_master_bridge_tb;
     forever begin
       @(negedge clk);
       cpl_reserve_ready <= ($urandom_range(0, 99) < ready_percent);
-      cpl_beat_ready <= ($urandom_range(0, 99) < ready_percent);
-      cpl_hdr_ready <= ($urandom_range(0, 99) < ready_percent);
+      // The transmit queue takes every payload beat, whose slot was reserved
+      cpl_beat_ready <= rst_n;
+      cpl_hdr_ready <= ($urandom_range(0, 99) < header_percent);
       #0.5;
       if (cpl_reserve_valid && cpl_reserve_ready) begin
         reserved_beats += cpl_reserve_beats;
@@ -411,13 +413,51 @@ module ikr_master_bridge_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // R and B always taken, W never waiting on the bridge once its AW is out
+  // ---------------------------------------------------------------------------
+  int unsigned cycles_out_of_reset;
+  int unsigned bursts_announced;
+  int unsigned bursts_written;
+  int unsigned w_wait_checks;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      #0.5;
+      if (!rst_n) begin
+        cycles_out_of_reset = 0;
+        bursts_announced = 0;
+        bursts_written = 0;
+      end else begin
+        cycles_out_of_reset++;
+        if (cycles_out_of_reset > 1 && !(axi_req.r_ready && axi_req.b_ready)) begin
+          fail("r_ready or b_ready low out of reset");
+        end
+        if (bursts_announced > bursts_written) begin
+          w_wait_checks++;
+          if (!axi_req.w_valid) begin
+            fail("W gap after its AW");
+          end
+        end
+        if (axi_req.w_valid && axi_resp.w_ready && axi_req.w.last) begin
+          bursts_written++;
+        end
+        if (axi_req.aw_valid && axi_resp.aw_ready) begin
+          bursts_announced++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   int unsigned passed;
   int unsigned failed;
 
   task automatic run_test(string name, bit fence, int unsigned payload_code, int unsigned writes,
-                          int unsigned reads, int unsigned error_rate, int unsigned ready_rate);
+                          int unsigned reads, int unsigned error_rate, int unsigned ready_rate,
+                          int unsigned header_rate);
     int unsigned errors_before = errors;
     int unsigned waited = 0;
     rst_n <= 1'b0;
@@ -447,8 +487,9 @@ module ikr_master_bridge_tb;
     end
     error_percent = error_rate;
     ready_percent = ready_rate;
-    write_target  = writes;
-    read_target   = reads;
+    header_percent = header_rate;
+    write_target = writes;
+    read_target = reads;
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
     while (!(writes_sent.size() == writes && reads_sent.size() == reads && b_count == writes
@@ -512,11 +553,14 @@ module ikr_master_bridge_tb;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
-    run_test("writes_and_reads_128", 1'b0, 0, 300, 150, 0, 100);
-    run_test("writes_and_reads_256_backpressure", 1'b0, 1, 300, 150, 0, 50);
-    run_test("writes_and_reads_512", 1'b0, 2, 300, 150, 0, 80);
-    run_test("write_fence", 1'b1, 2, 200, 100, 0, 70);
-    run_test("read_errors", 1'b0, 0, 100, 200, 20, 70);
+    run_test("writes_and_reads_128", 1'b0, 0, 300, 150, 0, 100, 100);
+    run_test("writes_and_reads_256_backpressure", 1'b0, 1, 300, 150, 0, 50, 50);
+    run_test("writes_and_reads_512", 1'b0, 2, 300, 150, 0, 80, 80);
+    run_test("write_fence", 1'b1, 2, 200, 100, 0, 70, 70);
+    run_test("read_errors", 1'b0, 0, 100, 200, 20, 70, 70);
+    // Completion headers leave about two in a hundred cycles, as behind a partner short of credits
+    run_test("completion_headers_starved", 1'b0, 0, 100, 300, 0, 100, 2);
+    $display("%0d cycles checked for a W gap after AW", w_wait_checks);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "master bridge tests failed");
