@@ -59,7 +59,6 @@ module ikr_lane_steering
   logic links_quiet;
   logic command_taken;
   ikr_port_mode_e mode_q;
-  logic refused_q;
   logic [ResetCountWidth-1:0] reset_count;
 
   always_comb begin
@@ -77,21 +76,19 @@ module ikr_lane_steering
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q      <= ModeX8;
-      refused_q   <= 1'b0;
       reset_count <= '0;
-    end else begin
-      refused_q <= mode_command.valid && !links_quiet;
-      if (command_taken) begin
-        mode_q      <= mode_command.mode;
-        reset_count <= ResetCountWidth'(ModeResetCycles);
-      end else if (reset_count != '0) begin
-        reset_count <= reset_count - 1'b1;
-      end
+    end else if (command_taken) begin
+      mode_q      <= mode_command.mode;
+      reset_count <= ResetCountWidth'(ModeResetCycles);
+    end else if (reset_count != '0) begin
+      reset_count <= reset_count - 1'b1;
     end
   end
 
+  // The refusal leaves in the command's cycle, so that the register file flags it in the same
+  // cycle as a taken command changes the mode, and a read right after the write sees either.
   assign mode = mode_q;
-  assign mode_refused = refused_q;
+  assign mode_refused = mode_command.valid && !links_quiet;
   assign mode_reset = (reset_count != '0);
 
   // ---------------------------------------------------------------------------
@@ -288,11 +285,7 @@ module ikr_lane_steering
       command_taken |=> mode_reset [* ModeResetCycles]);
 
   a_refused_keeps_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_refused |-> $stable(mode_q));
-
-  a_refused_on_busy_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mode_command.valid && !links_quiet |=> mode_refused);
+  assert property (@(posedge clk) disable iff (!rst_n) mode_refused |=> $stable(mode_q));
 
   a_mismatch_holds_upper_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
