@@ -8,6 +8,10 @@ the link, and every B response is counted, so that later reads and completions c
 writes ahead of them (see "Ordering"). Reads go out on one AXI read ID, so R data returns in issue
 order and completions are assembled one read at a time.
 
+Each link core has its own master. The port's one AXI4 master is the DMA master merge, which joins
+the masters of the port's two cores (section DMA master merge). While the port is unbifurcated the
+x4 core is held in reset, and the merge carries the x8 core's master alone.
+
 The master sees only requests that the receive checker has accepted. The checker answers a request
 outside the DMA window (``control.dma_base`` to ``control.dma_limit``, both inclusive) with an
 unsupported-request completion, or drops it if it is posted, so every address here lies inside the
@@ -59,9 +63,15 @@ to the byte lanes of its address. Strobes follow the byte enables: the first DW 
 DW byte enables, the last DW the last DW byte enables (for a one-DW write only the first), and the
 DWs between carry all four. Lanes outside the payload have their strobe low.
 
-Writes are issued strictly in arrival order. A write's W beats start after its AW has been
-accepted, and the next AW may be issued while earlier W beats are still going. At most
-``Cfg.dma_writes`` (64) writes are outstanding between AW issue and B.
+Writes are issued strictly in arrival order. The W beats of a write are formatted into a two-beat
+W buffer as soon as its payload arrives, ahead of its AW, and the AW is issued only once the
+write's first beat waits in that buffer. From then on the whole burst follows at one beat per
+cycle whenever W is ready, because the RX posted queue offers a header only when its payload is
+stored, and once it has sent the first beat of a payload it sends the rest without a gap. The
+master checks this with an assertion. So a write never holds W idle while it waits for its own
+data, which matters once two masters share W at the merge. W is not presented ahead of its AW, and
+the next AW may be issued while earlier W beats are still going. At most ``Cfg.dma_writes`` (64)
+writes are outstanding between AW issue and B.
 
 The master accepts every B at once. Each B increments ``b_count_total`` and the bucket count of
 the write's requester ID bits 2:0, ``b_count_bucket``. A BRESP of SLVERR or DECERR is counted like
@@ -84,6 +94,31 @@ The reservation is counted in 64-byte beats, because every completion starts at 
 buffer. With ``a`` the DW address bits 5:2, ``L`` the length in DW and ``M`` the maximum payload in
 DW, the first completion carries ``F = min(L, M - a)`` DW, and the reservation is
 ``ceil(F / 16) + ceil((L - F) / 16)`` beats, at most 9.
+
+R and B acceptance
+------------------
+
+The master takes every R and B beat in the cycle it arrives: ``r_ready`` and ``b_ready`` are high
+whenever the master is out of reset, and assertions say so. Nothing behind R can refuse a beat,
+because a read reserves at AR issue everything its completions will need:
+
+* its payload beats in the transmit completion payload buffer, which therefore takes every payload
+  beat at once, and
+* its completion headers, one plus one per further completion at the maximum payload. They are
+  held as one record per read in the completion assembler's record queue, which has an entry for
+  each of the ``Cfg.dma_reads`` reads that may be outstanding, so the limit on outstanding reads
+  is the header reservation.
+
+A record leaves the queue once all of its headers have been handed to the transmit completion
+header queue. When that queue is full, for example because the partner returns completion header
+credits slowly, records wait, new reads stop at the limit or at the payload reservation, and R
+keeps flowing. Unsupported-request completions from the receive checker enter the transmit header
+queue directly and take no record, so they have entries of their own and never hold up R.
+
+This keeps one core's completion back-pressure off the R channel that the two cores of a
+bifurcated port share. The reservation lowers no figure: the master still holds 128 outstanding
+reads, and the record queue grows from 4 entries to 128 (a RAM of 128 words of 77 bits behind the
+RAM wrapper).
 
 Completions
 -----------
@@ -148,9 +183,9 @@ The fields of every completion are:
      - successful completion, or completer abort (see below)
 
 Completions of one read are sent in address order, and reads complete in issue order. The R beats
-of a read are rotated and written into the completion payload buffer as they arrive. The headers
-of a read are queued after its last R beat, at one per cycle, because only then is its status
-known.
+of a read are rotated and written into the completion payload buffer as they arrive. After its last
+R beat the read's record enters the record queue, and its headers follow at one per cycle, because
+only then is its status known.
 
 RRESP of OKAY or EXOKAY on every beat gives completions with successful status. SLVERR or DECERR on
 any beat of a read turns the whole read into one completion without data, with status completer
@@ -170,11 +205,12 @@ contained, so no result of a contained port reaches the link.
 completion header, and no completion beat or header waits in the master. The error unit uses it
 for QUIESCED, and the release reset of the port comes only after it.
 
-The master is reset by the port reset (``rst_n`` of the top level, the port's soft reset or the
-containment release). While it is low the master drives every AXI valid and ready low and its
-counts to zero. It must never be asserted while a transaction is outstanding on AXI. The quiesce
-rule guarantees this for the release, but a soft reset of a busy port leaves the fabric with
-transactions nobody answers. A request in the first cycle after reset is accepted normally.
+The master is reset by its core's port reset (``rst_n`` of the top level, the link's soft reset,
+the containment release or a mode change). While it is low the master drives every AXI valid and
+ready low and its counts to zero. The merge, which runs on ``rst_n`` only, finishes whatever the
+master left outstanding and holds the core's reset until it has (section DMA master merge), so a
+soft reset of a busy link leaves nothing unanswered on the port's AXI master. A request in the
+first cycle after reset is accepted normally.
 
 Latency
 -------
@@ -188,9 +224,106 @@ Latency
    * - Last payload beat stored in the RX posted queue to AW valid
      - 3
    * - AW accepted to first W valid
-     - 2
+     - 1
 
 The header of every read's completions is queued only after the queues have taken that read's
 last payload beat. An errored read hands over one header of kind CplD with status completer
 abort and a length of 16 DW per reserved beat, so the queues can free exactly the reserved space.
 The queues send it as a Cpl without data.
+
+DMA master merge
+----------------
+
+Each port has one merge, on ``rst_n`` only, between the masters of its two link cores (core 0, the
+x8 core of link A, and core 1, the x4 core of link B) and the port's AXI4 master. The port's IDs
+are one bit wider than a core's: ID bit 8 names the core and bits 7:0 carry the core's ID.
+
+AR and AW each take turns between the cores. A core that has just won goes last, so with both
+waiting the two alternate. Every AW taken also enters a burst queue of four entries with its core
+and LEN. The burst at the head of that queue owns W: only its core's W beats go to the port, and
+the merge sets WLAST itself on beat ``LEN + 1``. The next burst's first beat may follow in the
+cycle after the last beat of the one before, so W carries bursts in AW order without a gap. R and B
+return to the core named by ID bit 8.
+
+Every output toward the port and every R and B from it passes a two-entry register slice, so the
+port side sees only registers and the latency is one cycle in each direction.
+
+.. list-table:: Latency of the merge
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Cycles
+   * - AR, AW or W beat taken from a core to valid on the port
+     - 1
+   * - R or B beat taken on the port to valid at the core
+     - 1
+   * - Last W beat of a burst to the first of the next on the port, the next AW taken and its
+       first beat waiting
+     - 1
+
+A core in reset
+~~~~~~~~~~~~~~~
+
+The merge counts for each core the W beats it still owes (``LEN + 1`` for each AW taken, less the
+beats sent), the writes outstanding (an AW taken until its B leaves the merge) and the reads
+outstanding (an AR taken until its RLAST leaves the merge). ``core_outstanding`` is high while any
+of these counts is not zero.
+
+While ``core_in_reset`` is high, the merge takes nothing from the core and ignores its valids. It
+finishes the core's owed bursts in their turn with beats of zero data and zero strobes, WLAST on
+the last owed beat, and it sinks the core's R and B beats without presenting them.
+``drain_hold`` is high while the core is in reset and ``core_outstanding`` is high, and the link
+core keeps its port reset asserted while it is, so the core leaves reset with nothing of its own
+left on the port. A soft reset, containment release or mode change of one link thus never leaves
+a burst half sent or a response from before its reset, and the sibling's traffic continues. An
+unbifurcated port's x4 core stays in reset with all counts at zero.
+
+The merge relies on each core's master taking every R and B at once (section R and B acceptance).
+A beat for a core that is not ready would stop the other core's beats behind it.
+
+.. list-table:: Ports of ``ikr_dma_merge``
+   :header-rows: 1
+   :widths: 25 10 25 40
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and the top level's reset
+   * - ``core_req[LinkCount]``
+     - in
+     - ``core_req_t`` (``ikr_axi_req_t``)
+     - master request of core 0 (x8 core) and core 1 (x4 core)
+   * - ``core_resp[LinkCount]``
+     - out
+     - ``core_resp_t`` (``ikr_axi_resp_t``)
+     - master response of each core
+   * - ``core_in_reset[LinkCount]``
+     - in
+     - logic
+     - the core's port reset is asserted
+   * - ``drain_hold[LinkCount]``
+     - out
+     - logic
+     - keep the core in reset, it is being drained
+   * - ``core_outstanding[LinkCount]``
+     - out
+     - logic
+     - the core has an owed W beat or an outstanding AR or AW
+   * - ``port_req``
+     - out
+     - ``port_req_t`` (``ikr_dma_req_t``)
+     - the port's AXI4 master request, 9-bit IDs
+   * - ``port_resp``
+     - in
+     - ``port_resp_t`` (``ikr_dma_resp_t``)
+     - the port's AXI4 master response
+
+Assertions in the merge check that W beats come only from the burst at the head of the queue and
+from one core at a time, that a core's own WLAST agrees with the LEN of its AW, that no count
+underflows, that no R or B is presented to a core in reset, and that a core leaves reset only with
+its counts at zero.

@@ -1,9 +1,10 @@
 // Inbound posted writes on the DMA master.
 // Each MWr from the receive posted queue becomes one AW and its W beats on write ID 0, strictly in
-// arrival order. W beats are formatted into a buffer ahead of their AW, and the AW goes out only
-// once its whole burst is buffered, so W then follows at one beat a cycle. A write into the MSI
-// window, or any write without RO in write-fence mode, waits until every earlier write has its B.
-// B responses are counted in total and per requester bucket.
+// arrival order. W beats are formatted ahead of their AW, and the AW goes out only once its first
+// beat waits here. The receive queue offers a header only with its payload stored and sends a
+// payload without a gap once its first beat is out, so W then follows at one beat a cycle. A write
+// into the MSI window, or any write without RO in write-fence mode, waits until every earlier write
+// has its B. B responses are counted in total and per requester bucket.
 module ikr_dma_write
   import ikr_pkg::*;
 #(
@@ -50,10 +51,9 @@ module ikr_dma_write
   localparam int unsigned BurstBeatsWidth = 4;  // at most 9 beats
   localparam int unsigned InFlightWidth = $clog2(Cfg.dma_writes + 1);
   localparam int unsigned JobDepth = 4;
-  // Room for a burst going out and the next one filling behind it, rounded up to the RAM's rows
-  localparam int unsigned BufferBeats = 32;
-  localparam int unsigned SettleCycles = 2;
+  localparam int unsigned BufferBeats = 2;
   localparam int unsigned BufferCountWidth = $clog2(BufferBeats + 1);
+  localparam int unsigned BurstCountWidth = $clog2(JobDepth + 1);
   localparam logic [AxiIdWidth-1:0] WriteId = '0;
   localparam logic [3:0] CacheNonBufferable = 4'b0010;
   localparam logic [2:0] DmaProt = 3'b010;  // unprivileged, non-secure, data
@@ -71,6 +71,11 @@ module ikr_dma_write
     write_job_t             job;
     logic [BucketWidth-1:0] bucket;
   } write_entry_t;
+
+  typedef struct packed {
+    ikr_axi_ax_t            aw;
+    logic [BucketWidth-1:0] bucket;
+  } aw_entry_t;
 
   // Ready outputs stay low in reset
   logic active;
@@ -140,21 +145,20 @@ module ikr_dma_write
   end
 
   // ---------------------------------------------------------------------------
-  // AW issue, once the whole burst waits in the W buffer
+  // AW issue, once the first beat of its burst waits in the W buffer
   // ---------------------------------------------------------------------------
-  write_entry_t aw_entry;
+  aw_entry_t aw_entry;
   logic entry_valid;
   logic aw_handshake;
   logic bucket_push_ready;
   logic [1:0] entry_count;
-  logic [BufferCountWidth-1:0] bursts_buffered;  // whole bursts in the buffer without their AW
-  logic [BufferCountWidth-1:0] bursts_issued;  // bursts with their AW and W beats left
-  logic burst_formatted;
-  logic [SettleCycles-1:0] burst_settling;
+  logic [BurstCountWidth-1:0] bursts_started;  // first beat formatted, AW not yet out
+  logic [BurstCountWidth-1:0] bursts_issued;  // AW out, W beats left
+  logic burst_start;
   logic burst_sent;
 
   ikr_fifo #(
-      .item_t(write_entry_t),
+      .item_t(aw_entry_t),
       .Depth (2)
   ) u_aw (
       .clk       (clk),
@@ -162,30 +166,27 @@ module ikr_dma_write
       .flush     (1'b0),
       .push_valid(header_move),
       .push_ready(entry_push_ready),
-      .push_item (header_entry),
+      .push_item ('{aw: header_entry.aw, bucket: header_entry.bucket}),
       .pop_valid (entry_valid),
       .pop_ready (aw_handshake),
       .pop_item  (aw_entry),
       .count     (entry_count)
   );
 
-  assign aw_valid = entry_valid && (bursts_buffered != '0);
+  // The AW may go with its first beat's formatting, which reaches the buffer head in the next cycle
+  assign aw_valid = entry_valid && ((bursts_started != '0) || burst_start);
   assign aw = aw_entry.aw;
   assign aw_handshake = aw_valid && aw_ready;
 
-  // A beat written into the buffer's RAM can take three cycles to reach its head, so a burst
-  // counts as buffered two cycles after its last beat, and its W then never waits on the RAM.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      burst_settling  <= '0;
-      bursts_buffered <= '0;
-      bursts_issued   <= '0;
+      bursts_started <= '0;
+      bursts_issued  <= '0;
     end else begin
-      burst_settling <= {burst_settling[SettleCycles-2:0], burst_formatted};
-      bursts_buffered <= bursts_buffered + BufferCountWidth'(burst_settling[SettleCycles-1])
-          - BufferCountWidth'(aw_handshake);
-      bursts_issued <= bursts_issued + BufferCountWidth'(aw_handshake)
-          - BufferCountWidth'(burst_sent);
+      bursts_started <= bursts_started + BurstCountWidth'(burst_start)
+          - BurstCountWidth'(aw_handshake);
+      bursts_issued <= bursts_issued + BurstCountWidth'(aw_handshake)
+          - BurstCountWidth'(burst_sent);
     end
   end
 
@@ -208,7 +209,7 @@ module ikr_dma_write
   logic buffer_push_ready;
   logic buffer_valid;
   ikr_axi_w_t buffer_head;
-  logic [BufferCountWidth-1:0] buffer_count;
+  logic [BufferCountWidth-1:0] buffer_count_unused;
 
   ikr_fifo #(
       .item_t(write_job_t),
@@ -231,7 +232,7 @@ module ikr_dma_write
   assign w_step = job_valid && buffer_push_ready && (!need_payload || dma_p_beat_valid);
   assign dma_p_beat_ready = job_valid && buffer_push_ready && need_payload;
   assign job_pop = w_step && (w_index == job.burst_beats - 1'b1);
-  assign burst_formatted = job_pop;
+  assign burst_start = w_step && (w_index == '0);
   assign current = need_payload ? dma_p_beat.data : '0;
   assign window = BeatWidth'({current, previous} >> (32 * (DwordsPerBeat - int'(job.shift))));
 
@@ -267,7 +268,7 @@ module ikr_dma_write
     end
   end
 
-  ikr_order_ram_fifo #(
+  ikr_fifo #(
       .item_t(ikr_axi_w_t),
       .Depth (BufferBeats)
   ) u_buffer (
@@ -280,7 +281,7 @@ module ikr_dma_write
       .pop_valid (buffer_valid),
       .pop_ready (w_ready && w_valid),
       .pop_item  (buffer_head),
-      .count     (buffer_count)
+      .count     (buffer_count_unused)
   );
 
   // W follows its AW, never goes ahead of it
@@ -369,17 +370,15 @@ module ikr_dma_write
   assert property (@(posedge clk) disable iff (!rst_n) job_count <= 3'(JobDepth));
   b_always_ready :
   assert property (@(posedge clk) disable iff (!rst_n) active |-> b_ready);
-  // Once an AW is out, its beats are all buffered: W waits only for w_ready
+  // What the receive queue promises: a started payload continues without a gap
+  payload_without_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && need_payload && w_index != '0 |-> dma_p_beat_valid);
   w_follows_aw :
   assert property (@(posedge clk) disable iff (!rst_n) bursts_issued != '0 |-> w_valid);
-  buffer_holds_buffered_bursts :
+  bursts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      BufferCountWidth'(bursts_buffered + bursts_issued) + BufferCountWidth'($countones(
-      burst_settling
-  )) <= buffer_count);
-  burst_fits_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> 32'(job.burst_beats) <= BufferBeats);
+      32'(bursts_started) + 32'(bursts_issued) <= JobDepth + BufferBeats);
 `endif
 
 endmodule

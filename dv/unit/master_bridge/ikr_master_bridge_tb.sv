@@ -212,13 +212,14 @@ module ikr_master_bridge_tb;
         automatic write_c write = write_beat_queue.pop_front();
         automatic int unsigned total = write.payload.size();
         automatic int unsigned beats = (total + 63) / 64;
+        // Like the receive queue, a gap only ahead of a payload's first beat
+        while ($urandom_range(
+            0, 99
+        ) >= 80) begin
+          dma_p_beat_valid <= 1'b0;
+          @(negedge clk);
+        end
         for (int beat = 0; beat < beats; beat++) begin
-          while ($urandom_range(
-              0, 99
-          ) >= 80) begin
-            dma_p_beat_valid <= 1'b0;
-            @(negedge clk);
-          end
           for (int lane = 0; lane < 64; lane++) begin
             dma_p_beat.data[8*lane+:8] <= (64 * beat + lane < total) ?
                 write.payload[64*beat+lane] : 8'hEE;
