@@ -64,8 +64,8 @@ DW byte enables, the last DW the last DW byte enables (for a one-DW write only t
 DWs between carry all four. Lanes outside the payload have their strobe low.
 
 Writes are issued strictly in arrival order. The W beats of a write are formatted into a two-beat
-W buffer as soon as its payload arrives, ahead of its AW, and the AW is issued only once the
-write's first beat waits in that buffer. From then on the whole burst follows at one beat per
+W buffer as soon as its payload arrives, ahead of its AW, and the AW is presented no earlier than
+the cycle in which the write's first beat enters that buffer. From then on the whole burst follows at one beat per
 cycle whenever W is ready, because the RX posted queue offers a header only when its payload is
 stored, and once it has sent the first beat of a payload it sends the rest without a gap. The
 master checks this with an assertion. So a write never holds W idle while it waits for its own

@@ -56,6 +56,8 @@ module ikr_dma_merge
   logic [LinkCount-1:0] read_room;
   logic [LinkCount-1:0] write_room;
 
+  // The counts are a bit wider than a master's own limits, and a full count stops its core
+  // instead of wrapping
   for (genvar core = 0; core < LinkCount; core++) begin : g_room
     assign read_room[core]  = reads_outstanding[core] != '1;
     assign write_room[core] = writes_outstanding[core] != '1;

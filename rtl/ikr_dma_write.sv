@@ -1,10 +1,10 @@
 // Inbound posted writes on the DMA master.
 // Each MWr from the receive posted queue becomes one AW and its W beats on write ID 0, strictly in
-// arrival order. W beats are formatted ahead of their AW, and the AW goes out only once its first
-// beat waits here. The receive queue offers a header only with its payload stored and sends a
-// payload without a gap once its first beat is out, so W then follows at one beat a cycle. A write
-// into the MSI window, or any write without RO in write-fence mode, waits until every earlier write
-// has its B. B responses are counted in total and per requester bucket.
+// arrival order. W beats are formatted ahead of their AW, and the AW goes out no earlier than its
+// first beat's formatting. The receive queue offers a header only with its payload stored and
+// sends a payload without a gap once its first beat is out, so W then follows at one beat a cycle.
+// A write into the MSI window, or any write without RO in write-fence mode, waits until every
+// earlier write has its B. B responses are counted in total and per requester bucket.
 module ikr_dma_write
   import ikr_pkg::*;
 #(
