@@ -34,6 +34,7 @@ module ikr_dma_merge
   localparam int unsigned SliceCountWidth = $clog2(SliceDepth + 1);
   localparam int unsigned BurstQueueDepth = 4;
   localparam int unsigned BurstCountWidth = $clog2(BurstQueueDepth + 1);
+  localparam int unsigned AddressedWidth = $clog2(BurstQueueDepth + 2 * SliceDepth + 1);
   localparam int unsigned MaxBurstBeats = 1 << AxiLenWidth;
   localparam int unsigned OwedWidth = $clog2(BurstQueueDepth * MaxBurstBeats + 1);
   localparam int unsigned ReadCountWidth = $clog2(Cfg.dma_reads + 1) + 1;
@@ -199,6 +200,10 @@ module ikr_dma_merge
   port_w_t w_staged;
   port_w_t w_out;
   logic [SliceCountWidth-1:0] w_slice_count_unused;
+  logic w_out_valid;
+  logic w_out_ready;
+  logic w_addressed;
+  logic [AddressedWidth-1:0] addressed_bursts;
 
   assign burst_in = '{core: aw_pick, len: core_req[aw_pick].aw.len};
 
@@ -252,11 +257,28 @@ module ikr_dma_merge
       .push_valid(w_take),
       .push_ready(w_slice_ready),
       .push_item (w_staged),
-      .pop_valid (port_req.w_valid),
-      .pop_ready (port_resp.w_ready),
+      .pop_valid (w_out_valid),
+      .pop_ready (w_out_ready),
       .pop_item  (w_out),
       .count     (w_slice_count_unused)
   );
+
+  // A burst's beats leave only once the port has accepted its AW, which the DMA master's
+  // interface promises. AW and W are both in burst order, so a count of accepted AWs whose WLAST
+  // has not gone yet is enough.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addressed_bursts <= '0;
+    end else begin
+      addressed_bursts <= addressed_bursts
+          + AddressedWidth'(port_req.aw_valid && port_resp.aw_ready)
+          - AddressedWidth'(port_req.w_valid && port_resp.w_ready && w_out.last);
+    end
+  end
+
+  assign w_addressed = (addressed_bursts != '0);
+  assign port_req.w_valid = w_out_valid && w_addressed;
+  assign w_out_ready = port_resp.w_ready && w_addressed;
 
   // ---------------------------------------------------------------------------
   // R and B: registered, then returned by the core bit or sunk for a core in reset
@@ -439,6 +461,9 @@ module ikr_dma_merge
       burst_valid |-> beats_owed[burst.core] + OwedWidth'(w_beat) > OwedWidth'(burst.len));
   drain_beats_empty :
   assert property (@(posedge clk) disable iff (!rst_n) w_take && w_drain |-> w_staged.strb == '0);
+  w_after_its_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_req.w_valid && port_resp.w_ready && w_out.last |-> addressed_bursts != '0);
   beat_within_burst :
   assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> w_beat <= burst.len);
   no_beat_without_burst :

@@ -732,6 +732,11 @@ module ikr_merge_tb;
           writes[{1'(write.core), write.id}].push_back(write);
         end
       end
+      // The DMA master sends a burst's beats only once the port has taken its AW
+      if (early_beats.size() != 0) begin
+        fail("W beat before its AW was accepted");
+        early_beats.delete();
+      end
 
       if (vif.req.r_ready && r_burst != null) begin
         last_r_id = r_id;
