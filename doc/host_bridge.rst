@@ -1,42 +1,62 @@
 Host AXI4 slave
 ===============
 
-The host reaches both ports through one AXI4 slave with 512-bit data and 64-bit addresses. The
-slave bridge decodes each request to a port's MMIO window, to the configuration window or to
-nothing. MMIO writes become posted MWr TLPs, MMIO reads become MRd TLPs, and configuration accesses
-become CfgRd or CfgWr TLPs. Read data comes back from each port's tag tracker in issue order and is
-rotated onto the AXI byte lanes. Several reads and writes are in flight per port at any time, and
-one W beat is taken per cycle.
+The host reaches both ports through one AXI4 slave with 512-bit data and 64-bit addresses. Each
+port has two links, link A and link B, and each link is a target of its own. The slave bridge
+decodes each request to a link's MMIO window, to one of two configuration windows or to nothing.
+MMIO writes become posted MWr TLPs, MMIO reads become MRd TLPs, and configuration accesses become
+CfgRd or CfgWr TLPs. Read data comes back from each link's tag tracker in issue order and is rotated
+onto the AXI byte lanes. Several reads and writes are in flight per link at any time, and one W beat
+is taken per cycle.
+
+The four link targets are numbered ``2 * port + link`` (link A 0, link B 1), and every per-link
+signal of the bridge is indexed that way. Link A of a port is its x8 core, which carries the whole
+port while the port is unbifurcated. Link B is the x4 core and is a target only while its port is
+bifurcated (``port_mode``). An unbifurcated port decodes and behaves exactly as in release 1.1,
+because its link B has no window and link A keeps the port's limits.
 
 Address decode
 --------------
 
-Every AW and AR is decoded on its start address, in the order of the table. The first match wins.
+Every AW and AR is decoded on its start address, in the order of the table. The first match wins,
+so every link A window comes before every link B window. A link B row matches only while its port
+is bifurcated (``port_mode`` of the port is 1) and otherwise falls through to DECERR.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 28 44 28
 
    * - Window
      - Match
      - Target
-   * - Configuration
+   * - Configuration A
      - ``addr[63:29] == CONFIG_BASE[63:29]``
-     - port ``addr[28]``, CfgRd or CfgWr
-   * - Port 0 MMIO
+     - link A of port ``addr[28]``, CfgRd or CfgWr
+   * - Port 0 link A MMIO
      - ``MMIO0_BASE <= addr <= MMIO0_LIMIT``
-     - port 0, MRd or MWr
-   * - Port 1 MMIO
+     - target 0, MRd or MWr
+   * - Port 1 link A MMIO
      - ``MMIO1_BASE <= addr <= MMIO1_LIMIT``
-     - port 1, MRd or MWr
+     - target 2, MRd or MWr
+   * - Configuration B
+     - ``addr[63:29] == CONFIG_B_BASE[63:29]``, ENABLE set and port ``addr[28]`` bifurcated
+     - link B of port ``addr[28]``, CfgRd or CfgWr
+   * - Port 0 link B MMIO
+     - ``MMIO0_B_BASE <= addr <= MMIO0_B_LIMIT`` and port 0 bifurcated
+     - target 1, MRd or MWr
+   * - Port 1 link B MMIO
+     - ``MMIO1_B_BASE <= addr <= MMIO1_B_LIMIT`` and port 1 bifurcated
+     - target 3, MRd or MWr
    * - None
      - anything else
      - DECERR
 
-Inside the configuration window, ``addr[27:0]`` is the configuration offset of the interface
+Inside either configuration window, ``addr[27:0]`` is the configuration offset of the interface
 contract: bus ``addr[27:20]``, device ``addr[19:15]``, function ``addr[14:12]`` and register
 ``addr[11:2]``. The decode is evaluated when the request is admitted, so a window written while
-requests are in flight affects only requests admitted afterwards.
+requests are in flight affects only requests admitted afterwards. The mode of a port changes only
+while both its links are disabled and the bridge is idle for them, so no request is outstanding at
+a link whose window appears or disappears.
 
 Burst forms
 -----------
@@ -75,13 +95,14 @@ Responses
    * - Case
      - Response
      - TLPs sent
-   * - No window matches
+   * - No window matches, including a link B window or configuration window B of an unbifurcated
+       port
      - DECERR
      - none
    * - Unsupported form (table above)
      - SLVERR
      - none
-   * - Target port not available at the request's AW or AR handshake, or no longer available when
+   * - Target link not available at the request's AW or AR handshake, or no longer available when
        it is admitted (contained, disabled, not enabled, in reset or not yet trained since its
        reset)
      - SLVERR
@@ -92,13 +113,13 @@ Responses
    * - CfgWr completion with an error, timeout, or containment
      - SLVERR on B
      - as issued
-   * - Posted write whose data reached its port while the port was contained or in reset
+   * - Posted write whose data reached its link while the link was contained or in reset
      - SLVERR on B
-     - dropped by the port
+     - dropped by the link
    * - Read that waited the admission time for a read slot
      - SLVERR on every beat
      - none
-   * - Port goes into reset with reads or CfgWr outstanding
+   * - Link goes into reset with reads or CfgWr outstanding
      - SLVERR for each of them
      - their completions are lost
    * - Everything else
@@ -108,16 +129,18 @@ Responses
 An answer without TLPs (DECERR and the SLVERR cases decided at admission) is returned by the
 bridge itself. A write answered this way still takes all its W beats.
 
-Port availability is sampled in the cycle of the AW or AR handshake and travels with the request
+Availability is kept per link (``port_available``, indexed like every per-link signal), so a
+contained, disabled or untrained link answers with SLVERR at once while its sibling carries on.
+Link availability is sampled in the cycle of the AW or AR handshake and travels with the request
 through decode. A request can sit in decode for many cycles while the bridge is back-pressured,
-for example behind writes to the other port when the write admission queue is full, so the
-handshake is the only point the host can rely on. The port is checked again at admission, so a
-port that goes down while the request waits also refuses it. A request accepted while its port
-was unavailable therefore gets SLVERR even when the port is back in service by the time the
+for example behind writes to another link when the write admission queue is full, so the
+handshake is the only point the host can rely on. The link is checked again at admission, so a
+link that goes down while the request waits also refuses it. A request accepted while its link
+was unavailable therefore gets SLVERR even when the link is back in service by the time the
 request is admitted.
 
-A port stays available through link recovery, so requests during recovery are accepted and wait
-in the port's queues, and a full queue back-pressures W or holds the read at AR.
+A link stays available through link recovery, so requests during recovery are accepted and wait
+in the link's queues, and a full queue back-pressures W or holds the read at AR.
 
 Writes
 ------
@@ -155,7 +178,7 @@ where one of the following holds.
 The maximum payload size is ``128 << MAX_PAYLOAD`` bytes, and values above 2 are taken as 2
 (512 bytes). Because the size divides 4 KB, no MWr crosses a 4 KB boundary. For a one-DW TLP the
 last DW byte enables are 0000. The header carries kind MemWrite, the DW-aligned start address,
-length in DW, ``REQUESTER_ID`` of the port, tag 0, and RO, IDO and NS at zero.
+length in DW, ``REQUESTER_ID`` of the link, tag 0, and RO, IDO and NS at zero.
 
 Examples with MAX_PAYLOAD 2:
 
@@ -177,7 +200,7 @@ Examples with MAX_PAYLOAD 2:
      - 16 one-DW TLPs
 
 A posted write's B becomes ready when the last payload beat of its last MWr has been accepted by
-the port (``host_p_beat_ready``), or at once after its last W beat if it sent no TLP. B responses
+the link (``host_p_beat_ready``), or at once after its last W beat if it sent no TLP. B responses
 are then released in order, as the section "Response order" states. The MWr itself does not wait
 for anything earlier than it in W order.
 
@@ -189,16 +212,20 @@ byte enables are the strobes of the addressed DW (lanes ``4 * addr[5:2]`` up), e
 all zero, and its data is that DW on ``host_np_data``. The CfgWr takes a tag like a read (kind
 WaitCfgWrite, length 0, byte count 4, lower address 0). B is answered when the tag's return beat
 comes back, OKAY or SLVERR as the beat's error flag says. At most eight CfgWr are outstanding per
-port.
+link.
 
-W sharing between ports
+W sharing between links
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Both ports share the one W channel in the order the host issues its writes, because AXI4 gives the
-slave no way to reorder W. A port whose posted queue is full holds W for both ports until it frees
-space. A partner that withholds posted credits is ended by the credit starvation timer, which
-contains the port, and the queues then drop its writes. With both ports busy, each port gets at
-most half the W bandwidth (64 bytes per cycle shared), which is a known limit of the single slave.
+All links share the one W channel in the order the host issues its writes, because AXI4 gives the
+slave no way to reorder W. The links with writes waiting therefore share W in the proportion of the
+host's write mix, evenly for an even mix. A link whose posted queue is full holds W for every link
+until it frees space. A partner that withholds posted credits is ended by the credit starvation
+timer, which contains the link, and the queues then drop its writes, as they do for a link that
+goes down or is reset. W carries 64 bytes per cycle, so two busy x8 ports get at most half of it
+each and four busy x4 links about a quarter each, which is a known limit of the single slave. A
+link that degrades or recovers drains slowly and holds the writes behind its own until it is back
+at full width.
 
 Reads
 -----
@@ -208,7 +235,7 @@ bytes on boundaries of that size. The register holds at most 2 (512 bytes, see "
 an MRd asks for at most 128 DW. The bridge has its own limit of 4 (2,048 bytes), which the
 register never reaches. The first MRd starts at ``addr & ~3`` and its first DW byte enables start
 at ``addr[1:0]``. The last MRd ends with the DW holding the burst's last byte and its last DW byte
-enables end at that byte. Each MRd asks the port's tag tracker for a tag with kind WaitMemRead, its
+enables end at that byte. Each MRd asks the link's tag tracker for a tag with kind WaitMemRead, its
 length in DW, its byte count (the bytes from its first to its last enabled byte) and the lower
 seven bits of its first enabled byte's address. The MRd is queued on ``host_np`` with the granted
 tag only after the grant. Its requester ID is ``REQUESTER_ID`` in the grant cycle, the value the
@@ -218,75 +245,93 @@ completion into an unexpected one. Attributes RO, IDO and NS are zero.
 A configuration read becomes one CfgRd of one DW, with first DW byte enables covering the bytes
 of the transfer and a tag request of kind WaitCfgRead, length 1, byte count 4, lower address 0.
 
-While the port is contained or in reset the bridge requests no tag. The MRds of a read that were
+While the link is contained or in reset the bridge requests no tag. The MRds of a read that were
 not issued when containment started are not issued at all, and their R beats carry SLVERR.
 
 Limits
 ~~~~~~
 
+A bifurcated port splits its figures evenly between its links. An unbifurcated port gives them all
+to link A, so its limits are those of release 1.1.
+
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 46 18 12 24
 
    * - Limit
      - Configuration field
-     - Default
-   * - Reads outstanding, both ports
+     - Per port
+     - Per link, bifurcated
+   * - Reads outstanding, all links together
      - ``host_reads``
      - 64
-   * - Reads outstanding per port
+     - 64
+   * - Reads outstanding
      - ``host_reads_per_port``
      - 32
-   * - R beats (LEN + 1 summed) outstanding per port
+     - 16
+   * - R beats (LEN + 1 summed) outstanding
      - ``host_beats_per_port``
      - 512
-   * - Writes outstanding per port, from the AW handshake to the B handshake
+     - 256
+   * - Writes outstanding, from the AW handshake to the B handshake
      - ``host_writes_per_port``
      - 64
+     - 32
+   * - CfgWr outstanding
+     -
+     - 8
+     - 8
+   * - Reads waiting as error entries after the admission timeout
+     -
+     - 4
+     - 4
 
 A read counts from its admission until its last R beat has been accepted.
 
 A write counts from its AW handshake until its B handshake (BVALID and BREADY both high). With
-BREADY held low, exactly 64 writes of a port are accepted on AW and the 65th waits there until a B
-handshake of that port. The bridge learns a write's port only when decode is done, so from the
-handshake until admission a write counts toward both ports, and from admission only toward its
-own. A write to a port's window that the bridge answers itself because the port is not available
-counts toward that port, while DECERR and unsupported forms count toward no port once admitted.
-AWREADY therefore stays low for writes to either port while one port has 64 writes counted,
-in the same way as a write waiting at admission holds AW for both ports. Near the limit AW takes
-a write only every few cycles, because room freed at admission shows one cycle later.
+BREADY held low, exactly 64 writes to an unbifurcated port are accepted on AW and the 65th waits
+there until a B handshake of that port. For a link of a bifurcated port the figures are 32 and the
+33rd. The bridge learns a write's link only when decode is done, so from the handshake until
+admission a write counts toward every port and every link, and from admission only toward its own.
+A write to a link's window that the bridge answers itself because the link is not available counts
+toward that link and its port, while DECERR and unsupported forms count toward none once admitted.
+AWREADY therefore stays low for writes to any link while one port has 64 writes counted or one
+link of a bifurcated port has 32, in the same way as a write waiting at admission holds AW for
+every link. Near the limit AW takes a write only every few cycles, because room freed at admission
+shows one cycle later.
 
 A write whose B is held in per-ID order keeps its count. This covers a write that waits at
-admission for its ID to finish at the other port (it was accepted on AW, so it counts toward both
-ports until admitted), and a B that is ready but waits for an earlier write of its ID. For
-example, with BREADY low, one port 0 write on ID 7, 63 port 1 writes on ID 1 and then a port 1
-write on ID 7, the last of these is the 64th write of port 1 and the next port 1 write waits on
-AW. The other write limits, the CfgWr of a port (section Configuration writes) and eight writes
-answered by the bridge, are counted from admission. A write beyond them waits at admission and
-holds AW behind it.
+admission for its ID to finish at another target (it was accepted on AW, so it counts toward every
+port until admitted), and a B that is ready but waits for an earlier write of its ID. For example,
+with BREADY low and both ports unbifurcated, one port 0 write on ID 7, 63 port 1 writes on ID 1 and
+then a port 1 write on ID 7, the last of these is the 64th write of port 1 and the next port 1
+write waits on AW. The other write limits, the CfgWr of a link (section Configuration writes) and
+eight writes answered by the bridge, are counted from admission. A write beyond them waits at
+admission and holds AW behind it.
 
-An admitted read waits for its tags and for room in its port's non-posted queue in a read queue
-of its own port. That queue holds every read slot and error entry of the port, so a read never
-waits at the head of AR for the MRds of a read ahead of it. A read to one port therefore never
-holds a read to the other port. A read to a port waits at the head of AR only for the limits
-above, the admission timeout below and an ID outstanding at another target.
+An admitted read waits for its tags and for room in its link's non-posted queue in a read queue
+of its own link. That queue holds every read slot and error entry of the link, so a read never
+waits at the head of AR for the MRds of a read ahead of it. A read to one link therefore never
+holds a read to another link. A read to a link waits at the head of AR only for the limits above,
+the admission timeout below and an ID outstanding at another target.
 
 Admission timeout
 ~~~~~~~~~~~~~~~~~
 
-A read for an available port that finds no free read slot waits at the head of AR. Every cycle it
+A read for an available link that finds no free read slot waits at the head of AR. Every cycle it
 waits is counted. When the count reaches ``ADMISSION_TIMEOUT`` the bridge pulses
-``host_admission_timeout`` for the port and takes the read off AR as an error entry in the port's
-read order, behind the reads the port already holds. The error unit contains the port by default,
-the tag tracker flushes the port's reads, and the waiting read is answered with SLVERR on every
-beat right after them. Later requests to the contained port get SLVERR at once, so AR stays free
-for the other port. A slot freed in the same cycle as the timeout admits the read normally. Up to
-four such error entries per port can wait, and a fifth waits at AR. A value of 0 turns the timeout
+``host_admission_timeout`` for the link and takes the read off AR as an error entry in the link's
+read order, behind the reads the link already holds. The error unit contains the link by default,
+the tag tracker flushes the link's reads, and the waiting read is answered with SLVERR on every
+beat right after them. Later requests to the contained link get SLVERR at once, so AR stays free
+for the other links. A slot freed in the same cycle as the timeout admits the read normally. Up to
+four such error entries per link can wait, and a fifth waits at AR. A value of 0 turns the timeout
 off.
 
-The default of 3,200 cycles (8 us) exceeds the longest wait for a slot at a healthy port (partner
+The default of 3,200 cycles (8 us) exceeds the longest wait for a slot at a healthy link (partner
 latency up to 4 us plus the round trip and the R time of the reads ahead), so normal traffic never
-times out. The other port loses AR for at most one admission time per containment and then shares
+times out. The other links lose AR for at most one admission time per containment and then share
 R with at most 512 SLVERR beats of the flush, about 3,700 cycles in all. That is under 5% of any
 measurement window of 74,000 cycles (185 us) or more. A shorter timeout gives a smaller loss but
 risks timing out healthy reads.
@@ -302,7 +347,7 @@ fall in one chunk repeat the chunk and the master takes its own lanes. Lanes out
 bytes carry undefined data.
 
 An R beat is SLVERR when the return beats of its chunk carry the error flag. A read that reached
-its port before an error can therefore carry OKAY and SLVERR beats in one burst.
+its link before an error can therefore carry OKAY and SLVERR beats in one burst.
 
 Response order
 --------------
@@ -313,35 +358,39 @@ Response order
 
    * - Channel
      - Rule
-   * - R within one port
-     - In admission order, whatever the IDs. One burst at a time per port.
+   * - R within one link
+     - In admission order, whatever the IDs. One burst at a time per link.
    * - R between sources
      - Beats are merged one at a time in turn between port 0, port 1 and the bridge's unowned
        answers (DECERR and unsupported forms), so bursts of different IDs interleave. The host must
-       accept read data interleaving. An SLVERR that the bridge gives for a request to a port (not
-       available, contained, in reset) takes that port's turn, alternating beat by beat with the
-       port's own beats. A contained port's flush and its new SLVERR answers together therefore
-       never take more than that port's share. The other port gets at least half of R, or a third
-       while unowned answers are waiting too.
+       accept read data interleaving. Within a port's turn, its link A, its link B and the SLVERR
+       answers the bridge gives for requests to its links (not available, contained, in reset)
+       take turns beat by beat, and a member's turn passes only when another member of the port
+       has a beat. A contained link's flush and its new SLVERR answers together therefore never
+       take more than its port's share. The other port gets at least half of R, or a third while
+       unowned answers are waiting too. Turns are per port and not per link, because five turns
+       would stretch a flush of 512 beats past 2,000 cycles.
    * - B per ID
-     - Per ID in AW order. Posted writes of one port release B in AW order among themselves, and
-       CfgWr of one port likewise. A B also waits for every earlier write of its ID.
+     - Per ID in AW order. Posted writes of one link release B in AW order among themselves, and
+       CfgWr of one link likewise. A B also waits for every earlier write of its ID.
    * - B between sources
      - B responses that are free to leave are merged one at a time in turn between port 0, port 1
        and the bridge's unowned answers (DECERR and unsupported forms), as on R. Within a port's
-       turn its posted writes, its CfgWr and the SLVERR answers the bridge gives for writes to that
-       port (not available, contained, in reset) take turns. A contained port's SLVERR writes
-       therefore never take more than that port's share. A source with a B free to leave waits
-       for at most one turn of each other source, and a B already on the channel while BREADY is
-       low counts as its source's turn. When both ports have a B free to leave, the other port
-       therefore gets at least half of B, or a third while unowned answers are waiting too.
+       turn the posted writes and the CfgWr of each of its links and the SLVERR answers the bridge
+       gives for writes to its links (not available, contained, in reset) take turns. A contained
+       link's SLVERR writes therefore never take more than its port's share. A source with a B
+       free to leave waits for at most one turn of each other source, and a B already on the
+       channel while BREADY is low counts as its source's turn. When both ports have a B free to
+       leave, the other port therefore gets at least half of B, or a third while unowned answers
+       are waiting too.
    * - Same ID at another target
-     - An AW or AR whose ID has writes (or reads) outstanding at another target (port 0, port 1 or
-       the bridge's error responder) waits at the head of its channel until those have all been
-       answered.
+     - An AW or AR whose ID has writes (or reads) outstanding at another target (one of the four
+       links or the bridge's error responder) waits at the head of its channel until those have
+       all been answered.
 
-The hold keeps one ID at one target at a time, so no response depends on the other port. A host
-that gives each port its own IDs never sees the hold.
+The hold keeps one ID at one target at a time, so no response depends on another link, the
+sibling link of the same port included. A host that gives each link its own IDs never sees the
+hold.
 
 Requests that meet
 ------------------
@@ -352,17 +401,17 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - Same ID on both ports
-     - The later request waits at AW or AR until every response of that ID from the first port has
-       been accepted, then goes to the second port.
-   * - Same ID, CfgWr then MWr to one port
+   * - Same ID at two links, of one port or of both
+     - The later request waits at AW or AR until every response of that ID from the first link has
+       been accepted, then goes to the second link.
+   * - Same ID, CfgWr then MWr to one link
      - The MWr is queued at once and can reach the partner before the CfgWr completes. Its B
        follows the CfgWr's B.
-   * - Same ID, a request to a contained port after requests to it that are still outstanding
+   * - Same ID, a request to a contained link after requests to it that are still outstanding
      - The SLVERR answer follows the flushed responses of that ID.
-   * - Two writes to one address, one port
+   * - Two writes to one address, one link
      - The MWrs leave in AW order, so the later write's data is what the partner keeps.
-   * - MMIO write and read of one address, one port
+   * - MMIO write and read of one address, one link
      - A read issued after the write's B sees the written data, because the MWr is queued before
        B and the MRd cannot pass it. Without waiting for B the order is free.
    * - Host write to an address that the partner's DMA reads
@@ -370,30 +419,35 @@ Requests that meet
    * - A completion and its timeout
      - Exactly one of the two reaches the bridge, as OKAY data or as SLVERR.
    * - Containment in the cycle a tag would be granted
-     - No tag is requested while the port is contained, so the MRd is not issued and its beats
+     - No tag is requested while the link is contained, so the MRd is not issued and its beats
        carry SLVERR.
    * - Admission timeout in the cycle a slot frees
      - The read is admitted and no timeout is pulsed.
-   * - Port reset while reads or CfgWr are outstanding
-     - Each is answered with SLVERR without waiting for the port.
+   * - Link reset while reads or CfgWr are outstanding
+     - Each is answered with SLVERR without waiting for the link.
    * - Release before quiesce
-     - The error unit holds the release until ``host_idle`` and the port's own idle signals are
+     - The error unit holds the release until ``host_idle`` and the link's own idle signals are
        high, so no tag the bridge waits for is lost.
 
 Containment
 -----------
 
-When a port is contained, the bridge answers every request admitted afterwards with SLVERR at
-once, issues no further MRd or CfgWr and stops requesting tags. The tag tracker returns the
-port's outstanding reads and CfgWr with the error flag at one beat per cycle. With at most 512 R
-beats per port and R shared beat by beat with the other port, every outstanding response is
-returned within 1,100 cycles of the flush start when the host keeps RREADY and BREADY high, inside
-the 2,000-cycle bound.
+Containment is per link. When a link is contained, the bridge answers every request admitted
+afterwards for that link with SLVERR at once, issues no further MRd or CfgWr to it and stops
+requesting its tags. The tag tracker returns the link's outstanding reads and CfgWr with the error
+flag at one beat per cycle. The sibling link of a bifurcated port is not affected. With the host
+keeping RREADY and BREADY high, every outstanding response is returned within 1,100 cycles of the
+flush start, inside the 2,000-cycle bound. An unbifurcated port's link A holds at most 512 R beats
+and gets at least half of R beside a busy other port. A link of a bifurcated port holds at most
+256 and gets at least a quarter of R beside its busy sibling and a busy other port. Unowned answers
+waiting at the same time take a third of R, which stretches the flush to about 1,600 cycles, and
+new requests to the contained link share its turn with their SLVERR answers.
 
-``host_idle`` is high for a port when the bridge has no read, CfgWr or MWr for it that has not
-finished at the port: no tag request pending, no tag whose return is still expected, no TLP
-waiting for the port's queues, and no admitted write whose data the port has not yet taken.
-Responses already answered but not yet accepted on R or B do not keep it low.
+``host_idle`` is high for a link when the bridge has no read, CfgWr or MWr for it that has not
+finished at the link: no tag request pending, no tag whose return is still expected, no TLP
+waiting for the link's queues, and no admitted write whose data the link has not yet taken.
+Responses already answered but not yet accepted on R or B do not keep it low. A mode command for a
+port is taken only while ``host_idle`` is high for both its links.
 
 Reset
 -----
@@ -402,15 +456,16 @@ Reset
 it is asserted and rise in the first cycle after release. Requests outstanding at the reset are
 lost.
 
-A port in reset (soft reset or containment release) is not available, so new requests for it get
-SLVERR. Its outstanding reads and CfgWr, whose tags the reset forgets, are answered with SLVERR by
-the bridge, and posted data not yet taken by the port is dropped with SLVERR on B. Nothing is sent
-to the port, and no tag is requested, while it is in reset.
+A link in reset (soft reset, containment release or a mode change) is not available, so new
+requests for it get SLVERR. Its outstanding reads and CfgWr, whose tags the reset forgets, are
+answered with SLVERR by the bridge, and posted data not yet taken by the link is dropped with
+SLVERR on B. Nothing is sent to the link, and no tag is requested, while it is in reset. Link B of
+an unbifurcated port is held in reset and has no window, so its requests never get past decode.
 
-The port stays unavailable after its reset ends until its link has trained again. A request for
-it whose AW or AR handshake falls in the first cycle after the release, or in any later cycle
-before training completes, gets SLVERR and sends no TLP, even when back-pressure holds it in
-decode until the port has trained.
+The link stays unavailable after its reset ends until it has trained again. A request for it whose
+AW or AR handshake falls in the first cycle after the release, or in any later cycle before
+training completes, gets SLVERR and sends no TLP, even when back-pressure holds it in decode until
+the link has trained.
 
 Latency
 -------
@@ -433,5 +488,5 @@ Latency
      - 17
    * - AR accept to first tag request
      - 6
-   * - Return beat to R beat (port source, no contention)
+   * - Return beat to R beat (link source, no contention)
      - 3

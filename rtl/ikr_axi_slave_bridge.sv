@@ -85,39 +85,41 @@ module ikr_axi_slave_bridge
   ikr_host_request_t ar_request;
 
   ikr_host_decode u_aw_decode (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mmio_base     (host_control.mmio_base),
-      .mmio_limit    (host_control.mmio_limit),
-      .config_base   (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
-      .config_b_base (host_control.config_b_base[AddrWidth-1:ConfigWindowBits]),
-      .port_mode     (port_mode),
-      .port_available(port_available),
-      .ax_room       (aw_room),
-      .ax_valid      (axi_req.aw_valid),
-      .ax_ready      (aw_ready),
-      .ax            (aw),
-      .request_valid (aw_request_valid),
-      .request_ready (aw_request_ready),
-      .request       (aw_request)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mmio_base      (host_control.mmio_base),
+      .mmio_limit     (host_control.mmio_limit),
+      .config_base    (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
+      .config_b_base  (host_control.config_b_base[AddrWidth-1:ConfigWindowBits]),
+      .config_b_enable(host_control.config_b_base[ConfigEnableBit]),
+      .port_mode      (port_mode),
+      .port_available (port_available),
+      .ax_room        (aw_room),
+      .ax_valid       (axi_req.aw_valid),
+      .ax_ready       (aw_ready),
+      .ax             (aw),
+      .request_valid  (aw_request_valid),
+      .request_ready  (aw_request_ready),
+      .request        (aw_request)
   );
 
   ikr_host_decode u_ar_decode (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mmio_base     (host_control.mmio_base),
-      .mmio_limit    (host_control.mmio_limit),
-      .config_base   (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
-      .config_b_base (host_control.config_b_base[AddrWidth-1:ConfigWindowBits]),
-      .port_mode     (port_mode),
-      .port_available(port_available),
-      .ax_room       (1'b1),
-      .ax_valid      (axi_req.ar_valid),
-      .ax_ready      (ar_ready),
-      .ax            (ar),
-      .request_valid (ar_request_valid),
-      .request_ready (ar_request_ready),
-      .request       (ar_request)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mmio_base      (host_control.mmio_base),
+      .mmio_limit     (host_control.mmio_limit),
+      .config_base    (host_control.config_base[AddrWidth-1:ConfigWindowBits]),
+      .config_b_base  (host_control.config_b_base[AddrWidth-1:ConfigWindowBits]),
+      .config_b_enable(host_control.config_b_base[ConfigEnableBit]),
+      .port_mode      (port_mode),
+      .port_available (port_available),
+      .ax_room        (1'b1),
+      .ax_valid       (axi_req.ar_valid),
+      .ax_ready       (ar_ready),
+      .ax             (ar),
+      .request_valid  (ar_request_valid),
+      .request_ready  (ar_request_ready),
+      .request        (ar_request)
   );
 
   // ---------------------------------------------------------------------------

@@ -64,7 +64,7 @@ module ikr_host_b_order
         : Cfg.host_writes_per_port / LinkCount;
 
     logic [$clog2(PostedDepth+1)-1:0] posted_count_unused;
-    logic [$clog2(CfgWritesPerPort+1)-1:0] config_count_unused;
+    logic [$clog2(CfgWritesPerLink+1)-1:0] config_count_unused;
 
     ikr_fifo #(
         .item_t(ikr_host_b_t),
@@ -84,7 +84,7 @@ module ikr_host_b_order
 
     ikr_fifo #(
         .item_t(ikr_host_b_t),
-        .Depth (CfgWritesPerPort)
+        .Depth (CfgWritesPerLink)
     ) u_config_queue (
         .clk       (clk),
         .rst_n     (rst_n),

@@ -15,6 +15,7 @@ module ikr_host_decode
     input logic [LinkTargetCount-1:0][AddrWidth-1:0] mmio_limit,
     input logic [AddrWidth-1:ConfigWindowBits] config_base,
     input logic [AddrWidth-1:ConfigWindowBits] config_b_base,
+    input logic config_b_enable,
     input ikr_port_mode_e [PortCount-1:0] port_mode,
     input logic [LinkTargetCount-1:0] port_available,
 
@@ -142,7 +143,7 @@ module ikr_host_decode
     crosses = range_end[SpanWidth-1:PageWidth] != '0;
     last_address = {range_ax.addr[AddrWidth-1:PageWidth], range_end[PageWidth-1:0]};
     config_hit = range_ax.addr[AddrWidth-1:ConfigWindowBits] == config_base;
-    config_b_hit = range_ax.addr[AddrWidth-1:ConfigWindowBits] == config_b_base
+    config_b_hit = config_b_enable && range_ax.addr[AddrWidth-1:ConfigWindowBits] == config_b_base
         && port_mode[range_ax.addr[ConfigSelectBit]] == ModeBifurcated;
     for (int port = 0; port < PortCount; port++) begin
       mmio_hit[port] = (range_ax.addr >= base_a[port]) && (range_ax.addr <= limit_a[port]);

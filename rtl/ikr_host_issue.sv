@@ -1,7 +1,7 @@
-// Non-posted requests of one port: MRd, CfgRd and CfgWr.
+// Non-posted requests of one link: MRd, CfgRd and CfgWr.
 // The read being split stays in a context register while each MRd of at most the maximum read
 // request size is computed into a request register. The request asks the tag tracker for a tag and
-// is queued toward the port with the granted tag in the same cycle. The return order entry of a
+// is queued toward the link with the granted tag in the same cycle. The return order entry of a
 // read is written when its last MRd is granted, or earlier when containment or a port reset cuts
 // the read short.
 module ikr_host_issue
@@ -45,8 +45,8 @@ module ikr_host_issue
     output logic busy
 );
 
-  // Every read slot and error entry of the port fits, so an admitted read never holds AR
-  localparam int unsigned ReadDepth = Cfg.host_reads_per_port + ErrorReadsPerPort;
+  // Every read slot and error entry of the link fits, so an admitted read never holds AR
+  localparam int unsigned ReadDepth = Cfg.host_reads_per_port + ErrorReadsPerLink;
   localparam int unsigned CfgDepth = 2;
   localparam int unsigned RequestDepth = 4;
   localparam int unsigned MaxReadRequestCode = 4;

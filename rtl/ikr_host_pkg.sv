@@ -17,12 +17,13 @@ package ikr_host_pkg;
   localparam int unsigned TicketWidth = 8;
   localparam int unsigned PageWidth = 12;
   localparam int unsigned ConfigWindowBits = 29;  // 512 MB
+  localparam int unsigned ConfigEnableBit = 0;  // of the second window's base
   localparam int unsigned ChunkOffsetWidth = $clog2(BeatBytes);
   localparam int unsigned BeatDwords = BeatBytes / 4;
   localparam int unsigned DwordIndexWidth = $clog2(BeatDwords);
   localparam int unsigned ChunkCountWidth = PageWidth - ChunkOffsetWidth + 1;
-  localparam int unsigned CfgWritesPerPort = 8;
-  localparam int unsigned ErrorReadsPerPort = 4;
+  localparam int unsigned CfgWritesPerLink = 8;
+  localparam int unsigned ErrorReadsPerLink = 4;
   localparam int unsigned LocalRequests = 8;
   localparam int unsigned ResponseSources = 2 * LinkTargetCount + 1;
   localparam int unsigned RingDepth = 32;
@@ -40,7 +41,7 @@ package ikr_host_pkg;
 
   // Decoded request
   typedef struct packed {
-    ikr_host_ax_t         ax;
+    ikr_host_ax_t               ax;
     logic                       port;
     logic                       link;
     logic                       configuration;
@@ -53,10 +54,6 @@ package ikr_host_pkg;
   // Link target of a port's link
   function automatic logic [TargetWidth-1:0] link_target(logic port, logic link);
     return {port, link};
-  endfunction
-
-  function automatic ikr_host_target_e target_of(logic port, logic link);
-    return ikr_host_target_e'({1'b0, port, link});
   endfunction
 
   typedef enum logic [1:0] {

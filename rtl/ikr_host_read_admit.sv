@@ -46,7 +46,7 @@ module ikr_host_read_admit
   localparam int unsigned TotalWidth = $clog2(Cfg.host_reads + 1);
   localparam int unsigned PortReadWidth = $clog2(Cfg.host_reads_per_port + 1);
   localparam int unsigned BeatCountWidth = $clog2(Cfg.host_beats_per_port + 1);
-  localparam int unsigned ErrorCountWidth = $clog2(ErrorReadsPerPort + 1);
+  localparam int unsigned ErrorCountWidth = $clog2(ErrorReadsPerLink + 1);
   localparam int unsigned SplitReads = Cfg.host_reads_per_port / LinkCount;
   localparam int unsigned SplitBeats = Cfg.host_beats_per_port / LinkCount;
 
@@ -93,7 +93,7 @@ module ikr_host_read_admit
   // Slot check
   assign slot_free = (total_reads != TotalWidth'(Cfg.host_reads)) && link_slot_free[link];
   assign timed_out = (admission_timeout != '0) && (wait_count >= admission_timeout);
-  assign error_room = error_reads[link] != ErrorCountWidth'(ErrorReadsPerPort);
+  assign error_room = error_reads[link] != ErrorCountWidth'(ErrorReadsPerLink);
 
   assign accept_port = request_valid && to_port && !hold && (slot_free || (timed_out && error_room))
       && read_ready[link];
@@ -173,7 +173,7 @@ module ikr_host_read_admit
     assert property (@(posedge clk) disable iff (!rst_n) link_beats[index] <= beat_limit[index]);
     error_reads_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        error_reads[index] <= ErrorCountWidth'(ErrorReadsPerPort));
+        error_reads[index] <= ErrorCountWidth'(ErrorReadsPerLink));
   end
   for (genvar index = 0; index < PortCount; index++) begin : g_port_check
     // Both links together stay inside the port's figures

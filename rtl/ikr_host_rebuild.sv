@@ -1,4 +1,4 @@
-// Read data and CfgWr answers of one port, in tag grant order.
+// Read data and CfgWr answers of one link, in tag grant order.
 // Return beats are turned back into 64-byte address chunks: the first MRd of a read is rotated by
 // the DW offset of its address, every later MRd starts on a chunk boundary. Each chunk then serves
 // every R beat whose address falls inside it, so narrow bursts repeat a chunk. Beats of MRds that
@@ -41,8 +41,8 @@ module ikr_host_rebuild
     output logic returns_pending
 );
 
-  localparam int unsigned OrderDepth = Cfg.host_reads_per_port + ErrorReadsPerPort
-      + CfgWritesPerPort;
+  localparam int unsigned OrderDepth = Cfg.host_reads_per_port + ErrorReadsPerLink
+      + CfgWritesPerLink;
   localparam int unsigned PendingWidth = 12;
   localparam int unsigned ChunkDepth = 2;
   localparam int unsigned OutputDepth = 2;

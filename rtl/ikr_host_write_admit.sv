@@ -49,7 +49,7 @@ module ikr_host_write_admit
 );
 
   localparam int unsigned CountWidth = $clog2(Cfg.host_writes_per_port + 1);
-  localparam int unsigned CfgCountWidth = $clog2(CfgWritesPerPort + 1);
+  localparam int unsigned CfgCountWidth = $clog2(CfgWritesPerLink + 1);
   localparam int unsigned LocalCountWidth = $clog2(LocalRequests + 1);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned SplitWrites = Cfg.host_writes_per_port / LinkCount;
@@ -105,7 +105,7 @@ module ikr_host_write_admit
     if (target == TargetLocal) begin
       room = local_writes != LocalCountWidth'(LocalRequests);
     end else begin
-      room = !request.configuration || cfg_writes[link] != CfgCountWidth'(CfgWritesPerPort);
+      room = !request.configuration || cfg_writes[link] != CfgCountWidth'(CfgWritesPerLink);
     end
   end
 
@@ -285,7 +285,7 @@ module ikr_host_write_admit
     ) |-> link_writes[index] <= CountWidth'(SplitWrites));
     cfg_writes_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cfg_writes[index] <= CfgCountWidth'(CfgWritesPerPort));
+        cfg_writes[index] <= CfgCountWidth'(CfgWritesPerLink));
   end
   unavailable_port_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
