@@ -14,6 +14,7 @@ Ikaite-RC
    flit
    replay
    link
+   bifurcation
    errors
    registers
    builds
