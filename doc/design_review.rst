@@ -8,7 +8,10 @@ was reviewed the same way, by a reviewer given only the requirements and the cha
 added the cases N1 to N6. The part of the plan on lane degrade and repair was reviewed by working
 cases through it against the requirements and the released link and replay chapters, which
 added L1 to L5 and five minor cases, given here as L6 to L10. The lane test model of Link
-training and recovery, section Model checking, added C1 to C3. Each row gives the failing case, its
+training and recovery, section Model checking, added C1 to C3. The part of the plan on
+bifurcation was reviewed by working cases through it against the requirements and the released
+specification and RTL, in ordinary operation, at limits, errors and mode changes, and against the
+budgets. It added B1 to B5 and five minor cases, given here as B6 to B10. Each row gives the failing case, its
 severity, the fix (or the reason there is none) and the test or run that covers it, with its
 result on the design as it stands. Where part of a case has no test yet, the row says so.
 
@@ -321,3 +324,97 @@ result on the design as it stands. Where part of a case has no test yet, the row
      - Surprise link down
      - A lane event drops a lane only after the lane has counted 8 in the lane test.
      - Lane unit case model C3 (passes)
+   * - B1
+     - Port 0 is bifurcated and both partners stream DMA writes. The merge has forwarded an 8-beat
+       AW of link B and W is locked to it after three beats when software sets link B's soft
+       reset. The merge waits for a WLAST that never comes, link A's writes get no W, and R and B
+       beats for link B block link A's behind them until ``rst_n``.
+     - Hang of a healthy link
+     - The merge sits on ``rst_n`` only and counts per core the forwarded AWs, owed W beats and
+       outstanding requests. It finishes a reset core's bursts with zero-strobe beats and sinks
+       its R and B, and the core's reset ends only after that (Bifurcation, section Drain).
+     - Tests ``bif_soft_reset_write_beats`` (a soft reset at every beat position of a DMA write
+       burst) and ``bif_soft_reset_reads`` (with reads outstanding), sibling measured; merge unit
+       testbench (not yet run)
+   * - B2
+     - Link B's partner returns one completion header credit every 9 us. Link B's completion
+       header FIFO and read records fill, its ``r_ready`` drops, the fabric holds its next R beat at
+       the head of R, and link A's completions stop for 9 us at a time with no error logged.
+     - Sibling starved
+     - Each bridge reserves the completion header entries at AR issue along with the payload space,
+       UR answers have entries of their own, and ``r_ready`` and ``b_ready`` are high outside
+       reset, under assertions.
+     - Test ``bif_cpl_credit_starved_sibling``, a partner that starves completion credits on one
+       link while the sibling reads at full rate (not yet run)
+   * - B3
+     - With framing per four-lane group, a PHY that deskews each group alone delivers lanes 4 to 7
+       a cycle behind lanes 0 to 3 on an unbifurcated port. Every x8 flit fails CRC and the link
+       settles at x4, and if lanes 0 to 3 then die there is no group 0 framing left to degrade
+       onto lanes 4 to 7.
+     - Half rate, or link down instead of degrade, in a release 1.1 configuration
+     - A mode output on the PIPE, static while both links are disabled. Unbifurcated, the PHY gangs
+       both groups with identical framing, the port frames on its active group, and a framing
+       mismatch while it frames on group 0 is a lane event on lanes 4 to 7. The PHY model takes the
+       mode.
+     - Tests ``bif_x8_group1_offset`` (unbifurcated x8 traffic with group 1 a cycle off, ending at
+       x4 on lanes 0 to 3) and ``bif_x8_lanes_low_lost`` (lanes 0 to 3 lost at x8, ending at x4 on
+       lanes 4 to 7) (not yet run)
+   * - B4
+     - Port 0 is bifurcated and in L0 under traffic when ``presetn`` pulses alone and the mode
+       field returns to 0. Either link B's core is reset with transactions outstanding, or the
+       register reads 0 while the port is bifurcated and the stale 0 is taken much later, when both
+       links are disabled, so link B never trains again.
+     - Silent loss of a link
+     - The effective mode lives in the lane steering on ``rst_n`` and changes only by a mode
+       command taken while both links are disabled. ``presetn`` neither changes it nor leaves a
+       change pending, and the register reads back the effective mode.
+     - Tests ``bif_presetn_modes`` (``presetn`` in each mode under traffic) and
+       ``bif_presetn_mode_change`` (during a mode change), each with an access in the first cycle
+       after (not yet run)
+   * - B5
+     - Both links of port 0 carry host posted writes at 85% in an even mix. Link B goes to x2 and
+       its posted buffer fills. W runs in AW order on the one slave, so each link B write at the
+       head of W stalls the link A writes behind it, and link A gets about 45% of x4 until the
+       repair, and nothing during link B's recovery.
+     - Target not reachable with the fixed interfaces
+     - Containment, link down and soft reset drop the link's posted data and free W, so the 5%
+       bound holds there in both directions. For a degrade or recovery it holds link to host, and
+       host to link is a limit of the fixed interfaces like case 10, measured and listed.
+     - Tests ``bif_sibling_degrade`` and ``bif_sibling_recovery``, sibling rates in both directions
+       (not yet run)
+   * - B6
+     - R turns per link would share R five ways, so a containment flush of 512 beats would take
+       2,048 cycles.
+     - Containment bound missed
+     - The slave gives R turns per port and splits a bifurcated port's turn between its links.
+     - Test ``bif_flush_beside_bifurcated``, containment flush of an unbifurcated port beside a busy
+       bifurcated one (not yet run)
+   * - B7
+     - 16 host read slots and half the beats cap a bifurcated link near 144 outstanding MRds, so
+       use case 3's fill of 256 tags cannot be reached on one link.
+     - Target not reachable as stated
+     - A bifurcated link's core has 128 tags, and the fill holds 128 tags on each link at once.
+     - Test ``bif_tag_fill``, the tag fill on both links (not yet run)
+   * - B8
+     - Leaving disabled keeps replay and sequence state, so after a mode change the restarted
+       partner's flits are taken as duplicates.
+     - Silent data loss
+     - Taking the mode command pulses both cores' port reset.
+     - Test ``bif_mode_change``, mode change in both directions under the use case 1 scoreboard
+       (not yet run)
+   * - B9
+     - The configuration window has no free address bit above the offset, so link B's targets
+       cannot be reached through it.
+     - Link B not configurable
+     - Link B uses a second 512 MB configuration window with its own base, empty at reset.
+     - Test ``bif_config_four_links``, configuration accesses to all four links and an
+       unbifurcated system's decode unchanged (not yet run)
+   * - B10
+     - A hold buffer of 16 flits on the x4 core leaves about two flits of NAK margin at x4 on the
+       board's channel and breaks the NAK repeat time rule.
+     - Throughput
+     - The x4 core keeps a 32-flit hold buffer, and round trips at x4 are stated as wire delay in
+       cycles (32 and 400).
+     - Tests ``bif_uc1_noisy`` (the use case 1 error rate on a bifurcated link at the 32-cycle
+       channel) and ``bif_lost_nak_x4`` (a lost NAK on the x4 core recovered by the repeat) (not
+       yet run)
