@@ -6,8 +6,9 @@ port. Lanes 0 to 3 form link A and lanes 4 to 7 form link B, and each link is a 
 toward the host and toward its partner, with its own training, replay, credits, tags, errors,
 containment, registers and interrupt. What the other chapters say of a port holds for each link
 of a bifurcated port, except where this chapter says otherwise. An unbifurcated port behaves as in
-release 1.1, apart from the 9-bit DMA ID (section DMA master merge) and the drain that now makes a
-soft reset with DMA transactions outstanding safe.
+release 1.1, apart from three things: the 9-bit DMA ID (section DMA master merge), the drain that
+now makes a soft reset with DMA transactions outstanding safe (section Drain), and the register
+stage of the lane steering, one cycle each way at the PIPE (section Lane steering).
 
 Link cores
 ----------
@@ -56,7 +57,7 @@ held in reset.
      - 16 KB
      - Sized for half the rate of x8
    * - Receive posted payload
-     - 32 KB, 1,856 data credits advertised
+     - 32 KB
      - 16 KB, 832 data credits advertised
      - Sized for half the rate of x8. The header counts do not change, so the rule of Flow
        control (the buffer less 48 bytes per advertised header) gives (16,384 - 64 x 48) / 16.
@@ -114,17 +115,38 @@ one ``data_valid``, ``start_flit``, ``elec_idle``, ``power_down`` and ``phy_rese
 groups. On receive, bifurcated, each core takes ``data_valid``, ``start_flit`` and ``phy_status``
 of its own group.
 
+Framing of an unbifurcated port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 Unbifurcated, the x8 core takes ``data_valid`` and ``start_flit`` from its active group and
-``phy_status`` from group 0. The active group is group 1 while the core runs x4 on lanes 4 to 7
-or x2 on lanes 4 and 5 or 6 and 7, and group 0 at every other time. A PHY that gangs its groups, as
-it must in this mode (Interface, section PIPE), gives both groups the same values, so the choice
-matters only when it does not. While the core frames on group 0, a cycle in which ``data_valid``
-or ``start_flit`` of group 1 differs from group 0 is a lane event on lanes 4 to 7. At x8 in L0 or
-recovery one such cycle is enough. The link then enters recovery as if lanes 4 to 7 had been lost
-for 4 cycles, and the lane test leaves them out. In a lane test the cycle fails the blocks in
-progress on lanes 4 to 7, and at x4 or x2 on lanes 0 to 3 it clears their LT0 good counts, so
-lanes whose framing is off never join a receive mask or a repair view. While the core frames on
-group 1 the comparison is not made.
+``phy_status`` from group 0. The active group follows the width and group in use (LANE_STATUS).
+It is group 1 at x4 on lanes 4 to 7 and at x2 on lanes 4 and 5 or 6 and 7, and group 0 at every
+other width and before the first lane test ends. The width in use changes only at the end of a
+lane test, so a lane test frames on the group of the width before it. A PHY that gangs its groups,
+as it must in this mode (Interface, section PIPE), gives both groups the same values, so the
+choice matters only when it does not.
+
+While the core frames on group 0, a cycle in which ``data_valid`` or ``start_flit`` of group 1
+differs from that of group 0 is a lane event on lanes 4 to 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Where
+     - Effect of one cycle of mismatch
+   * - L0 or recovery at x8
+     - Recovery, as if lanes 4 to 7 had been lost for 4 cycles. Its lane test leaves them out while
+       the mismatch lasts.
+   * - Lane test
+     - The blocks in progress on lanes 4 to 7 fail.
+   * - L0 at x4 or x2 on lanes 0 to 3
+     - The good counts of lanes 4 to 7 are cleared, so they do not enter the repair view.
+
+While the core frames on group 1 the groups are not compared, and a bifurcated port never compares
+them. A PHY that frames group 1 a cycle off therefore leaves the link at x4 on lanes 0 to 3 for
+good, and a PHY that keeps both groups' framing through a loss of lanes 0 to 3 lets the link
+degrade onto lanes 4 to 7 (section Mismatch between mode and board).
 
 Lanes within a link
 ~~~~~~~~~~~~~~~~~~~
@@ -133,8 +155,8 @@ Each link numbers its own lanes 0 to 3, in the lane byte of its lane test blocks
 and in its lane registers. An x4 partner on PIPE lanes 4 to 7 therefore sees an ordinary x4 port.
 For example, PIPE lane 6 of a bifurcated port is lane 2 of link B. Link B's lane test blocks on it
 carry lane byte 2, and at x4 flit byte i of link B travels on PIPE lane ``4 + (i mod 4)``. If link
-B degrades to x2 on its own lanes 2 and 3, it uses PIPE lanes 6 and 7. Link B's LANE_STATUS masks
-and its lane counters use bits and entries 0 to 3 only.
+B degrades to x2 on its own lanes 2 and 3, it uses PIPE lanes 6 and 7. The lane registers of each
+link of a bifurcated port show lanes 0 to 3 only, in the link's own numbers.
 
 Lanes present
 ~~~~~~~~~~~~~
@@ -152,9 +174,9 @@ Port mode
 
 The effective mode of each port lives in its lane steering, which is reset by ``rst_n`` only.
 Software changes it with a mode command, a write of PORT_MODE in the link A block of the port
-(0x1F0 for port 0, 0x2F0 for port 1) with COMMAND (bit 4) set and the new mode in bit 0. The steering
-takes the command or refuses it at once. It takes it only while both links of the port are
-disabled and have nothing outstanding at AXI.
+(0x1F0 for port 0, 0x2F0 for port 1) with COMMAND (bit 4) set and the new mode in bit 0. The
+steering judges the command in the cycle it arrives and never holds it for later. It takes it only
+while both links of the port are disabled and have nothing outstanding at AXI.
 
 .. list-table::
    :header-rows: 1
@@ -188,8 +210,8 @@ disabled and have nothing outstanding at AXI.
    * - ``rst_n``
      - The mode returns to unbifurcated.
    * - ``presetn``
-     - The mode does not change, and nothing is left pending, because a command is taken or
-       refused in the cycle it is written. PORT_MODE reads back the effective mode as soon as
+     - The mode does not change, and nothing is left pending. A command whose APB write completed
+       before ``presetn`` is judged as usual. PORT_MODE reads back the effective mode as soon as
        ``presetn`` is released.
 
 The port reset pulse of a taken command resets replay and sequence state, lane marks and counts
@@ -215,8 +237,8 @@ Example: port 0 runs at x8 under traffic and is to be bifurcated.
 4. It sets up link B's windows and identity: MMIO window B of port 0 at 0x040 to 0x04C,
    CONFIG_B_BASE at 0x060 if it is not yet set, DMA and MSI windows at 0x340 to 0x35C and the
    requester ID at 0x308.
-5. It clears DISABLE_LINK and sets ENABLE in both blocks (0x100 and 0x300 = 0x0000_0221) and
-   polls LINK_UP in 0x134 and 0x334.
+5. It writes 0x0000_0221 to PORT_CONTROL of both blocks (0x100 and 0x300), which clears
+   DISABLE_LINK and sets ENABLE, and polls LINK_UP in 0x134 and 0x334.
 
 The command's reset pulse has already reset link A, so DISABLE_LINK can be cleared without the
 SOFT_RESET that Link training and recovery, section Disabled, otherwise asks for.
@@ -226,7 +248,7 @@ DMA master merge
 
 Each port has one DMA AXI4 master toward the SoC, and the merge joins the two cores' masters onto
 it. The merge sits on ``rst_n`` only, so it keeps running while either core is reset. Its ID is one
-bit wider than a core's: bit 8 names the core (0 for the x8 core, 1 for the x4 core) and bits 7:0
+bit wider than a core's. Bit 8 names the core (0 for the x8 core, 1 for the x4 core), and bits 7:0
 carry the core's own ID, which is 0 on both channels (DMA AXI4 master, section AXI fields). The
 port's DMA IDs are therefore 0x000 for link A and 0x100 for link B. An unbifurcated port uses ID
 0x000 only.
@@ -263,8 +285,8 @@ to the core.
 Drain
 ~~~~~
 
-When a core's port reset is asserted (soft reset, containment release, a mode command, or the x4
-core held while the port is unbifurcated) with something counted, the merge drains that core.
+When a core's port reset is asserted (soft reset, containment release or a mode command) while
+the merge counts something for that core, the merge drains the core.
 
 1. It finishes the core's owed W beats in their turn in AW order, with every strobe low, so memory
    receives the beats sent before the reset and nothing after them. WLAST is set on each burst's
@@ -351,8 +373,8 @@ from holding up the other.
      - W is locked to a burst until WLAST, so a burst that waits for data holds W for both cores.
    * - The merge drains a core in reset (section Drain).
      - A core reset in the middle of a burst would otherwise hold W for good (case B1).
-   * - The host slave drops the posted data of a link that is contained, down or in reset, and
-       answers its B with SLVERR.
+   * - The host slave drops the posted data of a link that is contained or in reset, and answers
+       its B with SLVERR. A surprise link down contains the link by default.
      - The link's writes then leave the shared W channel at the rate the host sends them.
 
 DMA W carries two x4 links at 85% in 54.4 bytes a cycle of its 64, or 61.2 with unaligned bursts
@@ -405,7 +427,8 @@ Sibling bounds
 
 Containment, soft reset, link down, degrade and retraining are per link. Use case 2 asks that a
 port's errors leave the other port within 5%. The same holds between the two links of a
-bifurcated port, except host to link through a degrade or recovery.
+bifurcated port, except host to link through a degrade or recovery. The other port keeps the
+bound of use case 2 through a containment, link down or soft reset of either link.
 
 .. list-table::
    :header-rows: 1
@@ -471,8 +494,9 @@ test blocks).
        does not train.
    * - Unbifurcated
      - One x8 partner behind a PHY that frames group 1 a cycle off
-     - x4 on lanes 0 to 3. The framing mismatch is a lane event on lanes 4 to 7 (section Lane
-       steering), which the lane test leaves out and the repair never takes back.
+     - x4 on lanes 0 to 3. The framing mismatch is a lane event on lanes 4 to 7 (section Framing
+       of an unbifurcated port), so the lane test leaves them out and the repair never takes them
+       back.
    * - Unbifurcated
      - One x8 partner, lanes 0 to 3 lost at x8
      - x4 on lanes 4 to 7. The core frames on group 1 from then on.
@@ -496,8 +520,7 @@ round trips of x8. The raw rate of an x4 link is 32 bytes a cycle.
    * - At least 84% with the use case 1 error rate.
      - On one link at the 32-cycle channel.
    * - Idle-link latency within the x4 bounds of Link training and recovery, section Latency and
-       width change time (52 cycles from AXI accept to the first PIPE beat, 40 cycles from the last
-       PIPE beat to AW).
+       width change time.
      - Each link of a bifurcated port
    * - Use case 3's tag fill holds 128 tags on each link at once.
      - Both links of a bifurcated port

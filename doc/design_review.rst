@@ -2,18 +2,18 @@ Design review
 =============
 
 The plan was reviewed before design work by engineers who had no part in it and were given only the
-requirements and the plan. They worked concrete cases through it and reported faults they could show.
-A second review of the plan later added the cases R1 to R6. The repeat NAK of the Replay chapter
-was reviewed the same way, by a reviewer given only the requirements and the changed chapter, and
-added the cases N1 to N6. The part of the plan on lane degrade and repair was reviewed by working
-cases through it against the requirements and the released link and replay chapters, which
-added L1 to L5 and five minor cases, given here as L6 to L10. The lane test model of Link
-training and recovery, section Model checking, added C1 to C3. The part of the plan on
-bifurcation was reviewed by working cases through it against the requirements and the released
-specification and RTL, in ordinary operation, at limits, errors and mode changes, and against the
-budgets. It added B1 to B5 and five minor cases, given here as B6 to B10. Each row gives the failing case, its
-severity, the fix (or the reason there is none) and the test or run that covers it, with its
-result on the design as it stands. Where part of a case has no test yet, the row says so.
+requirements and the plan. They worked concrete cases through it and reported faults they could
+show. A second review of the plan later added the cases R1 to R6. The repeat NAK of the Replay
+chapter was reviewed the same way, by a reviewer given only the requirements and the changed
+chapter, and added the cases N1 to N6. The part of the plan on lane degrade and repair was reviewed
+by working cases through it against the requirements and the released link and replay chapters,
+which added L1 to L5 and five minor cases, given here as L6 to L10. The lane test model of Link
+training and recovery, section Model checking, added C1 to C3. The part of the plan on bifurcation
+was reviewed by working cases through it against the requirements and the released specification and
+RTL, in ordinary operation, at limits, errors and mode changes, and against the budgets. It added B1
+to B5 and five minor cases, given here as B6 to B10. Each row gives the failing case, its severity,
+the fix (or the reason there is none) and the test or run that covers it, with its result on the
+design as it stands. Where part of a case has no test yet, the row says so.
 
 .. list-table::
    :header-rows: 1

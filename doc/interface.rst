@@ -221,12 +221,12 @@ The PHY follows ``mode``.
        ``phy_reset_n`` and ``power_down`` with that group's ``phy_status`` (Link training and
        recovery, section Detect). Group 0 belongs to link A and group 1 to link B.
 
-In ``ModeX8`` a cycle in which the two groups' framing differs is a lane event on lanes 4 to 7
-while the port frames on group 0, so a PHY that frames group 1 a cycle off leaves the link at x4 on
-lanes 0 to 3 ("Bifurcation", section Lane steering). The ``mode`` output changes only while both
-links are disabled, and the port reset that follows a mode change holds ``phy_reset_n`` of both
-groups low, so the PHY starts both groups from reset in the new mode. The lane steering registers
-the lanes, so the PIPE is one cycle from each core in each direction.
+In ``ModeX8`` a cycle in which the two groups' framing differs is a lane event on lanes 4 to 7 while
+the port frames on group 0, so a PHY that frames group 1 a cycle off leaves the link at x4 on lanes
+0 to 3 ("Bifurcation", section Framing of an unbifurcated port). The ``mode`` output changes only
+while both links are disabled, and the port reset that follows a mode change holds ``phy_reset_n``
+of both groups low, so the PHY starts both groups from reset in the new mode. The lane steering
+registers the lanes, so the PIPE is one cycle from each core in each direction.
 
 A link runs at x8, x4 or x2, and only link A of an unbifurcated port runs at x8 (Link training and
 recovery, section Lanes and width). At every width the PIPE keeps its 64 bits per lane per cycle.
