@@ -337,7 +337,9 @@ unbifurcated port's link A keeps the figures of release 1.1.
      - 32
      - 32
 
-The limit of 64 host reads over the whole slave does not change. Link B's MMIO window (MMIO_B of
+The limit of 64 host reads over the whole slave does not change. The admission timeout (Host
+AXI4 slave, section Admission timeout) counts for the link whose read waits, and contains that
+link. Link B's MMIO window (MMIO_B of
 port p at 0x040 + 0x10 x p) and the configuration window B (CONFIG_B_BASE at 0x060, 512 MB, bit 28
 selecting the port as in the first window) decode to DECERR while that port is unbifurcated, and
 both are empty at reset, so software of an unbifurcated system decodes exactly as before.
@@ -466,6 +468,11 @@ its own. With an even mix of writes, a sibling at x2 leaves the other link about
 the repair, and nothing while the sibling's recovery lasts (up to RECOVERY_TIMEOUT). This is a
 limit of the fixed interfaces like design review case 10. The figure is measured and listed in
 the known issues.
+
+A partner that is slow but legal on one link does not slow the sibling's DMA either. When it
+returns completion credits rarely (one header credit every 9 us, say, which keeps its starvation
+timer from firing), its link's completions wait in that core, but the core still takes every R
+beat as it arrives, so the sibling's DMA reads stay within 5% of their rate.
 
 Mismatch between mode and board
 -------------------------------
