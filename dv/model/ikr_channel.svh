@@ -71,6 +71,7 @@ class ikr_channel;
   int unsigned burst_flits_max = 4;
   bit stuck_off = 1'b0;  // drop every flit, as a cut cable
   int unsigned lock_cycles = 16;
+  ikr_lane_mask_t lanes_present = '1;  // a lane without a wire acts as electrical idle
 
   // Lane faults
   ikr_lane_fault_e lane_fault[LaneCount];
@@ -340,8 +341,9 @@ class ikr_channel;
   endfunction
 
   // One cycle of the lanes: the transmitter's cycle goes in, the one from the latency before comes
-  // out with the faults of each lane. Lock and electrical idle follow the transmitter at once.
-  function ikr_lane_view_t carry(ikr_lane_cycle_t sent, bit active);
+  // out with the faults of each lane. Lock and electrical idle follow the transmitter at once, and
+  // a lane outside live is idle, as when its own group's transmitter is.
+  function ikr_lane_view_t carry(ikr_lane_cycle_t sent, bit active, ikr_lane_mask_t live = '1);
     ikr_lane_view_t view;
     ikr_lane_cycle_t out;
     int unsigned delay;
@@ -356,12 +358,13 @@ class ikr_channel;
     view.active = active;
     view.serial = view.data_valid ? out.serial : 0;
     for (int lane = 0; lane < LaneCount; lane++) begin
-      bit locking = active && !(lane_fault[lane] inside {LaneIdle, LaneUnlocked});
+      bit idle = lane_fault[lane] == LaneIdle || !lanes_present[lane] || !live[lane];
+      bit locking = active && !idle && lane_fault[lane] != LaneUnlocked;
       if (!locking) lock_count[lane] = 0;
       else if (lock_count[lane] < lock_cycles) lock_count[lane]++;
-      view.elec_idle[lane] = !active || lane_fault[lane] == LaneIdle;
+      view.elec_idle[lane] = !active || idle;
       view.valid[lane] = locking && lock_count[lane] >= lock_cycles;
-      if (lane_fault[lane] == LaneIdle) view.data[LaneWidth*lane+:LaneWidth] = '0;
+      if (idle) view.data[LaneWidth*lane+:LaneWidth] = '0;
       else if (view.data_valid && (lane_fault[lane] != LaneGood || lane_burst_rate[lane] != 0)) begin
         bit [LaneWidth-1:0] word = view.data[LaneWidth*lane+:LaneWidth];
         bit [LaneWidth-1:0] changed = damage(lane, word);

@@ -6,20 +6,26 @@ module ikr_axi_checker
 #(
     parameter string Name = "axi",
     // The design drives the request side (a DMA master), else the response side
-    parameter bit DesignIsMaster = 1'b0
+    parameter bit DesignIsMaster = 1'b0,
+    // The design's master takes every R and B beat outside reset
+    parameter bit AlwaysReady = 1'b0,
+    parameter type req_t = ikr_axi_req_t,
+    parameter type resp_t = ikr_axi_resp_t
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input ikr_axi_req_t  req,
-    input ikr_axi_resp_t resp
+    input logic  clk,
+    input logic  rst_n,
+    input req_t  req,
+    input resp_t resp
 );
-  localparam int unsigned IdCount = 2 ** AxiIdWidth;
+  localparam int unsigned IdWidth = $bits(req.aw.id);
+  localparam int unsigned IdCount = 2 ** IdWidth;
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned MasterMaxLen = 8;
   localparam logic [3:0] MasterCache = 4'b0010;
 
   int unsigned aw_len[$];
   int unsigned aw_id[$];
+  int unsigned aw_offset[$];  // byte lane of the first beat's address
   int unsigned w_bursts[$];
   int unsigned w_beat;
   int unsigned writes_ready[IdCount];
@@ -34,6 +40,7 @@ module ikr_axi_checker
   function automatic void clear();
     aw_len.delete();
     aw_id.delete();
+    aw_offset.delete();
     w_bursts.delete();
     w_beat = 0;
     for (int id = 0; id < int'(IdCount); id++) begin
@@ -43,23 +50,28 @@ module ikr_axi_checker
     end
   endfunction
 
-  // Burst form of an address beat the design issues
-  function automatic void check_master_burst(string channel, ikr_axi_ax_t ax);
+  // Burst form of an address beat the design issues. Each link core uses its ID 0, and a port's
+  // master sets the bit above a core's IDs for link B.
+  function automatic void check_master_burst(
+      string channel, logic [IdWidth-1:0] id, logic [AddrWidth-1:0] addr,
+      logic [AxiLenWidth-1:0] len, logic [2:0] size, logic [1:0] burst, logic lock,
+      logic [3:0] cache, logic [2:0] prot, logic [3:0] qos, logic [3:0] region);
     longint unsigned first;
     longint unsigned last;
-    if (ax.id != '0) fail($sformatf("%s ID %02h, the master uses ID 0", channel, ax.id));
-    if (ax.burst != AxiBurstIncr) fail($sformatf("%s burst type %0d", channel, ax.burst));
-    if (ax.size != 3'd6) fail($sformatf("%s SIZE %0d, expected 64 bytes", channel, ax.size));
-    if (int'(ax.len) > MasterMaxLen)
-      fail($sformatf("%s LEN %0d above %0d", channel, ax.len, MasterMaxLen));
-    if (ax.cache != MasterCache) fail($sformatf("%s CACHE %b", channel, ax.cache));
-    if (ax.lock != 1'b0 || ax.qos != '0 || ax.region != '0 || ax.prot != 3'b010)
+    if (id[AxiIdWidth-1:0] != '0)
+      fail($sformatf("%s ID %03h, each link core uses its ID 0", channel, id));
+    if (burst != AxiBurstIncr) fail($sformatf("%s burst type %0d", channel, burst));
+    if (size != 3'd6) fail($sformatf("%s SIZE %0d, expected 64 bytes", channel, size));
+    if (int'(len) > MasterMaxLen)
+      fail($sformatf("%s LEN %0d above %0d", channel, len, MasterMaxLen));
+    if (cache != MasterCache) fail($sformatf("%s CACHE %b", channel, cache));
+    if (lock != 1'b0 || qos != '0 || region != '0 || prot != 3'b010)
       fail($sformatf("%s LOCK, QOS, REGION or PROT bits set", channel));
-    first = longint'(ax.addr) & ~longint'(63);
-    last  = first + 64 * (longint'(ax.len) + 1) - 1;
+    first = longint'(addr) & ~longint'(63);
+    last  = first + 64 * (longint'(len) + 1) - 1;
     if (first / longint'(PageBytes) != last / longint'(PageBytes))
-      fail($sformatf("%s at %016h LEN %0d crosses 4 KB", channel, ax.addr, ax.len));
-    if (ax.addr[1:0] != 2'b00) fail($sformatf("%s address %016h not DW aligned", channel, ax.addr));
+      fail($sformatf("%s at %016h LEN %0d crosses 4 KB", channel, addr, len));
+    if (addr[1:0] != 2'b00) fail($sformatf("%s address %016h not DW aligned", channel, addr));
   endfunction
 
   // Pair address and data bursts in order
@@ -68,8 +80,9 @@ module ikr_axi_checker
       int unsigned len = aw_len.pop_front();
       int unsigned id = aw_id.pop_front();
       int unsigned beats = w_bursts.pop_front();
+      void'(aw_offset.pop_front());
       if (beats != len + 1)
-        fail($sformatf("write ID %02h has %0d W beats for LEN %0d", id, beats, len));
+        fail($sformatf("write ID %03h has %0d W beats for LEN %0d", id, beats, len));
       writes_ready[id]++;
       checked_bursts++;
     end
@@ -82,14 +95,25 @@ module ikr_axi_checker
     if (!rst_n) clear();
     else begin
       if (req.aw_valid && resp.aw_ready) begin
-        if (DesignIsMaster) check_master_burst("AW", req.aw);
+        if (DesignIsMaster)
+          check_master_burst("AW", req.aw.id, req.aw.addr, req.aw.len, req.aw.size, req.aw.burst,
+                             req.aw.lock, req.aw.cache, req.aw.prot, req.aw.qos, req.aw.region);
         aw_len.push_back(int'(req.aw.len));
         aw_id.push_back(int'(req.aw.id));
+        aw_offset.push_back(int'(req.aw.addr[5:0]));
       end
 
+      // W follows AW order, and no byte below the address of a burst is written
       if (req.w_valid && resp.w_ready) begin
         if (DesignIsMaster && aw_len.size() == 0 && !(req.aw_valid && resp.aw_ready))
           fail("W beat before its AW was accepted");
+        if (w_beat == 0 && w_bursts.size() < aw_offset.size() &&
+            (req.w.strb & ((BeatBytes'(1) << aw_offset[w_bursts.size()]) - 1)) != '0)
+          fail($sformatf(
+               "first W beat strobes %016h below byte %0d of its address",
+               req.w.strb,
+               aw_offset[w_bursts.size()]
+               ));
         w_beat++;
         if (req.w.last) begin
           w_bursts.push_back(w_beat);
@@ -99,25 +123,27 @@ module ikr_axi_checker
       match_writes();
 
       if (req.ar_valid && resp.ar_ready) begin
-        if (DesignIsMaster) check_master_burst("AR", req.ar);
+        if (DesignIsMaster)
+          check_master_burst("AR", req.ar.id, req.ar.addr, req.ar.len, req.ar.size, req.ar.burst,
+                             req.ar.lock, req.ar.cache, req.ar.prot, req.ar.qos, req.ar.region);
         r_len[int'(req.ar.id)].push_back(int'(req.ar.len));
       end
 
       if (resp.b_valid && req.b_ready) begin
         if (writes_ready[int'(resp.b.id)] == 0)
-          fail($sformatf("B for ID %02h with no write whose AW and last W were accepted", resp.b.id
+          fail($sformatf("B for ID %03h with no write whose AW and last W were accepted", resp.b.id
                ));
         else writes_ready[int'(resp.b.id)]--;
       end
 
       if (resp.r_valid && req.r_ready) begin
         automatic int id = int'(resp.r.id);
-        if (r_len[id].size() == 0) fail($sformatf("R for ID %02h with no read outstanding", id));
+        if (r_len[id].size() == 0) fail($sformatf("R for ID %03h with no read outstanding", id));
         else begin
           automatic bit last_expected = r_beat[id] == r_len[id][0];
           if (resp.r.last != last_expected)
             fail($sformatf(
-                 "R ID %02h beat %0d of LEN %0d has RLAST %0d",
+                 "R ID %03h beat %0d of LEN %0d has RLAST %0d",
                  id,
                  r_beat[id],
                  r_len[id][0],
@@ -143,6 +169,8 @@ module ikr_axi_checker
 
   always @(posedge clk) begin
     first_edge_seen <= 1'b1;
+    if (rst_n && first_edge_seen && DesignIsMaster && AlwaysReady && !(req.r_ready && req.b_ready))
+      fail($sformatf("R ready %b and B ready %b outside reset", req.r_ready, req.b_ready));
     if (rst_n) reset_cycles <= 0;
     else if (first_edge_seen) begin
       reset_cycles <= reset_cycles + 1;
@@ -171,7 +199,7 @@ module ikr_axi_checker
   // Handshake stability
 `ifndef SYNTHESIS
   property p_hold(logic valid, logic ready, logic [$bits(
-ikr_axi_ax_t
+req.aw
 )-1:0] payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
         payload
@@ -179,7 +207,7 @@ ikr_axi_ax_t
   endproperty
 
   property p_hold_w(logic valid, logic ready, logic [$bits(
-ikr_axi_w_t
+req.w
 )-1:0] payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
         payload
@@ -187,7 +215,7 @@ ikr_axi_w_t
   endproperty
 
   property p_hold_b(logic valid, logic ready, logic [$bits(
-ikr_axi_b_t
+resp.b
 )-1:0] payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
         payload
@@ -195,7 +223,7 @@ ikr_axi_b_t
   endproperty
 
   property p_hold_r(logic valid, logic ready, logic [$bits(
-ikr_axi_r_t
+resp.r
 )-1:0] payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
         payload

@@ -901,7 +901,7 @@ class ikr_coverage extends ikr_partner_observer;
   // Electrical idle or PHY reset on the design's transmit side is detect
   function void monitor_pipe();
     for (int p = 0; p < PortCount; p++) begin
-      ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
+      ikr_link_pipe_tx_t tx = env.pipe_vif[p].tx;
       if (tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1) sample_link(FromWire, p, LinkDetect);
     end
   endfunction
@@ -909,7 +909,7 @@ class ikr_coverage extends ikr_partner_observer;
   // ---------------------------------------------------------------------------
   // Lane monitor
   // ---------------------------------------------------------------------------
-  static function bit [7:0] lane_byte(ikr_pipe_tx_t tx, int lane, int index);
+  static function bit [7:0] lane_byte(ikr_link_pipe_tx_t tx, int lane, int index);
     return tx.data[LaneWidth*lane+8*index+:8];
   endfunction
 
@@ -927,7 +927,7 @@ class ikr_coverage extends ikr_partner_observer;
   endfunction
 
   // The design's first LT1 after flits: the cause the testbench saw last names the trigger
-  function void lane_test_started(int p, ikr_pipe_tx_t tx, longint unsigned now);
+  function void lane_test_started(int p, ikr_link_pipe_tx_t tx, longint unsigned now);
     bit [7:0] cap = lane_byte(tx, 0, 4);
     if (test_cap[p] != 0 && cap != test_cap[p]) sample_lane(LaneTriggerSample, TriggerMaxWidth);
     test_cap[p]  = cap;
@@ -947,7 +947,7 @@ class ikr_coverage extends ikr_partner_observer;
   // Active receive lanes without lock or in electrical idle for LostCycles, while the design
   // sends flits
   function void monitor_rx_lanes(int p, longint unsigned now);
-    ikr_pipe_rx_t rx = env.pipe_vif[p].rx;
+    ikr_link_pipe_rx_t rx = env.pipe_vif[p].rx;
     bit [7:0] active = env.partner[p].lanes.active_mask();
     bit [7:0] lost = '0;
     for (int lane = 0; lane < LaneCount; lane++) begin
@@ -971,7 +971,7 @@ class ikr_coverage extends ikr_partner_observer;
 
   // Lane test blocks on every transmit lane, or flits with LT0 on the unused lanes
   function void monitor_tx_lanes(int p, longint unsigned now);
-    ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
+    ikr_link_pipe_tx_t tx = env.pipe_vif[p].tx;
     bit blocks = 1;
     bit [7:0] lt0 = '0;
     int unsigned lanes;

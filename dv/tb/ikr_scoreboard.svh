@@ -297,8 +297,8 @@ class ikr_scoreboard;
   endfunction
 
   function void monitor_dma(int port);
-    ikr_axi_req_t req = env.memory[port].vif.req;
-    ikr_axi_resp_t resp = env.memory[port].vif.resp;
+    ikr_dma_req_t req = env.memory[port].vif.req;
+    ikr_dma_resp_t resp = env.memory[port].vif.resp;
     ikr_tlp write;
 
     if (resp.b_valid && req.b_ready) begin

@@ -249,13 +249,13 @@ class ikr_slot_monitor;
     bit in_window;
     bit [BeatWidth-1:0] data;
     if (d == Tx) begin
-      ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
+      ikr_link_pipe_tx_t tx = env.pipe_vif[p].tx;
       cut   = tx.phy_reset_n !== 1'b1 || tx.elec_idle === 1'b1;
       valid = !cut && tx.data_valid === 1'b1;
       start = tx.start_flit === 1'b1;
       data  = tx.data;
     end else begin
-      ikr_pipe_rx_t rx = env.pipe_vif[p].rx;
+      ikr_link_pipe_rx_t rx = env.pipe_vif[p].rx;
       cut   = 0;
       valid = rx.data_valid === 1'b1;
       start = rx.start_flit === 1'b1;

@@ -16,7 +16,7 @@ module ikr_tb;
   logic clk;
   logic rst_n;
   logic presetn;
-  logic [PortCount-1:0] irq;
+  logic [LinkTargetCount-1:0] irq;
   logic dut_rst_n;
   logic dut_presetn;
 
@@ -26,19 +26,20 @@ module ikr_tb;
 
   ikr_apb_if apb_if (.clk(clk));
   ikr_axi_if host_if (.clk(clk));
-  ikr_axi_if dma_if[PortCount] (.clk(clk));
+  ikr_dma_if dma_if[PortCount] (.clk(clk));
   ikr_pipe_if pipe_if[PortCount] (.clk(clk));
 
-  ikr_axi_req_t  [PortCount-1:0] dma_req;
-  ikr_axi_resp_t [PortCount-1:0] dma_resp;
+  ikr_dma_req_t  [PortCount-1:0] dma_req;
+  ikr_dma_resp_t [PortCount-1:0] dma_resp;
   ikr_pipe_tx_t  [PortCount-1:0] pipe_tx;
   ikr_pipe_rx_t  [PortCount-1:0] pipe_rx;
 
   for (genvar p = 0; p < PortCount; p++) begin : g_port
+    assign dma_if[p].rst_n = dut_rst_n;
     assign dma_if[p].req = dma_req[p];
     assign dma_resp[p] = dma_if[p].resp;
-    assign pipe_if[p].tx = pipe_tx[p];
-    assign pipe_rx[p] = pipe_if[p].rx;
+    assign pipe_if[p].port_tx = pipe_tx[p];
+    assign pipe_rx[p] = pipe_if[p].port_rx;
   end
 
   ikr_top #(
@@ -80,7 +81,10 @@ module ikr_tb;
   for (genvar p = 0; p < PortCount; p++) begin : g_dma_checker
     ikr_axi_checker #(
         .Name(p == 0 ? "dma0" : "dma1"),
-        .DesignIsMaster(1'b1)
+        .DesignIsMaster(1'b1),
+        .AlwaysReady(1'b1),
+        .req_t(ikr_dma_req_t),
+        .resp_t(ikr_dma_resp_t)
     ) dma_checker (
         .clk(clk),
         .rst_n(dut_rst_n),

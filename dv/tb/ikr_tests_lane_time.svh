@@ -180,8 +180,8 @@ class ikr_tests_lane_time extends ikr_tests_lane_perf;
       if (latency_on && env.host.vif.req.aw_valid && env.host.vif.resp.aw_ready)
         host_aw_accept.push_back(stamp);
       for (int p = 0; p < PortCount; p++) begin
-        ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
-        ikr_pipe_rx_t rx = env.pipe_vif[p].rx;
+        ikr_link_pipe_tx_t tx = env.pipe_vif[p].tx;
+        ikr_link_pipe_rx_t rx = env.pipe_vif[p].rx;
         pins_cycle(p, ToPartner, tx.data_valid === 1'b1 && tx.elec_idle !== 1'b1,
                    tx.start_flit === 1'b1, tx.data);
         pins_cycle(p, ToPort, rx.data_valid === 1'b1, rx.start_flit === 1'b1, rx.data);

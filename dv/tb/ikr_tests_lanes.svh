@@ -221,7 +221,7 @@ class ikr_tests_lanes extends ikr_tests_round_trip;
   task wait_block(int port, bit [7:0] kind, int unsigned max_cycles, output bit seen);
     seen = 0;
     for (int unsigned i = 0; i < max_cycles; i++) begin
-      ikr_pipe_tx_t tx = env.pipe_vif[port].tx;
+      ikr_link_pipe_tx_t tx = env.pipe_vif[port].tx;
       if (tx.data_valid === 1'b1 && tx.start_flit === 1'b1 && tx.data[7:0] === kind &&
           tx.data[15:8] === 8'h00) begin
         seen = 1;

@@ -59,8 +59,8 @@ class ikr_tests_perf extends ikr_tests_errors;
       stamp++;
       if (env.host.vif.req.aw_valid && env.host.vif.resp.aw_ready) host_aw_accept.push_back(stamp);
       for (int p = 0; p < PortCount; p++) begin
-        ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
-        ikr_pipe_rx_t rx = env.pipe_vif[p].rx;
+        ikr_link_pipe_tx_t tx = env.pipe_vif[p].tx;
+        ikr_link_pipe_rx_t rx = env.pipe_vif[p].rx;
 
         // Transmit: first beat of each payload flit
         if (tx.data_valid === 1'b1 && tx.elec_idle !== 1'b1) begin

@@ -57,8 +57,8 @@ class ikr_tests_round_trip extends ikr_tests_uc3;
     wire_low[port] = '1;
     wire_high[port] = 0;
     while (wire_watch) begin
-      ikr_pipe_tx_t tx;
-      ikr_pipe_rx_t rx;
+      ikr_link_pipe_tx_t tx;
+      ikr_link_pipe_rx_t rx;
       @(posedge env.pipe_vif[port].clk);
       stamp++;
       tx = env.pipe_vif[port].tx;

@@ -325,8 +325,8 @@ class ikr_tests_uc3 extends ikr_tests_meet;
         if (!host_accept.exists(key)) host_accept[key] = flit_stamp;
       end
       for (int p = 0; p < PortCount; p++) begin
-        ikr_pipe_tx_t tx = env.pipe_vif[p].tx;
-        ikr_pipe_rx_t rx = env.pipe_vif[p].rx;
+        ikr_link_pipe_tx_t tx = env.pipe_vif[p].tx;
+        ikr_link_pipe_rx_t rx = env.pipe_vif[p].rx;
         bit valid[2];
         bit start[2];
         bit [BeatWidth-1:0] data[2];
