@@ -105,8 +105,8 @@ module ikr_axi_checker
 
       // W follows AW order, and no byte below the address of a burst is written
       if (req.w_valid && resp.w_ready) begin
-        if (DesignIsMaster && aw_len.size() == 0 && !(req.aw_valid && resp.aw_ready))
-          fail("W beat before its AW was accepted");
+        if (DesignIsMaster && w_beat == 0 && aw_len.size() <= w_bursts.size())
+          fail($sformatf("W beat before its AW was accepted, AW valid %b", req.aw_valid));
         if (w_beat == 0 && w_bursts.size() < aw_offset.size() &&
             (req.w.strb & ((BeatBytes'(1) << aw_offset[w_bursts.size()]) - 1)) != '0)
           fail($sformatf(

@@ -412,18 +412,28 @@ class ikr_env;
     end
   endtask
 
-  // Both ports bifurcated with two x4 partners each, and all four links trained
-  task bring_up_bifurcated(output bit ok);
+  // The ports of the mask bifurcated with two x4 partners each, the others unbifurcated with
+  // their x8 partner, and every link trained. The mode commands come before any ENABLE, while
+  // every link is still disabled.
+  task bring_up_bifurcated(bit [PortCount-1:0] ports, output bit ok);
+    bit [LinkTargetCount-1:0] targets = '0;
     configure(0);
     configure_b(0);
     for (int p = 0; p < PortCount; p++) begin
-      set_board(p, BoardTwoX4);
+      targets[2*p+LinkA] = 1;
+      targets[2*p+LinkB] = ports[p];
+      set_board(p, ports[p] ? BoardTwoX4 : BoardX8);
+      if (!ports[p]) continue;
       set_port_mode(p, ModeBifurcated, ok);
-      if (!ok) return;
+      if (!ok) begin
+        error($sformatf("port %0d refused the mode command with both links disabled", p));
+        return;
+      end
     end
     for (int t = 0; t < LinkTargetCount; t++)
-      write_register(link_register(t, PortControl), ControlEnable);
-    wait_targets_up('1, 400, ok);
+      if (targets[t]) write_register(link_register(t, PortControl), ControlEnable);
+    wait_targets_up(targets, 400, ok);
+    if (!ok) error("links of the board did not reach L0");
   endtask
 
   // Poll LINK_STATUS until both ports read LINK_UP; returns 0 on timeout

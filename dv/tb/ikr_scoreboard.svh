@@ -5,7 +5,23 @@ typedef class ikr_host_request;
 // Monitor snapshots of the AXI structs and port numbers are read only in part.
 // verilator lint_off UNUSEDSIGNAL
 class ikr_scoreboard;
+  // A write burst on the port's master, as the W beats meet it
+  typedef struct {
+    bit mine;  // of this scoreboard's link
+    int unsigned epoch;
+    bit drainable;  // its link was reset while the burst was owed, so its beats may be empty
+    bit drained;  // an empty beat came, so every later one must be empty too
+  } w_owner_t;
+
   ikr_env env;
+  int link;  // LinkA or LinkB of each port
+  ikr_link_partner partner[PortCount];
+  ikr_completer completer[PortCount];
+  ikr_requester requester[PortCount];
+  w_owner_t w_owners[PortCount][$];
+  bit early_owner[PortCount];  // the AW on the bus already owns W beats
+  int unsigned epoch[PortCount];
+  int unsigned drained_bursts[PortCount];
   int unsigned max_payload[PortCount];
   int unsigned max_read[PortCount];
   bit write_fence[PortCount];
@@ -51,17 +67,31 @@ class ikr_scoreboard;
   int unsigned errors;
   bit stopped;
 
-  function new(ikr_env environment);
+  // One scoreboard checks one link of each port, so a bifurcated system has two
+  function new(ikr_env environment, int link = LinkA);
     env = environment;
+    this.link = link;
     for (int p = 0; p < PortCount; p++) begin
       max_payload[p] = 512;
       max_read[p] = 512;
+      partner[p] = env.link_partner(target(p));
+      completer[p] = env.link_completer(target(p));
+      requester[p] = env.link_requester(target(p));
     end
+  endfunction
+
+  function int target(int port);
+    return LinkCount * port + link;
+  endfunction
+
+  // Port DMA IDs name the link core in their top bit
+  function bit own_id(bit [DmaIdWidth-1:0] id);
+    return int'(id[DmaIdWidth-1]) == link;
   endfunction
 
   function void error(string what);
     errors++;
-    env.error({"scoreboard: ", what});
+    env.error({link == LinkA ? "scoreboard: " : "scoreboard of link B: ", what});
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -205,7 +235,8 @@ class ikr_scoreboard;
     request.port = port;
     request.config_space = 1;
     request.transfer =
-        env.host.write(ikr_env::ConfigBase + AddrWidth'({port[0], offset[27:2], 2'b00}), data, id);
+        env.host.write(ikr_env::link_config_base(target(port)) + AddrWidth'({port[0], offset[27:2], 2'b00}),
+                       data, id);
     request.transfer.size = 3'd2;
     request.transfer.strobe_mask.push_back(mask);
     tlp.kind = KindCfgWrite;
@@ -225,7 +256,8 @@ class ikr_scoreboard;
     request.port = port;
     request.config_space = 1;
     request.transfer =
-        env.host.read(ikr_env::ConfigBase + AddrWidth'({port[0], offset[27:2], 2'b00}), 4, id);
+        env.host.read(ikr_env::link_config_base(target(port)) + AddrWidth'({port[0], offset[27:2], 2'b00}),
+                      4, id);
     request.transfer.size = 3'd2;
     tlp.kind = KindCfgRead;
     tlp.address = AddrWidth'({offset[27:2], 2'b00});
@@ -240,32 +272,33 @@ class ikr_scoreboard;
 
   function ikr_tlp dma_read(int port, bit [AddrWidth-1:0] address, int unsigned bytes,
                             int unsigned function_number, bit ro = 0, bit ido = 0);
-    ikr_tlp tlp = env.requester[port].read(address, bytes, function_number, ro, ido);
+    ikr_tlp tlp = requester[port].read(address, bytes, function_number, ro, ido);
     dma_reads[port].push_back(tlp);
     return tlp;
   endfunction
 
   function ikr_tlp dma_write(int port, bit [AddrWidth-1:0] address, int unsigned bytes,
                              int unsigned function_number, bit ro = 0, bit ido = 0);
-    return env.requester[port].write(address, bytes, function_number, ro, ido);
+    return requester[port].write(address, bytes, function_number, ro, ido);
   endfunction
 
   // Start a new epoch on a port after a reset or a release: old traffic is forgotten
   function void restart(int port);
+    epoch[port]++;
     host_writes[port].delete();
     host_reads[port].delete();
     config_writes[port].delete();
     config_reads[port].delete();
     mwr_total[port] = 0;
     dma_reads[port].delete();
-    write_base[port] = env.requester[port].writes.size();
+    write_base[port] = requester[port].writes.size();
     aw_count[port] = 0;
     w_beat[port] = 0;
     w_burst[port] = 0;
     b_count[port] = 0;
     for (int b = 0; b < BucketCount; b++) b_bucket[port][b] = 0;
     ar_count[port] = 0;
-    requests_seen[port] = env.completer[port].requests.size();
+    requests_seen[port] = completer[port].requests.size();
     epoch_memory[port]  = env.memory[port].memory;
     resync_owed(port);
     mark(port);
@@ -281,34 +314,59 @@ class ikr_scoreboard;
   // Partner write that the k-th AXI write of the epoch carries
   function ikr_tlp partner_write(int port, int unsigned index);
     int unsigned at = write_base[port] + index;
-    if (at >= env.requester[port].writes.size()) return null;
-    return env.requester[port].writes[at];
+    if (at >= requester[port].writes.size()) return null;
+    return requester[port].writes[at];
   endfunction
 
   // Posted writes of the partner sent ahead of a TLP, in total or in its bucket
   function int unsigned posted_before(int port, ikr_tlp tlp, bit bucket_only);
     int unsigned count;
-    for (int unsigned i = write_base[port]; i < env.requester[port].writes.size(); i++) begin
-      ikr_tlp write = env.requester[port].writes[i];
+    for (int unsigned i = write_base[port]; i < requester[port].writes.size(); i++) begin
+      ikr_tlp write = requester[port].writes[i];
       if (write.serial >= tlp.serial) break;
       if (!bucket_only || write.requester_id[2:0] == tlp.requester_id[2:0]) count++;
     end
     return count;
   endfunction
 
+  // The link's core was reset: bursts it still owed may end in empty beats from the merge's drain
+  function void link_reset(int port);
+    foreach (w_owners[port][i]) if (w_owners[port][i].mine) w_owners[port][i].drainable = 1;
+  endfunction
+
   function void monitor_dma(int port);
     ikr_dma_req_t req = env.memory[port].vif.req;
     ikr_dma_resp_t resp = env.memory[port].vif.resp;
     ikr_tlp write;
+    bit own_beat;
 
-    if (resp.b_valid && req.b_ready) begin
+    // The port's master loses every burst in a reset of the whole datapath
+    if (env.memory[port].vif.rst_n !== 1'b1) begin
+      w_owners[port].delete();
+      early_owner[port] = 0;
+      return;
+    end
+
+    if (resp.b_valid && req.b_ready && own_id(resp.b.id)) begin
       write = partner_write(port, b_count[port]);
       b_count[port]++;
       if (write != null) b_bucket[port][write.requester_id[2:0]]++;
     end
 
     // Writes in arrival order, MSI and fenced writes after every earlier B
-    if (req.aw_valid && resp.aw_ready) begin
+    // A W beat ahead of its AW, which the AXI checker reports, belongs to the AW waiting on the
+    // bus. Its owner goes in at the beat, so that the beats after it keep their bursts.
+    if (req.aw_valid && resp.aw_ready && !early_owner[port])
+      w_owners[port].push_back('{mine: own_id(req.aw.id), epoch: epoch[port], drainable: 0,
+                                drained: 0});
+    if (req.aw_valid && resp.aw_ready) early_owner[port] = 0;
+    if (req.w_valid && resp.w_ready && w_owners[port].size() == 0 && req.aw_valid &&
+        !early_owner[port]) begin
+      w_owners[port].push_back('{mine: own_id(req.aw.id), epoch: epoch[port], drainable: 0,
+                                drained: 0});
+      early_owner[port] = 1;
+    end
+    if (req.aw_valid && resp.aw_ready && own_id(req.aw.id)) begin
       write = partner_write(port, aw_count[port]);
       if (write == null)
         error($sformatf("port %0d AXI write %016h with no partner write", port, req.aw.addr));
@@ -338,8 +396,26 @@ class ikr_scoreboard;
       aw_count[port]++;
     end
 
-    // Data and strobes of every beat
-    if (req.w_valid && resp.w_ready) begin
+    // Data and strobes of every beat of the link's bursts of this epoch
+    own_beat = 0;
+    if (req.w_valid && resp.w_ready && w_owners[port].size() != 0) begin
+      own_beat = w_owners[port][0].mine && w_owners[port][0].epoch == epoch[port];
+      if (w_owners[port][0].mine && w_owners[port][0].drainable && req.w.strb == '0)
+        w_owners[port][0].drained = 1;
+      else if (w_owners[port][0].drained)
+        error($sformatf("port %0d link %0d W beat with strobes %016h after an empty beat", port,
+                        link, req.w.strb));
+      if (w_owners[port][0].drained) own_beat = 0;
+      if (req.w.last) begin
+        if (w_owners[port][0].drained) drained_bursts[port]++;
+        if (w_owners[port][0].drained && w_owners[port][0].epoch == epoch[port]) begin
+          w_beat[port] = 0;
+          w_burst[port]++;
+        end
+        void'(w_owners[port].pop_front());
+      end
+    end
+    if (own_beat) begin
       write = partner_write(port, w_burst[port]);
       if (write != null) begin
         longint unsigned base = (longint'(write.address) & ~longint'(63)) + 64 * w_beat[port];
@@ -381,7 +457,7 @@ class ikr_scoreboard;
     end
 
     // Reads wait for the B of every earlier write, IDO for those of its bucket
-    if (req.ar_valid && resp.ar_ready) begin
+    if (req.ar_valid && resp.ar_ready && own_id(req.ar.id)) begin
       if (ar_count[port] >= dma_reads[port].size())
         error($sformatf("port %0d AXI read %016h with no partner read", port, req.ar.addr));
       else begin
@@ -407,8 +483,8 @@ class ikr_scoreboard;
 
   // Partner credits and tags as the partner sees the design
   function void monitor_partner(int port);
-    ikr_link_partner partner = env.partner[port];
-    ikr_completer completer = env.completer[port];
+    ikr_link_partner partner = this.partner[port];
+    ikr_completer completer = this.completer[port];
     int unsigned popped;
     int unsigned queued;
 
@@ -494,12 +570,12 @@ class ikr_scoreboard;
 
   // Requester ID the environment gives each port
   function bit [IdWidth-1:0] design_id(int port);
-    return ikr_env::RequesterId[port];
+    return ikr_env::link_requester_id(target(port));
   endfunction
 
   // Start the mirror again from the partner's queue as it stands
   function void resync_owed(int port);
-    ikr_completer completer = env.completer[port];
+    ikr_completer completer = this.completer[port];
     owed_order[port].delete();
     for (int t = 0; t < 256; t++) owed[port][t] = 0;
     foreach (completer.pending[i]) begin
@@ -518,10 +594,12 @@ class ikr_scoreboard;
   function void monitor_host();
     ikr_axi_req_t  req = env.host.vif.req;
     ikr_axi_resp_t resp = env.host.vif.resp;
+    // The AR taken is the oldest one of this scoreboard not yet seen, if it is ours at all
     if (req.ar_valid && resp.ar_ready) begin
       foreach (ar_order[i])
       if (!ar_order[i].ar_seen) begin
         ikr_host_request read = ar_order[i];
+        if (read.transfer.address != req.ar.addr || read.transfer.id != req.ar.id) break;
         read.ar_seen = 1;
         read.mwr_needed = 0;
         if (!read.config_space)
@@ -641,8 +719,8 @@ class ikr_scoreboard;
       for (int k = 0; k < host_writes[port][i].expected.size(); k++)
       want.push_back(host_writes[port][i].expected[k]);
     end
-    for (int unsigned i = completer_base[port]; i < env.completer[port].writes.size(); i++)
-    got.push_back(env.completer[port].writes[i]);
+    for (int unsigned i = completer_base[port]; i < completer[port].writes.size(); i++)
+    got.push_back(completer[port].writes[i]);
     match_in_order(port, "MWr", want, got, allow_drops);
 
     // MRd in AR order
@@ -656,9 +734,9 @@ class ikr_scoreboard;
       for (int k = 0; k < host_reads[port][i].expected.size(); k++)
       want.push_back(host_reads[port][i].expected[k]);
     end
-    for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
-    if (env.completer[port].requests[i].kind == KindMemRead)
-      got.push_back(env.completer[port].requests[i]);
+    for (int unsigned i = requests_seen_base(port); i < completer[port].requests.size(); i++)
+    if (completer[port].requests[i].kind == KindMemRead)
+      got.push_back(completer[port].requests[i]);
     match_in_order(port, "MRd", want, got, allow_drops);
 
     // Configuration requests
@@ -667,18 +745,18 @@ class ikr_scoreboard;
     for (int i = 0; i < config_writes[port].size(); i++)
     if (!refused(config_writes[port][i].transfer, allow_drops, allow_refused))
       want.push_back(config_writes[port][i].expected[0]);
-    for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
-    if (env.completer[port].requests[i].kind == KindCfgWrite)
-      got.push_back(env.completer[port].requests[i]);
+    for (int unsigned i = requests_seen_base(port); i < completer[port].requests.size(); i++)
+    if (completer[port].requests[i].kind == KindCfgWrite)
+      got.push_back(completer[port].requests[i]);
     match_in_order(port, "CfgWr", want, got, allow_drops);
     want.delete();
     got.delete();
     for (int i = 0; i < config_reads[port].size(); i++)
     if (!refused(config_reads[port][i].transfer, allow_drops, allow_refused))
       want.push_back(config_reads[port][i].expected[0]);
-    for (int unsigned i = requests_seen_base(port); i < env.completer[port].requests.size(); i++)
-    if (env.completer[port].requests[i].kind == KindCfgRead)
-      got.push_back(env.completer[port].requests[i]);
+    for (int unsigned i = requests_seen_base(port); i < completer[port].requests.size(); i++)
+    if (completer[port].requests[i].kind == KindCfgRead)
+      got.push_back(completer[port].requests[i]);
     match_in_order(port, "CfgRd", want, got, allow_drops);
 
     // A read issued after a write's B is sent after that write's MWr
@@ -695,8 +773,8 @@ class ikr_scoreboard;
         mrd_count += host_reads[port][r].expected.size();
       end
       mrd_count = 0;
-      for (int unsigned i = received_base(port); i < env.partner[port].received.size(); i++) begin
-        ikr_tlp tlp = env.partner[port].received[i];
+      for (int unsigned i = received_base(port); i < partner[port].received.size(); i++) begin
+        ikr_tlp tlp = partner[port].received[i];
         if (tlp.kind == KindMemWrite) mwr_seen++;
         if (tlp.kind != KindMemRead) continue;
         while (read_index < first_mrd.size() && first_mrd[read_index] < mrd_count) read_index++;
@@ -720,7 +798,7 @@ class ikr_scoreboard;
     for (int i = 0; i < host_writes[port].size(); i++)
     if (host_writes[port][i].transfer.done && host_writes[port][i].transfer.resp == AxiRespOkay)
       expected += host_writes[port][i].expected.size();
-    arrived = env.completer[port].writes.size() - completer_base[port];
+    arrived = completer[port].writes.size() - completer_base[port];
     return expected > arrived ? expected - arrived : 0;
   endfunction
 
@@ -734,9 +812,9 @@ class ikr_scoreboard;
 
   // Mark the epoch's first request and received TLP, for the end-of-test checks
   function void mark(int port);
-    requests_base[port]  = env.completer[port].requests.size();
-    received_start[port] = env.partner[port].received.size();
-    completer_base[port] = env.completer[port].writes.size();
+    requests_base[port]  = completer[port].requests.size();
+    received_start[port] = partner[port].received.size();
+    completer_base[port] = completer[port].writes.size();
   endfunction
 
   // Host read data against the partner's memory; false for an error response
@@ -763,11 +841,11 @@ class ikr_scoreboard;
     foreach (transfer.data[k]) begin
       bit [7:0] want;
       if (request.config_space) begin
-        bit [31:0] value = env.completer[request.port].read_config(
+        bit [31:0] value = completer[request.port].read_config(
             request.expected[0].address[27:0]
         );
         want = value[8*k+:8];
-      end else want = env.completer[request.port].read_byte(transfer.address + AddrWidth'(k));
+      end else want = completer[request.port].read_byte(transfer.address + AddrWidth'(k));
       if (transfer.data[k] != want) begin
         error($sformatf(
               "read of %016h byte %0d is %02h, partner memory holds %02h",
@@ -781,11 +859,12 @@ class ikr_scoreboard;
     end
   endfunction
 
-  // Partner reads against AXI memory, replaying the partner's earlier writes over the fill
+  // Partner reads against AXI memory, replaying the partner's earlier writes over the fill. The
+  // two links of a port share its memory, so their DMA traffic must keep to addresses of its own.
   function void check_dma_reads(int port, bit allow_missing = 0);
     int unsigned finished;
-    for (int i = 0; i < env.requester[port].finished.size(); i++) begin
-      ikr_tlp request = env.requester[port].finished[i].request;
+    for (int i = 0; i < requester[port].finished.size(); i++) begin
+      ikr_tlp request = requester[port].finished[i].request;
       int unsigned first;
       int unsigned count;
       bit tracked = 0;
@@ -795,7 +874,7 @@ class ikr_scoreboard;
       if (dma_reads[port][j] == request) tracked = 1;
       if (!tracked) continue;
       finished++;
-      if (env.requester[port].finished[i].failed) begin
+      if (requester[port].finished[i].failed) begin
         error($sformatf("port %0d DMA read %s failed", port, request.describe()));
         continue;
       end
@@ -803,8 +882,8 @@ class ikr_scoreboard;
 
       // Writes that touch the read, in list order, picked once per read instead of once per byte
       low = request.address + AddrWidth'(first);
-      for (int unsigned w = write_base[port]; w < env.requester[port].writes.size(); w++) begin
-        ikr_tlp write = env.requester[port].writes[w];
+      for (int unsigned w = write_base[port]; w < requester[port].writes.size(); w++) begin
+        ikr_tlp write = requester[port].writes[w];
         if (write.address < low + AddrWidth'(count) &&
             write.address + AddrWidth'(write.payload.size()) > low)
           touching.push_back(write);
@@ -816,7 +895,7 @@ class ikr_scoreboard;
         ) ? epoch_memory[port][address] : ikr_axi_memory::fill_byte(
             address
         );
-        bit [7:0] got = env.requester[port].finished[i].data[k];
+        bit [7:0] got = requester[port].finished[i].data[k];
         bit later_match = 0;
 
         // Every earlier write is seen; a later one may pass the read, as posted writes may
@@ -836,7 +915,7 @@ class ikr_scoreboard;
                 port,
                 request.describe(),
                 k,
-                env.requester[port].finished[i].data[k],
+                requester[port].finished[i].data[k],
                 want
                 ));
           break;
@@ -850,7 +929,7 @@ class ikr_scoreboard;
 
   // Every partner write reached AXI exactly once (order and data were checked per beat)
   function void check_dma_writes(int port, bit allow_drops = 0);
-    int unsigned sent = env.requester[port].writes.size() - write_base[port];
+    int unsigned sent = requester[port].writes.size() - write_base[port];
     if (aw_count[port] > sent)
       error($sformatf("port %0d %0d AXI writes for %0d partner writes", port, aw_count[port], sent
             ));

@@ -28,5 +28,6 @@ package ikr_tb_pkg;
   `include "ikr_tests_lane_perf.svh"
   `include "ikr_tests_lane_time.svh"
   `include "ikr_tests_lane_long.svh"
+  `include "ikr_tests_bif.svh"
   `include "ikr_coverage.svh"
 endpackage
