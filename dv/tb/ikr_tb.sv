@@ -127,7 +127,7 @@ module ikr_tb;
   initial begin
     ikr_env env;
     ikr_tests tests;
-    ikr_tests_bif more_tests;
+    ikr_tests_bifurcation more_tests;
     bit found;
     int unsigned reset_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_up";
