@@ -65,6 +65,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   localparam bit [31:0] ConfigBEnable = 32'h0000_0001;
   localparam bit [31:0] ModeRefused = 32'h0000_0100;
   localparam int unsigned UpPolls = 400;
+  localparam int unsigned ModeSettleCycles = 16;
   localparam int unsigned DrainCycles = 200000;
   localparam int unsigned HeldDue = 32'h7FFF_FFFF;
   localparam int unsigned BurstBeats = 8;
@@ -615,10 +616,12 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
                       env.pipe_vif[port_of(t)].port_tx.mode, got_mode));
   endtask
 
-  // Mode command through the link A block, REFUSED cleared in the same write
+  // Mode command through the link A block, REFUSED cleared in the same write. The steering's
+  // answer reaches PORT_MODE a few cycles after the write, so it is read only after a wait.
   task mode_command(int p, ikr_port_mode_e mode);
     env.write_register(env.port_register(p, ikr_env::PortMode),
                        ikr_env::ModeCommand | ModeRefused | 32'(mode));
+    env.wait_cycles(ModeSettleCycles);
   endtask
 
   task link_state_of(int t, output bit [2:0] state, output bit up);
@@ -1332,6 +1335,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
 
     // A write to link B's PORT_MODE is ignored
     env.write_register(env.link_register(1, ikr_env::PortMode), ikr_env::ModeCommand);
+    env.wait_cycles(ModeSettleCycles);
     check_mode("link B block written", 0, 1, 1, 0);
     env.wait_cycles(3000);
     for (int link = 0; link < LinkCount; link++)
@@ -1534,8 +1538,10 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // ---------------------------------------------------------------------------
   // W of a port's master in AW order. Armed, it stops W once the head burst of one core has sent
   // the given number of beats. The memory's ready for the next cycle is also driven low here,
-  // because its own thread may have drawn it already at this edge.
+  // because its own thread may have drawn it already at this edge. A beat taken before its AW is
+  // kept until the AW comes, so that such a fault of the master leaves the order intact.
   task watch_w(int p);
+    ikr_axi_w_t early[$];
     forever begin
       ikr_dma_req_t  req;
       ikr_dma_resp_t resp;
@@ -1544,33 +1550,17 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       resp = env.memory[p].vif.resp;
       if (env.memory[p].vif.rst_n !== 1'b1) begin
         w_order[p].delete();
+        early.delete();
         continue;
       end
       if (req.aw_valid && resp.aw_ready)
         w_order[p].push_back('{core: int'(req.aw.id[DmaIdWidth-1]), beats: int'(req.aw.len) + 1,
                             sent: 0, serial: w_serial[p]++, drain: 0});
-      if (req.w_valid && resp.w_ready) begin
-        if (w_order[p].size() == 0) error($sformatf("port %0d W beat with no burst owed", p));
-        else begin
-          if (w_order[p][0].drain) begin
-            if (req.w.strb != '0) begin
-              w_drain_errors[p]++;
-              error($sformatf("port %0d core %0d W beat %0d of a drained burst has strobes %016h",
-                              p, w_order[p][0].core, w_order[p][0].sent, req.w.strb));
-            end else if (w_order[p][0].serial == w_watched[p]) w_drained_beats[p]++;
-          end
-          w_order[p][0].sent++;
-          if (req.w.last != (w_order[p][0].sent == w_order[p][0].beats))
-            error($sformatf("port %0d W last on beat %0d of %0d", p, w_order[p][0].sent,
-                            w_order[p][0].beats));
-          if (req.w.last) begin
-            if (w_order[p][0].serial == w_watched[p]) w_watched_done[p] = 1;
-            void'(w_order[p].pop_front());
-          end
-        end
-      end
-      if (w_armed[p] && w_order[p].size() != 0 && w_order[p][0].core == w_arm_core[p] &&
-          w_order[p][0].beats == BurstBeats && w_order[p][0].sent == w_arm_beat[p]) begin
+      if (req.w_valid && resp.w_ready) early.push_back(req.w);
+      while (early.size() != 0 && w_order[p].size() != 0) w_beat_taken(p, early.pop_front());
+      if (w_armed[p] && early.size() == 0 && w_order[p].size() != 0 &&
+          w_order[p][0].core == w_arm_core[p] && w_order[p][0].beats == BurstBeats &&
+          w_order[p][0].sent == w_arm_beat[p]) begin
         env.memory[p].w_ready_rate = 0;
         env.memory[p].vif.resp.w_ready <= 1'b0;
         w_armed[p] = 0;
@@ -1581,6 +1571,24 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       end
     end
   endtask
+
+  function void w_beat_taken(int p, ikr_axi_w_t w);
+    if (w_order[p][0].drain) begin
+      if (w.strb != '0) begin
+        w_drain_errors[p]++;
+        error($sformatf("port %0d core %0d W beat %0d of a drained burst has strobes %016h", p,
+                        w_order[p][0].core, w_order[p][0].sent, w.strb));
+      end else if (w_order[p][0].serial == w_watched[p]) w_drained_beats[p]++;
+    end
+    w_order[p][0].sent++;
+    if (w.last != (w_order[p][0].sent == w_order[p][0].beats))
+      error($sformatf("port %0d W last on beat %0d of %0d", p, w_order[p][0].sent,
+                      w_order[p][0].beats));
+    if (w.last) begin
+      if (w_order[p][0].serial == w_watched[p]) w_watched_done[p] = 1;
+      void'(w_order[p].pop_front());
+    end
+  endfunction
 
   task start_w_watch();
     if (w_watching) return;
@@ -1704,6 +1712,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     restart_link(t);
     write_link(t, ikr_env::PortControl, ikr_env::ControlEnable);
     wait_link_l0(t, UpPolls, ok);
+    $display("%s: reset at %0d, back in L0 %0d cycles later", label, reset_at,
+             env.host.cycle - reset_at);
     load[t] = LoadDmaWrites;
     env.wait_cycles(500);
   endtask
@@ -2090,6 +2100,10 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     return request;
   endfunction
 
+  static function bit [27:0] config_offset(int t, int i);
+    return {8'(2 + t), 5'(i), 3'd0, 10'(16 * i), 2'b00};
+  endfunction
+
   // Configuration and MMIO requests to every link, checked by its own scoreboard
   function void set_latency(int t, int unsigned least, int unsigned most);
     ikr_completer completer = env.link_completer(t);
@@ -2102,16 +2116,22 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     for (int t = 0; t < LinkTargetCount; t++) begin
       int p = port_of(t);
       if (!links[t]) continue;
-      for (int i = 0; i < 4; i++) begin
-        bit [27:0] offset = {8'(2 + t), 5'(i), 3'd0, 10'(16 * i), 2'b00};
-        requests.push_back(link_sb(t).config_write(p, offset, $urandom, 4'hF, link_id(t)));
-        requests.push_back(link_sb(t).config_read(p, offset, link_id(t)));
-      end
+      for (int i = 0; i < 4; i++)
+        requests.push_back(link_sb(t).config_write(p, config_offset(t, i), $urandom, 4'hF,
+                                                   link_id(t)));
       requests.push_back(link_sb(t).host_write(p, mmio_region(t, WriteRegion) + 64'h40,
                                                random_bytes(200), link_id(t)));
       requests.push_back(link_sb(t).host_read(p, mmio_region(t, ReadRegion) + 64'h80, 300,
                                               link_id(t)));
     end
+    wait_requests(requests, 20000);
+
+    // Reads of the registers just written, each after its write's B
+    requests.delete();
+    for (int t = 0; t < LinkTargetCount; t++)
+      if (links[t])
+        for (int i = 0; i < 4; i++)
+          requests.push_back(link_sb(t).config_read(port_of(t), config_offset(t, i), link_id(t)));
     wait_requests(requests, 20000);
   endtask
 
