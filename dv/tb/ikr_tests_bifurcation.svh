@@ -474,6 +474,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   task link_loop(int t, int unsigned run);
     int unsigned pass;
     while (links_on && run == generation) begin
+      // A link without a partner to train with carries nothing, whatever its load says
+      if (trained_links()[t])
       case (load[t])
         LoadRandom: random_step(t, pass);
         LoadSteady: steady_step(t);
@@ -1860,6 +1862,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     ikr_partner_knobs knobs = env.link_knobs(1);
     ikr_link_partner partner = env.link_partner(1);
     knobs.own_credit[ClassCpl] = '{header: 8'd4, data: 12'd0};
+    partner.reset_link();
     bif_start(ok);
     if (!ok) return;
     backpressure(1000, 1000, 20);
@@ -2287,24 +2290,13 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     start_links();
     env.wait_cycles(3000);
 
-    // Inbound DMA stops first, because the emptied DMA windows would refuse it
-    for (int t = 0; t < LinkTargetCount; t++) begin
-      win_dma_write[t] = 0;
-      win_dma_read[t]  = 0;
-    end
-    for (int unsigned i = 0; i < 20000; i++) begin
-      int unsigned open = 0;
-      for (int t = 0; t < LinkTargetCount; t++) open += link_reads_pending(t) + link_dma_pending(t);
-      if (open == 0) break;
-      @(posedge env.pipe_vif[0].clk);
-    end
+    stop_dma();
     presetn_pulse(env.port_register(0, ikr_env::PortMode), value, slverr, released);
     if (slverr || value[8:0] != 9'h003)
       error($sformatf("PORT_MODE of port 0 in the first cycle after presetn: %08h, PSLVERR %0d",
                       value, slverr));
     stop_links(ok);
     check_link_set(trained_links(), 0, 1);
-
     check_modes("after presetn");
     for (int t = 0; t < LinkTargetCount; t++) begin
       read_link(t, ikr_env::PortControl, value);
@@ -2325,20 +2317,46 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     check_modes("4,000 cycles after presetn");
 
     // Configured again; the links never left L0, so traffic resumes
-    reconfigure(trained_links());
-    for (int t = 0; t < LinkTargetCount; t++) begin
-      win_dma_write[t] = 8;
-      win_dma_read[t] = 4;
-      restart_link(t);
-    end
-    start_links();
+    resume_after_presetn('0);
     env.wait_cycles(6000);
     finish_links(trained_links());
   endtask
 
-  // Review B4: presetn during mode changes of port 0. A command whose write completed before
-  // presetn is carried out, a command cut by presetn is carried out at once or never, and in
-  // neither case does the mode change later. Port 1 carries traffic throughout.
+  // Partner DMA stops first, because presetn empties the DMA windows and they would refuse it
+  task stop_dma();
+    for (int t = 0; t < LinkTargetCount; t++) begin
+      win_dma_write[t] = 0;
+      win_dma_read[t]  = 0;
+    end
+    for (int unsigned i = 0; i < 20000; i++) begin
+      int unsigned open = 0;
+      for (int t = 0; t < LinkTargetCount; t++) open += link_reads_pending(t) + link_dma_pending(t);
+      if (open == 0) break;
+      @(posedge env.pipe_vif[0].clk);
+    end
+  endtask
+
+  // After presetn: the epochs so far checked with DECERR allowed for the emptied windows, the
+  // registers written again, and traffic started afresh on every trained link
+  task resume_after_presetn(bit [LinkTargetCount-1:0] checked);
+    bit ok;
+    stop_links(ok);
+    check_link_set(checked, 0, 1);
+    reconfigure(trained_links());
+    for (int t = 0; t < LinkTargetCount; t++) begin
+      win_dma_write[t] = 8;
+      win_dma_read[t] = 4;
+      load[t] = LoadRandom;
+      restart_link(t);
+    end
+    env.wait_targets_up(trained_links(), UpPolls, ok);
+    if (!ok) error($sformatf("links %04b not in L0 after presetn", trained_links()));
+    start_links();
+  endtask
+
+  // Review B4: presetn during mode changes of port 0, with port 1's host traffic running. A
+  // command whose write completed before presetn is carried out, a command cut by presetn is
+  // carried out at once or never, and in neither case does the mode change later.
   task bif_presetn_mode_change();
     bit ok;
     bit slverr;
@@ -2353,11 +2371,14 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
 
     // Command to x8 taken, presetn right after its write
     quiesce_port(0, ok);
+    check_link_set(4'b0011);
     env.disable_port(0, UpPolls, ok);
     if (!ok) error("port 0 links did not reach disabled");
+    stop_dma();
     env.set_board(0, BoardX8);
     board_kind[0] = BoardX8;
-    mode_command(0, ModeX8);
+    env.write_register(env.port_register(0, ikr_env::PortMode),
+                       ikr_env::ModeCommand | ModeRefused | 32'(ModeX8));
     presetn_pulse(env.port_register(0, ikr_env::PortMode), value, slverr, released);
     mode_of[0] = ModeX8;
     if (slverr || value[8:0] != 9'h002)
@@ -2365,22 +2386,21 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
                       value));
     hold_mode(0, 3000);
     check_modes("command before presetn");
-    reconfigure(trained_links());
-    for (int t = 0; t < LinkTargetCount; t++) restart_link(t);
-    env.wait_targets_up(trained_links(), UpPolls, ok);
-    if (!ok) error("links did not train after the command and presetn");
-    load[0] = LoadRandom;
+    resume_after_presetn(4'b0100);
     env.wait_cycles(3000);
     if (env.link_partner(0).width() != 8)
       error($sformatf("port 0 at x%0d after the command to x8", env.link_partner(0).width()));
 
     // Command to bifurcated cut by presetn in its access phase
     quiesce_port(0, ok);
+    check_link_set(4'b0001);
     env.disable_port(0, UpPolls, ok);
+    stop_dma();
     env.set_board(0, BoardTwoX4);
     board_kind[0] = BoardTwoX4;
     fork
-      mode_command(0, ModeBifurcated);
+      env.write_register(env.port_register(0, ikr_env::PortMode),
+                         ikr_env::ModeCommand | ModeRefused | 32'(ModeBifurcated));
       begin
         while (!(env.apb.vif.psel === 1'b1 && env.apb.vif.penable === 1'b1))
           @(posedge env.pipe_vif[0].clk);
@@ -2399,17 +2419,13 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     hold_mode(0, 4000);
     check_modes("command cut by presetn");
 
-    // A command of its own brings port 0 to two x4 links
+    // A command of its own brings port 0 to two x4 links if the cut one was not taken
     if (mode != ModeBifurcated) begin
       env.set_port_mode(0, ModeBifurcated, ok);
       if (!ok) error("port 0 refused the command after presetn with both links disabled");
       mode_of[0] = ModeBifurcated;
     end
-    reconfigure(trained_links());
-    for (int t = 0; t < LinkTargetCount; t++) restart_link(t);
-    env.wait_targets_up(trained_links(), UpPolls, ok);
-    if (!ok) error("links did not train after the second mode change");
-    for (int t = 0; t < LinkTargetCount; t++) load[t] = LoadRandom;
+    resume_after_presetn(4'b0100);
     env.wait_cycles(4000);
     finish_links(trained_links());
   endtask
