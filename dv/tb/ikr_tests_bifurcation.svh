@@ -1121,6 +1121,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     // Release under the paced host load, the others measured again over the retraining
     pace_dma[faulty] = 0;
     restore_link_partner(faulty);
+    link_sb(faulty).link_reset(p);
     released = env.host.cycle;
     release_link(faulty, ok);
     if (!ok) begin
@@ -2148,6 +2149,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     ikr_host_request refused[$];
     longint unsigned arrived;
     int unsigned base;
+    bit [31:0] value;
     bif_start(ok, ModeBifurcated, ModeBifurcated, BoardTwoX4, BoardTwoX4);
     if (!ok) return;
     backpressure(1000, 1000, 20);
@@ -2198,6 +2200,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
 
     // Second window off: link B of port 0 is out of reach through it
     env.write_register(ikr_env::RegConfigBaseB, ikr_env::ConfigBaseB[31:0]);
+    env.read_register(ikr_env::RegConfigBaseB, value);
+    if (value[0]) error($sformatf("CONFIG_B_BASE_LO reads %08h after ENABLE was cleared", value));
     refused.delete();
     refused.push_back(raw_read(ikr_env::ConfigBaseB + 64'h0010_0000, 4, 8'h35, 3'd2));
     wait_requests(refused, 4000);
@@ -2457,6 +2461,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
         others_before[o] = env.link_partner(o).received.size() + link_sb(o).b_count[port_of(o)];
       write_link(t, ikr_env::PortControl, ikr_env::ControlEnable | ControlSoftReset);
       reset_at = env.host.cycle;
+      link_sb(t).link_reset(p);
       check_link_responses(label, open, reset_at);
       write = link_sb(t).host_write(p, mmio_region(t, WriteRegion), random_bytes(64), link_id(t));
       wait_done(write, 5000);
