@@ -158,9 +158,7 @@ module ikr_host_r_merge
     logic member_advance;
 
     assign member_advance = r_load && chosen_valid && chosen_owner == ROwnerWidth'(port)
-        && $countones(
-        member_valid[port]
-    ) > 1;
+        && (member_valid[port] & (member_valid[port] - 1'b1)) != '0;
 
     ikr_round_robin_pick #(
         .Count(TurnMembers)

@@ -594,6 +594,38 @@ module ikr_host_bridge_tb;
           "same-ID reads answered by links %0d then %0d", first_data[31:24], second_data[31:24]));
   endtask
 
+  // R share of each link, in quarters, while three reads stream at once
+  task automatic r_turn_case(input ikr_port_mode_e mode, input int unsigned links[3],
+                             input int unsigned quarters[LinkTargetCount]);
+    localparam int unsigned Window = 120;
+    int unsigned beats[LinkTargetCount];
+    logic [1:0] resp;
+    logic [BeatWidth-1:0] data;
+    reset_bridge();
+    set_mode(mode, ModeX8);
+    tag_hold <= '1;
+    for (int read = 0; read < 3; read++) begin
+      send_ar(8'(32 + read), window(links[read]) + 64'h1000 * read, 63, 6);
+    end
+    repeat (50) @(posedge clk);
+    tag_hold <= '0;
+    while (r_log.size() < Window) @(posedge clk);
+    beats = '{default: 0};
+    for (int beat = 0; beat < Window; beat++) beats[r_log[beat].data[25:24]]++;
+    for (int link = 0; link < LinkTargetCount; link++) begin
+      int unsigned share = Window * quarters[link] / 4;
+      check(beats[link] + 2 >= share && beats[link] <= share + 2, $sformatf(
+            "mode %0d: link %0d took %0d of %0d R beats, expected %0d",
+            mode,
+            link,
+            beats[link],
+            Window,
+            share
+            ));
+    end
+    for (int read = 0; read < 3; read++) wait_r(8'(32 + read), resp, data);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -666,6 +698,10 @@ module ikr_host_bridge_tb;
     write_limit_case(ModeX8, 0, Cfg.host_writes_per_port);
 
     id_hold_case();
+
+    // R turns per port, split between a bifurcated port's links
+    r_turn_case(ModeBifurcated, '{0, 1, 2}, '{1, 1, 2, 0});
+    r_turn_case(ModeX8, '{0, 2, 0}, '{2, 0, 2, 0});
 
     repeat (10) @(posedge clk);
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
