@@ -6,9 +6,10 @@ port. Lanes 0 to 3 form link A and lanes 4 to 7 form link B, and each link is a 
 toward the host and toward its partner, with its own training, replay, credits, tags, errors,
 containment, registers and interrupt. What the other chapters say of a port holds for each link
 of a bifurcated port, except where this chapter says otherwise. An unbifurcated port behaves as in
-release 1.1, apart from three things: the 9-bit DMA ID (section DMA master merge), the drain that
-now makes a soft reset with DMA transactions outstanding safe (section Drain), and the register
-stage of the lane steering, one cycle each way at the PIPE (section Lane steering).
+release 1.1, apart from four things: the 9-bit DMA ID (section DMA master merge), the drain that
+now makes a soft reset with DMA transactions outstanding safe (section Drain), the register
+stage of the lane steering, one cycle each way at the PIPE (section Lane steering), and the
+merge's register stage, one cycle each way at the DMA master.
 
 Link cores
 ----------
@@ -126,27 +127,29 @@ lane test, so a lane test frames on the group of the width before it. A PHY that
 as it must in this mode (Interface, section PIPE), gives both groups the same values, so the
 choice matters only when it does not.
 
-While the core frames on group 0, a cycle in which ``data_valid`` or ``start_flit`` of group 1
-differs from that of group 0 is a lane event on lanes 4 to 7.
+While the core's width in use is x8, a cycle in which ``data_valid``, or ``data_valid`` and
+``start_flit`` together, differ between the groups is a lane event on lanes 4 to 7. The steering
+then shows those lanes to the core out of lock for 8 cycles, and every further mismatch starts the
+8 cycles again. Four cycles out of lock are the lane unit's loss rule, and 8 also cover a whole
+lane test block.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Where
-     - Effect of one cycle of mismatch
+     - Effect of a mismatch
    * - L0 or recovery at x8
-     - Recovery, as if lanes 4 to 7 had been lost for 4 cycles. Its lane test leaves them out while
-       the mismatch lasts.
-   * - Lane test
-     - The blocks in progress on lanes 4 to 7 fail.
-   * - L0 at x4 or x2 on lanes 0 to 3
-     - The good counts of lanes 4 to 7 are cleared, so they do not enter the repair view.
+     - Recovery, as for lanes 4 to 7 lost
+   * - Lane test started from x8
+     - Lanes 4 to 7 fail their blocks while the mismatch lasts, so the lane test leaves them out.
+   * - Any other width
+     - None. The groups are not compared.
 
-While the core frames on group 1 the groups are not compared, and a bifurcated port never compares
-them. A PHY that frames group 1 a cycle off therefore leaves the link at x4 on lanes 0 to 3 for
-good, and a PHY that keeps both groups' framing through a loss of lanes 0 to 3 lets the link
-degrade onto lanes 4 to 7 (section Mismatch between mode and board).
+A bifurcated port never compares the groups. A PHY that frames group 1 a cycle off therefore
+leaves the link at x4 on lanes 0 to 3 for good, because lanes 4 to 7 framed by group 0 fail every
+LT0 block and never become repair candidates. A PHY that keeps both groups' framing through a loss
+of lanes 0 to 3 lets the link degrade onto lanes 4 to 7 (section Mismatch between mode and board).
 
 Lanes within a link
 ~~~~~~~~~~~~~~~~~~~
@@ -275,7 +278,10 @@ port's DMA IDs are therefore 0x000 for link A and 0x100 for link B. An unbifurca
        ``rst_n``.
 
 R and B need no arbitration in the merge, because each core accepts every R and B beat in the
-cycle it arrives (section Rules between the cores).
+cycle it arrives (section Rules between the cores). Every channel passes a two-entry register
+slice on the port side, so a request taken from a core is valid at the port one cycle later, and
+an R or B beat taken at the port reaches its core one cycle later. A burst's W beats leave the
+port only after the port has taken its AW, as the DMA AXI4 master chapter requires.
 
 The merge counts per core the AWs it has forwarded, the W beats still owed on them, and the ARs
 and AWs outstanding. An AR is outstanding until its RLAST and an AW until its B. Once the merge
@@ -288,9 +294,10 @@ Drain
 When a core's port reset is asserted (soft reset, containment release or a mode command) while
 the merge counts something for that core, the merge drains the core.
 
-1. It finishes the core's owed W beats in their turn in AW order, with every strobe low, so memory
-   receives the beats sent before the reset and nothing after them. WLAST is set on each burst's
-   last beat.
+1. It finishes the core's owed W beats in their turn in AW order, with every strobe low. WLAST is
+   set on each burst's last beat. Beats that the merge took from the core before its reset, at
+   most two in the W slice, still leave with their data and strobes, so memory receives what the
+   core sent before the reset and nothing after it.
 2. It accepts and drops every R and B beat whose ID bit 8 names the core.
 3. It keeps the core in reset until every count of the core is zero, so the core never leaves reset
    while the fabric still owes it a response. A core whose counts are zero when its reset is
@@ -300,9 +307,9 @@ The other core's traffic goes on throughout, apart from the W cycles that the ze
 take in their turn.
 
 Example: port 0 is bifurcated and both partners stream DMA writes. The merge has forwarded an
-8-beat AW of link B and sent three of its W beats when software sets link B's SOFT_RESET. In the
-next cycles the merge sends the five remaining beats with strobes low and WLAST on the last, then
-hands W to link A's next burst. The B of the write arrives later with ID 0x100 and is dropped.
+8-beat AW of link B and taken three of its W beats from the core when software sets link B's
+SOFT_RESET. The three beats leave with their data, the merge then sends the five remaining beats
+with strobes low and WLAST on the last, and hands W to link A's next burst. The B of the write arrives later with ID 0x100 and is dropped.
 Link B leaves its reset once SOFT_RESET is clear and that B and the RLAST of every read link B had
 outstanding have arrived.
 
