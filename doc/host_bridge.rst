@@ -252,20 +252,17 @@ Limits
 ~~~~~~
 
 A bifurcated port splits its figures evenly between its links. An unbifurcated port gives them all
-to link A, so its limits are those of release 1.1.
+to link A, so its limits are those of release 1.1. Reads outstanding at all links together are
+limited to ``host_reads`` (64).
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 12 24
+   :widths: 40 20 20 20
 
    * - Limit
      - Configuration field
-     - Per port
-     - Per link, bifurcated
-   * - Reads outstanding, all links together
-     - ``host_reads``
-     - 64
-     - 64
+     - Unbifurcated port, link A
+     - Each link of a bifurcated port
    * - Reads outstanding
      - ``host_reads_per_port``
      - 32
