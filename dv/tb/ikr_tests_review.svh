@@ -426,6 +426,8 @@ class ikr_tests_review extends ikr_tests_replay;
     int unsigned bursts_held;
     int unsigned reads_open;
     ikr_tlp header;
+    ikr_tlp extra_writes[$];
+    bit found_extra;
     longint unsigned sent;
     longint unsigned contained;
     bit [31:0] value;
@@ -465,13 +467,14 @@ class ikr_tests_review extends ikr_tests_replay;
       return;
     end
 
-    // Writes past the limit; the first is the failing TLP the header log must hold
+    // Writes past the limit. The master bridge may already hold the first beats of the write at
+    // the head of the queue in its W buffer while AXI is held, and the credits of those beats
+    // return, so the first failing TLP is the first of these that the partner finds past its
+    // credit, and the header log must hold that one.
     env.knobs[port].ignore_credits = 1;
-    header = sb.dma_write(port, ikr_env::DmaBase + WriteRegion + AddrWidth'(PageBytes * 64),
-                          sizes[0], 0);
     sent = env.host.cycle;
-    for (int unsigned i = 1; i < 16; i++)
-      void'(sb.dma_write(
+    for (int unsigned i = 0; i < 16; i++)
+      extra_writes.push_back(sb.dma_write(
           port, ikr_env::DmaBase + WriteRegion + AddrWidth'(PageBytes * (64 + i)), sizes[0], 0
       ));
     wait_contained(port, ResponseBound, ok, contained);
@@ -484,9 +487,12 @@ class ikr_tests_review extends ikr_tests_replay;
     if (env.memory[port].bursts.size() != bursts_held || env.memory[port].ready_rate != 0)
       error("AXI moved on the contained port before its responses were checked");
     $display("port %0d: contained with %0d host requests open and AXI held", port, reads_open);
-    if (env.partner[port].first_overflow != header)
-      error("the partner found an earlier TLP past its credit than the first extra write");
-    check_logged(port, ErrCreditOverflow, header);
+    header = env.partner[port].first_overflow;
+    found_extra = 0;
+    foreach (extra_writes[i]) if (extra_writes[i] == header) found_extra = 1;
+    if (header == null || !found_extra)
+      error("the partner found no extra write past its credit, or an earlier TLP");
+    else check_logged(port, ErrCreditOverflow, header);
 
     // AXI resumes, the port is released and carries traffic again
     env.memory[port].ready_rate = 800;

@@ -19,14 +19,16 @@ class ikr_tests_round_trip extends ikr_tests_uc3;
   //   first to last beat of the acking flit, which carries the ack in its last beat       3
   //   last PIPE beat to the first cycle of its burst (Flit chapter, Latency)              4
   //   capture to ack check (Replay chapter, Transmit pipeline, C0 to C1)                  1
+  //   lane steering register, once each way (Bifurcation chapter, Lane steering)          2
   //   a count that includes both ends                                                     1
   // Clean channels only: a lost acking flit would add a flit time without abandoning the sample.
   localparam int unsigned SlotToFirstBeat = 6;
   localparam int unsigned LastBeatToBurst = 4;
   localparam int unsigned CaptureToAckCheck = 1;
+  localparam int unsigned SteeringCycles = 2;
   localparam int unsigned RoundTripSlack =
       SlotToFirstBeat + FlitBeats + (FlitBeats - 1) + (FlitBeats - 1) + LastBeatToBurst +
-      CaptureToAckCheck + 1;
+      CaptureToAckCheck + SteeringCycles + 1;
 
   localparam int unsigned WireSlackLow = FlitBeats + FlitBeats - 1;
   localparam int unsigned WireSlackHigh = FlitBeats + 2 * (FlitBeats - 1);
