@@ -375,7 +375,10 @@ sent whatever it offers in the cycle of the report. So the offer changes between
 a repeat and a selective NAK only through a cycle with neither, and a report in
 the sampling cycle or the next one always marks the kind that went out. A
 pending repeat withdraws the selective NAK on offer, so the repeat keeps its
-priority.
+priority. A repeat that falls due in the cycle after a selective NAK was sampled
+withdraws it only after the report of that cycle has marked it sent. Withdrawn
+earlier, the NAK would stay pending and go out a second time, and the
+transmitter would go back.
 
 A fall-back in the cycle between the two beats of a held flit clears its valid
 bit. The second beat is then written into a free slot, which is harmless because

@@ -289,6 +289,8 @@ module ikr_replay_receive
   // reports nak_sent a cycle after it sampled the fields still marks the NAK it sent. For the
   // same reason the offer changes between a repeat and a selective NAK only through a cycle
   // with neither, so a report in the sampling cycle or the next one marks the kind that left.
+  // A repeat that falls due in the report cycle therefore withdraws the selective NAK only
+  // after the report has marked it, or the NAK goes out a second time and the partner goes back.
   logic [RunWidth-1:0] select_offset;
   logic held_valid;
   seq_t held_sequence;
@@ -306,7 +308,8 @@ module ikr_replay_receive
   // A repeat goes out only while E is still missing, so E arriving in the sampling cycle wins
   assign present_repeat = !go_back && repeat_pending && expected_waiting && !recovery_request &&
       (offered_kind != NakSelective) && !(take_write && (arrival_slot == expected[SlotWidth-1:0]));
-  assign present_selective = !go_back && held_live && !repeat_pending &&
+  assign present_selective = !go_back && held_live &&
+      (!repeat_pending || (nak_sent && (offered_kind == NakSelective))) &&
       (offered_kind != NakRepeat) && ((held_sequence - expected) < room) &&
       !(take_write && (arrival_slot == held_sequence[SlotWidth-1:0]));
   assign consume_selective = nak_sent && present_selective;
