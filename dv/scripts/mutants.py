@@ -237,9 +237,11 @@ def run_one(row, args):
 
 
 def test_runs(row, args):
-    """The listed runs of the row's tests in their order, each test's own build first.
+    """The listed runs of the row's tests in their order, those of the row's own build first.
 
-    Known issues are left out, because their failure says nothing of the mutant.
+    Known issues are left out, because their failure says nothing of the mutant. The runs of
+    the other builds come last, because each other build costs its own compile of the mutant,
+    which a kill in the row's own build saves.
     """
     listed = run_tests.parse_list(args.list)
     runs = []
@@ -247,8 +249,8 @@ def test_runs(row, args):
         found = [test for test in listed if test["name"] == name and not test["known"]]
         if not found:
             return []
-        runs += sorted(found, key=lambda test: test["build"] != row["build"])
-    return runs
+        runs += found
+    return sorted(runs, key=lambda test: test["build"] != row["build"])
 
 
 # A simulator error, a fatal stop or a unit testbench's failed check ends the run at once
