@@ -10,9 +10,12 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_coverage  # noqa: E402
 from run_coverage import run_tests  # noqa: E402
 
-# A point that several runs hit stays hit by this many of the chosen ones, so that a small change
-# to one test does not lose it
-KEEP_HITS = 2
+# A covergroup bin that a cover point of the test plan names stays hit by two of the chosen runs
+# where several runs hit it, so that a small change to one test does not fail make coverage. Any
+# other line, branch or bin needs one, because a second run that hits it adds nothing to the
+# figures.
+PLAN_HITS = 2
+OTHER_HITS = 1
 
 
 def points_of(path):
@@ -68,12 +71,19 @@ def choose(listed, args):
 
     # Tests of the cover points without a bin must pass here, so the cheapest run of each is taken
     needed_names = set()
+    plan_bins = set()
     for _, _, tests, references in run_coverage.plan_rows(args):
         if references == "none":
             needed_names.update(re.findall(r"``(\w+)``", tests))
+        else:
+            plan_bins.update(tuple(name.split(".")) for name in re.findall(r"``([\w.]+)``", references))
+
+    def keep_hits(point):
+        named = point[0] == "bin" and (point[1:4] in plan_bins or point[1:3] in plan_bins)
+        return PLAN_HITS if named else OTHER_HITS
 
     hits = collections.Counter(point for run in runs.values() for point in run["points"])
-    wanted = {point: min(KEEP_HITS, count) for point, count in hits.items()}
+    wanted = {point: min(keep_hits(point), count) for point, count in hits.items()}
     chosen, built = [], set(run_coverage.TOP_BUILDS)
 
     def take(stem):
