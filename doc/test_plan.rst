@@ -548,6 +548,72 @@ that window holds the flush, the release and the retraining.
 port 1 must move at least 95% of the read data per cycle over 12,000 cycles from the injection
 that it moved in the 12,000 cycles before, and port 1's reads must all return their data.
 
+Bifurcation tests
+-----------------
+
+The ``bif_`` tests run bifurcated ports through the real top level with one partner model and
+channel per link, so that the two links of a port train, fail and reset at different times. The
+PHY model takes the port's mode output: unbifurcated it gangs both groups, bifurcated it frames
+each group from its own partner, and a knob frames group 1 a cycle late. The board of each port is
+either one x8 partner on all eight lanes or two x4 partners, link B's on lanes 4 to 7. The
+scoreboard and the use case 1 checks run per link, and a DMA write belongs to link B when its ID
+bit 8 is set. The DMA memory model checks AXI rules on the port's master with 9-bit IDs (W in AW
+order, WLAST, strobes, no W beat before its AW).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Stimulus and check
+   * - ``bif_smoke``, ``bif_uc1_short``
+     - Bring-up of bifurcated ports and mixed traffic on every link under the scoreboard
+   * - ``bif_uc1_noisy``, ``bif_four_links``
+     - The use case 1 channel on both links of port 0, and on all four links at once
+   * - ``bif_mode_change``, ``bif_mode_refused``
+     - Mode changes in both directions under the use case 1 scoreboard, and commands refused under
+       traffic, with one link disabled and with DMA reads outstanding (design review B8)
+   * - ``bif_x8_partner``, ``bif_two_x4_unbifurcated``
+     - Each mismatch of mode and board (Bifurcation, section Mismatch between mode and board)
+   * - ``bif_lane_loss``
+     - A lane lost on each link of a bifurcated port, x2 on the link's own pair, repair to x4
+   * - ``bif_x8_group1_offset``, ``bif_x8_lanes_low_lost``
+     - Unbifurcated x8 with group 1 framed a cycle late, and lanes 0 to 3 lost at x8 (design
+       review B3)
+   * - ``bif_err_`` tests
+     - Each use case 2 error on one link of bifurcated port 0, with the sibling and port 1
+       measured against 5% and every open response within 2,000 cycles
+   * - ``bif_soft_reset_write_beats``, ``bif_soft_reset_reads``
+     - A link's soft reset at every beat position of a DMA write burst, and with DMA reads
+       outstanding, in both modes (design review B1)
+   * - ``bif_cpl_credit_starved_sibling``
+     - A partner that returns completion credits rarely on one link while the sibling reads at
+       full rate (design review B2)
+   * - ``bif_sibling_degrade``, ``bif_sibling_recovery``
+     - Sibling rates through a degrade and a recovery of one link. Host to link is printed as the
+       listed limit and does not fail the test (design review B5).
+   * - ``bif_flush_beside_bifurcated``
+     - A containment flush of unbifurcated port 1 beside busy bifurcated port 0, within 2,000
+       cycles (design review B6)
+   * - ``bif_config_four_links``
+     - Configuration and MMIO accesses to all four links, DECERR for an absent x4 core and for
+       window B without ENABLE, one AXI ID on two links, and an unbifurcated system's decode
+       (design review B9)
+   * - ``bif_presetn_modes``, ``bif_presetn_mode_change``, ``bif_link_soft_reset``
+     - ``presetn`` alone in each mode and during a mode change, and each link's soft reset alone,
+       each with an access in the first cycle after (design review B4)
+   * - ``bif_tag_fill``, ``bif_lost_nak_x4``
+     - 128 tags in use on each link at once (design review B7), and a lost NAK on the x4 core
+       recovered by the repeat (B10)
+
+The merge has a unit testbench of its own (``dv/unit/merge``): two random core masters, a port
+slave with random backpressure on every channel and R interleaved between IDs, and core resets
+at every beat position of bursts up to 16 beats, with reads outstanding. It checks that every
+beat is forwarded once to the right core, W in AW order and after its AW, WLAST, zero strobes on
+drained beats, R and B to the right core, and ``drain_hold``. The host bridge has a unit
+testbench too (``dv/unit/host_bridge``) for the four-link decode, per-link limits and R shares.
+No cover point of this test plan names a bifurcation bin yet.
+
 Lane tests
 ----------
 

@@ -3,22 +3,27 @@
 Ikaite-RC is a two-port flit-mode root complex. Each port has eight lanes at 25.6 Gb/s behind a
 PIPE-style interface and carries 256-byte flits with CRC-64 and three interleaved Reed-Solomon
 codewords. The ports sit between one AXI4 host slave, two AXI4 DMA masters and an APB4 register
-port, all on one 400 MHz clock. This revision is release 1.1, which adds lane degrade and repair
-to release 1.0: a port that loses lanes keeps its link at x4 or x2 and returns to x8 when they
-work again.
+port, all on one 400 MHz clock. Release 1.1 added lane degrade and repair to release 1.0: a port
+that loses lanes keeps its link at x4 or x2 and returns to x8 when they work again. This revision
+adds bifurcation to release 1.1: software can split a port into two independent x4 links, link A
+on lanes 0 to 3 and link B on lanes 4 to 7. It is not a release, because the closure of
+bifurcation (figures per link, proofs, layout, seed sweep) has not been done.
 
 ```
-                 +-----------------------------------------------------------------+
-  APB4 --------->| registers                                                       |
-                 |                                                                 |
-  AXI4 host ---->| host bridge --+--> port 0: ordering queues, tag tracker,       |<--> PIPE 0
-  slave          |               |           receive checker, credit manager,     |
-                 |               |           flit packer and receiver, replay,    |
-                 |               |           link training, lane unit,            |
-                 |               |           error unit                  -------->|---> AXI4 DMA 0
-                 |               +--> port 1: (same)                    -------->|---> AXI4 DMA 1
-                 |                                                                 |<--> PIPE 1
-                 +-----------------------------------------------------------------+
+                 +---------------------------------------------------------------------+
+  APB4 --------->| registers (a block per link)                                        |
+                 |                                                                     |
+  AXI4 host ---->| host bridge --+--> port 0: x8 core (link A) --+-- lane steering --|<--> PIPE 0
+  slave          | (four link    |            x4 core (link B) --+                   |
+                 |  targets)     |            each core: ordering queues, tag         |
+                 |               |            tracker, receive checker, credit        |
+                 |               |            manager, flit packer and receiver,      |
+                 |               |            replay, link training, lane unit,       |
+                 |               |            error unit, DMA master bridge           |
+                 |               |            both DMA masters -- DMA master merge -->|---> AXI4 DMA 0
+                 |               +--> port 1: (same)                         -------->|---> AXI4 DMA 1
+                 |                                                                     |<--> PIPE 1
+                 +---------------------------------------------------------------------+
 ```
 
 ## Features
@@ -65,10 +70,41 @@ at once (`make test`).
   case 1 passes across degrades and repairs, and each width change ends within the bound of the
   Link training and recovery chapter. The ack timeout follows the round trip like the NAK
   timeout (ACK_TIMEOUT 0), so that a lost resend costs one go-back at every width.
+- Bifurcation (Bifurcation chapter). Each port holds a second link core, the x4 core, with
+  half the replay depth, tags and buffers of the x8 core. A mode command in PORT_MODE, taken only
+  while both links of the port are disabled with nothing outstanding, splits the port: the lane
+  steering then routes lanes 0 to 3 to the x8 core (link A) and lanes 4 to 7 to the x4 core's
+  lanes 0 to 3 (link B), and each link trains, replays, counts credits and tags, contains its
+  errors and has its register block, MMIO window, configuration window and interrupt of its own.
+  The PIPE has framing per four-lane group and a mode output. The DMA master merge joins both
+  cores' masters on the port's one master (ID bit 8 names the core), drains a core in reset
+  with zero-strobe beats and holds its reset until the fabric has answered it, so a soft reset
+  of a busy port, bifurcated or not, is safe. The host bridge decodes to four link targets with
+  per-link limits and R turns per port. A bifurcated link degrades to x2 on its own pairs and
+  repairs to x4. The `bif_` tests of `dv/tests/list.txt` cover every mismatch of mode and board,
+  mode changes under the use case 1 scoreboard, refused commands, lane loss, each use case 2 error
+  on one link with the sibling and the other port measured, soft resets at every beat of a DMA
+  burst, a partner starving completion credits, resets of `presetn`, and four links at once; the
+  merge has a unit testbench. An unbifurcated port behaves as in release 1.1, apart from the
+  register stages of the lane steering and the merge, one cycle each way at the PIPE and at the
+  DMA master.
 - The lite build (`rtl/ikr_lite.f`, top `ikr_top_lite`) without FEC and selective replay, with
-  the lane unit but without its error counters.
+  the lane unit but without its error counters, and with bifurcation.
 
 ## Measured results
+
+The tables below are release 1.1's, measured on its RTL. This revision's changes to an
+unbifurcated port move two kinds of figure, and `make test` measured them again on it:
+
+| Figure | Release 1.1 | This revision | Target | Measured by |
+| --- | --- | --- | --- | --- |
+| Idle-link posted write at x8, AXI accept to first PIPE beat, and last received PIPE beat to AXI AW | 26 and 16 cycles | 24 to 27 and 18 cycles | 48 and 40 | `make test ONLY='^perf_latency$'` |
+| ROUND_TRIP at the 8-flit and 100-flit round trips | 52 to 53 and 420 cycles | 54 to 55 and 422 cycles | within the channel's round trip plus 4 to 24 cycles | `make test ONLY='^round_trip_'` |
+
+The lane steering adds one register each way at the PIPE and the DMA master merge one each way at
+the DMA master, so the round trip gains two cycles, and its test's bound counts them (Bifurcation
+chapter, section Lane steering). Synthesis, layout, the gate-level runs and the seed sweep have not
+been run on this revision, so its figures for those are still to come (see Known issues).
 
 Release 1.1 is release 1.0 with lane degrade and repair. Its figures come from the listed seeds
 of `make test` in the clean-clone run of `bash .ci/run`, from the seed sweep
@@ -164,7 +200,7 @@ This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synth
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and six runs from a random
 start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation),
-`mutants` (the 89 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
+`mutants` (the 101 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
 that must catch it) and `coverage` (the listed runs not marked `no-coverage`, under Verilator,
 which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
 The stages run one after the other as separate makes, `make ci` stops at the first that fails,
@@ -252,6 +288,12 @@ Both causes were in the testbench and are fixed, and the four seeds are in the t
 
 | Item | Reason |
 | --- | --- |
+| Bifurcation's figures, proofs and sign-off are not done | No test yet measures the per-link targets of the Bifurcation chapter, section Targets (85% of the x4 rate per direction with both links busy, 84% with errors, the x4 latencies, use case 3's fill of 128 tags on each link, `uc1_long` with four links and a mode change). The merge has no formal proof, the test plan has no cover point for modes, mode changes, mismatches, refused commands or drains, and the lock-step time limit and error 16 still have no bin. Synthesis, layout, equivalence of routed units, the gate-level runs and a seed sweep have not been run on this revision; the gate-level testbench and netlist shell have the new ports but were not run. |
+| `make ci` costs more than the 120 CPU-minutes asked of this revision | Every top-level run simulates both ports' x4 cores, which are held in reset while their port is unbifurcated, and the released top-level runs now take about 1.7 times their processor time of release 1.1 on this machine. Gating the x4 core's clock while its port is unbifurcated would remove most of that; it is not done. The CI run of this revision is in the Measured results. |
+| Most `bif_` runs are left out of `make coverage` | To hold the cost of CI, only a chosen set of `bif_` runs (marked in `dv/tests/list.txt`) runs under Verilator. They were chosen by hand to reach the lane steering, the merge and the host bridge's link B paths, not by `make coverage-choose`, which needs every run under Verilator once. |
+| A stalled master bridge returns one more write's data credits than in release 1.1 | The master bridge formats a write's first beats into its two-beat W buffer before its AW goes, so that W follows AW at one beat a cycle. With AXI held, those beats have left the receive posted queue and their credits return. `err_credit_overflow_stalled` therefore takes the first extra write that the partner finds past its credit, one of the writes sent past the limit, instead of the first of them. |
+| UR answers share the transmit completion header queue | The master bridge reserves a read's completion records at AR issue, so R and B are always taken, but UR answers have no header entries of their own in the transmit queues, as the design review's case B2 fix asks. Reserving them there would cut outstanding reads below 64. A UR answer never holds up R. |
+| Lane tests of link B are few | The released lane tests assume eight lanes. Link B's lanes are tested by `bif_lane_loss` (x2 on each link's own pair and the repair to x4) and the lane unit testbench's lanes-present cases, not by x4 versions of the width change and repair time tests. |
 | Host-to-link payload share with both ports busy is about 50%, not 85% | All host writes enter through the one 512-bit slave, whose W channel carries 64 bytes a cycle. Both ports at 85% would need 108.8. The bridge shares W evenly, so each port gets half. This is a limit of the fixed interfaces (design review, case 10). The `_tx` tests that measure it are listed as known issues. |
 | 84% with errors is not reached at the 100-flit round trip | At that round trip every uncorrectable flit overruns the 32-flit hold buffer and the sender stalls at 128 unacked. The customer's buffer sizes bound it near 50% (design review, case 12), and the repeat NAK cannot help there (case N3). The tests that measure it are listed as known issues. In release 1.0 a go-back resend lost again there also cost a second go-back, because the round trip plus the automatic NAK timeout exceeded the fixed 1,000-cycle ack timeout. Release 1.1's automatic ack timeout follows the round trip, and `nak_timer_lost_resend_rt100_to_partner` now loses 259 to 261 slots instead of 355. |
 | The automatic NAK timeout needs payload sent by the port itself | A port takes round-trip samples only from its own new payload flits. A port that only receives keeps the NAK timeout of 800 cycles (more below x8), and the ack timeout it gives, until it sends one. A lost ack lengthens a sample by a flit or more, and the largest sample is kept until the link next enters L0, so such a timeout is longer than needed, which costs only throughput. |
