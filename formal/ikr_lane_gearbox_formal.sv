@@ -130,6 +130,7 @@ module ikr_lane_gearbox_formal
   ) u_tx (
       .clk               (clk),
       .rst_n             (rst_n),
+      .lanes_present     ('1),
       .choice            (choice),
       .lane_test_active  (lane_test_active),
       .block             (block),
