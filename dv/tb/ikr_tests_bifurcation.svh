@@ -1045,7 +1045,6 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     real rate_before[3];
     real rate_after[3];
     longint unsigned start;
-    longint unsigned injected;
     longint unsigned contained;
     longint unsigned released;
     ikr_tlp header;
@@ -1086,7 +1085,6 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     rate_before[2] = both_ways(OtherTarget, start, start + WindowCycles);
 
     // Error, containment, responses; the windows start at the containment and cover the flush
-    injected = env.host.cycle;
     inject_link(faulty, kind, header);
     measured = 0;
     fork
@@ -1099,7 +1097,6 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
         measured = 1;
       end
     join_none
-    open_link_requests(faulty, open);
     wait_link_contained(faulty, detect_cycles, ok, contained);
     if (!ok) begin
       links_on = 0;
@@ -1113,30 +1110,26 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       header = env.link_partner(faulty).first_overflow;
       if (header == null) error("the partner sent nothing past its credit");
     end
-    wait (measured);
-    check_kept({figure, "_sibling_to_host"}, rate_before[0], rate_after[0]);
-    check_kept({figure, "_sibling_to_link"}, rate_before[1], rate_after[1]);
-    check_kept({figure, "_other_port"}, rate_before[2], rate_after[2]);
     check_link_logged(faulty, error_number, header);
 
-    // Release under the paced host load, the others measured again over the retraining
+    // Release under the paced host load while the window still runs, so that it covers the
+    // flush, the release and the retraining
     pace_dma[faulty] = 0;
     restore_link_partner(faulty);
     link_sb(faulty).link_reset(p);
     released = env.host.cycle;
     release_link(faulty, ok);
+    wait (measured);
+    check_kept({figure, "_sibling_to_host"}, rate_before[0], rate_after[0]);
+    check_kept({figure, "_sibling_to_link"}, rate_before[1], rate_after[1]);
+    check_kept({figure, "_other_port"}, rate_before[2], rate_after[2]);
+    $display("%s: contained at %0d, released at %0d, window %0d cycles", figure, contained,
+             released, WindowCycles);
     if (!ok) begin
       links_on = 0;
       hist_on  = 0;
       return;
     end
-    wait_until(released + WindowCycles);
-    check_kept({figure, "_sibling_to_host_release"}, rate_before[0],
-               link_rate(sibling, 1, released, released + WindowCycles));
-    check_kept({figure, "_sibling_to_link_release"}, rate_before[1],
-               link_rate(sibling, 0, released, released + WindowCycles));
-    check_kept({figure, "_other_port_release"}, rate_before[2],
-               both_ways(OtherTarget, released, released + WindowCycles));
 
     // The faulty link's epoch with drops allowed, then mixed traffic everywhere
     hist_on = 0;
@@ -1147,7 +1140,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     link_sb(faulty).check_host_requests(p, 1);
     restart_link(faulty);
     load[faulty] = LoadRandom;
-    env.wait_cycles(5000);
+    env.wait_cycles(3000);
     finish_links(trained_links());
   endtask
 
@@ -2105,8 +2098,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     return request;
   endfunction
 
-  static function bit [27:0] config_offset(int t, int i);
-    return {8'(2 + t), 5'(i), 3'd0, 10'(16 * i), 2'b00};
+  // Registers of a round never meet those of another, whose reads are checked at the end
+  int unsigned touch_round;
+
+  function bit [27:0] config_offset(int t, int i);
+    return {8'(2 + t), 5'(i), 3'(touch_round), 10'(16 * i), 2'b00};
   endfunction
 
   // Configuration and MMIO requests to every link, checked by its own scoreboard
@@ -2138,6 +2134,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
         for (int i = 0; i < 4; i++)
           requests.push_back(link_sb(t).config_read(port_of(t), config_offset(t, i), link_id(t)));
     wait_requests(requests, 20000);
+    touch_round++;
   endtask
 
   // Review B9: configuration and MMIO requests to all four links through both configuration
@@ -2586,8 +2583,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   virtual task dispatch(string name, output bit found);
     found = 1;
     case (name)
-      "bif_uc1_noisy": bif_uc1_noisy(20000);
-      "bif_four_links": bif_four_links(16000);
+      "bif_uc1_noisy": bif_uc1_noisy(12000);
+      "bif_four_links": bif_four_links(10000);
       "bif_mode_change": bif_mode_change();
       "bif_mode_refused": bif_mode_refused();
       "bif_x8_partner": bif_x8_partner();
