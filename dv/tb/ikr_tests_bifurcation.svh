@@ -139,7 +139,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       link_lanes[t] = '{4'hF, 4'hF};
     end
     for (int p = 0; p < PortCount; p++) begin
-      mode_of[p]  = ModeX8;
+      mode_of[p] = ModeX8;
       board_kind[p] = BoardX8;
     end
   endfunction
@@ -180,6 +180,22 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       links[target_of(p, LinkB)] = mode_of[p] == ModeBifurcated && board_kind[p] == BoardTwoX4;
     end
     return links;
+  endfunction
+
+  function bit trained(int t);
+    bit [LinkTargetCount-1:0] links = trained_links();
+    return links[t];
+  endfunction
+
+  // Partner writes of a link that have their B, and TLPs its partner took
+  function int unsigned b_count_of(int t);
+    ikr_scoreboard link_board = link_sb(t);
+    return link_board.b_count[port_of(t)];
+  endfunction
+
+  function int unsigned moved(int t);
+    ikr_link_partner partner = env.link_partner(t);
+    return partner.received.size() + b_count_of(t);
   endfunction
 
   function bit [AddrWidth-1:0] dma_region(int t, bit [AddrWidth-1:0] region);
@@ -266,8 +282,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     bit [31:0] id;
     bit slverr;
     if (board[LinkB] == null) board[LinkB] = new(env, LinkB);
-    mode_of[0]  = mode0;
-    mode_of[1]  = mode1;
+    mode_of[0] = mode0;
+    mode_of[1] = mode1;
     board_kind[0] = board0;
     board_kind[1] = board1;
     env.apb.read(ikr_env::RegId, id, slverr);
@@ -292,7 +308,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
     for (int t = 0; t < LinkTargetCount; t++) begin
       if (present(t)) set_control(t, control);
-      if (!trained_links()[t]) load[t] = LoadOff;
+      if (!trained(t)) load[t] = LoadOff;
     end
     env.wait_targets_up(trained_links(), UpPolls, ok);
     if (!ok) begin
@@ -316,8 +332,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
 
   function ikr_host_request link_host_read(int t);
     int unsigned bytes = random_size(read_bytes_max);
-    return link_sb(t).host_read(port_of(t), random_address(mmio_region(t, ReadRegion), bytes),
-                                bytes, link_id(t));
+    return link_sb(
+        t
+    ).host_read(
+        port_of(t), random_address(mmio_region(t, ReadRegion), bytes), bytes, link_id(t)
+    );
   endfunction
 
   // Configuration write of a fresh register, or a read of one whose write has its B
@@ -325,13 +344,15 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     int p = port_of(t);
     bit [27:0] offset;
     ikr_host_request written[$];
-    foreach (link_configs[t][i]) if (link_configs[t][i].transfer.done) written.push_back(link_configs[t][i]);
+    foreach (link_configs[t][i])
+    if (link_configs[t][i].transfer.done) written.push_back(link_configs[t][i]);
     if (written.size() != 0 && $urandom_range(1) != 0) begin
       ikr_host_request write = written[$urandom_range(written.size()-1)];
       return link_sb(t).config_read(p, write.expected[0].address[27:0], link_id(t));
     end
     offset = {8'($urandom_range(3, 1)), 5'($urandom), 3'($urandom), 10'($urandom), 2'b00};
-    link_configs[t].push_back(link_sb(t).config_write(p, offset, $urandom, 4'($urandom), link_id(t)));
+    link_configs[t].push_back(link_sb(t).config_write(p, offset, $urandom, 4'($urandom), link_id(t)
+                              ));
     return link_configs[t][$];
   endfunction
 
@@ -344,12 +365,29 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
     bytes = fixed_write_bytes != 0 ? fixed_write_bytes : $urandom_range(512, 1);
     if (fixed_write_bytes != 0)
-      address = dma_region(t, WriteRegion) + AddrWidth'(fixed_write_bytes * $urandom_range(
+      address = dma_region(
+          t, WriteRegion
+      ) + AddrWidth'(fixed_write_bytes * $urandom_range(
           RegionPages - 1
       ));
     else address = random_address(dma_region(t, WriteRegion), bytes);
-    void'(link_sb(t).dma_write(port_of(t), address, bytes, $urandom_range(7),
-                               $urandom_range(999) < ro_rate, $urandom_range(999) < ido_rate));
+    void'(link_sb(
+        t
+    ).dma_write(
+        port_of(
+            t
+        ),
+        address,
+        bytes,
+        $urandom_range(
+            7
+        ),
+        $urandom_range(
+            999
+        ) < ro_rate,
+        $urandom_range(
+            999) < ido_rate
+    ));
   endfunction
 
   // IDO only where no write lands
@@ -357,18 +395,40 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     bit ido = $urandom_range(999) < ido_rate;
     bit [AddrWidth-1:0] region = (ido || $urandom_range(1) != 0) ? ReadRegion : WriteRegion;
     if (bytes == 0) bytes = $urandom_range(512, 1);
-    void'(link_sb(t).dma_read(port_of(t), random_address(dma_region(t, region), bytes), bytes,
-                              $urandom_range(7), $urandom_range(999) < ro_rate, ido));
+    void'(link_sb(
+        t
+    ).dma_read(
+        port_of(
+            t
+        ),
+        random_address(
+            dma_region(t, region), bytes
+        ),
+        bytes,
+        $urandom_range(
+            7
+        ),
+        $urandom_range(
+            999
+        ) < ro_rate,
+        ido
+    ));
   endfunction
 
   function int unsigned link_host_pending(int t, bit write);
     ikr_scoreboard board = link_sb(t);
     int p = port_of(t);
     if (write)
-      return count_open(board.host_writes[p], link_open[t][0], link_open_mark[t][0]) +
-          count_open(board.config_writes[p], link_open[t][1], link_open_mark[t][1]);
-    return count_open(board.host_reads[p], link_open[t][2], link_open_mark[t][2]) +
-        count_open(board.config_reads[p], link_open[t][3], link_open_mark[t][3]);
+      return count_open(
+          board.host_writes[p], link_open[t][0], link_open_mark[t][0]
+      ) + count_open(
+          board.config_writes[p], link_open[t][1], link_open_mark[t][1]
+      );
+    return count_open(
+        board.host_reads[p], link_open[t][2], link_open_mark[t][2]
+    ) + count_open(
+        board.config_reads[p], link_open[t][3], link_open_mark[t][3]
+    );
   endfunction
 
   function int unsigned link_dma_pending(int t);
@@ -385,7 +445,9 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   function void link_write_then_read(int t);
     int p = port_of(t);
     while (link_check_writes[t].size() != 0 && link_check_writes[t][0].transfer.done &&
-           (win_read[t] == 0 || link_host_pending(t, 0) < win_read[t])) begin
+           (win_read[t] == 0 || link_host_pending(
+        t, 0
+    ) < win_read[t])) begin
       ikr_host_request write = link_check_writes[t].pop_front();
       if (write.transfer.resp == AxiRespOkay)
         link_check_reads[t].push_back(link_sb(t).host_read(
@@ -393,12 +455,14 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
     if (link_check_writes[t].size() < 2) begin
       int unsigned bytes = $urandom_range(256, 1);
-      bit [AddrWidth-1:0] address = mmio_region(t, CheckRegion) +
-          AddrWidth'(PageBytes * (link_check_page[t] % RegionPages)) +
-          AddrWidth'($urandom_range(PageBytes - bytes));
+      bit [AddrWidth-1:0] address = mmio_region(
+          t, CheckRegion
+      ) + AddrWidth'(PageBytes * (link_check_page[t] % RegionPages)) + AddrWidth'($urandom_range(
+          PageBytes - bytes
+      ));
       link_check_page[t]++;
-      link_check_writes[t].push_back(link_sb(t).host_write(p, address, random_bytes(bytes),
-                                                           link_id(t)));
+      link_check_writes[t].push_back(link_sb(t).host_write(
+                                     p, address, random_bytes(bytes), link_id(t)));
     end
   endfunction
 
@@ -425,8 +489,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     int p = port_of(t);
     bit [AddrWidth-1:0] offset = AddrWidth'(512 * (link_slot[t] % (8 * RegionPages)));
     if (win_write[t] != 0 && link_host_pending(t, 1) < win_write[t])
-      void'(link_sb(t).host_write(p, mmio_region(t, WriteRegion) + offset, random_bytes(512),
-                                  link_id(t)));
+      void'(link_sb(
+          t
+      ).host_write(
+          p, mmio_region(t, WriteRegion) + offset, random_bytes(512), link_id(t)
+      ));
     if (win_read[t] != 0 && link_host_pending(t, 0) < win_read[t])
       void'(link_sb(t).host_read(p, mmio_region(t, ReadRegion) + offset, 512, link_id(t)));
     if (win_dma_write[t] != 0 && link_dma_pending(t) < win_dma_write[t])
@@ -442,8 +509,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     int p = port_of(t);
     bit [AddrWidth-1:0] offset = AddrWidth'(512 * (link_tick[t] % (8 * RegionPages)));
     if (link_tick[t] % pace_write[t] == 0 && link_host_pending(t, 1) < win_write[t])
-      void'(link_sb(t).host_write(p, mmio_region(t, WriteRegion) + offset, random_bytes(512),
-                                  link_id(t)));
+      void'(link_sb(
+          t
+      ).host_write(
+          p, mmio_region(t, WriteRegion) + offset, random_bytes(512), link_id(t)
+      ));
     if (link_tick[t] % pace_read[t] == 0 && link_host_pending(t, 0) < win_read[t])
       void'(link_sb(t).host_read(p, mmio_region(t, ReadRegion) + offset, 512, link_id(t)));
     if (pace_dma[t] && link_dma_pending(t) < win_dma_write[t])
@@ -457,8 +527,19 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   function void dma_writes_step(int t, ref int unsigned pass);
     int p = port_of(t);
     if (link_dma_pending(t) < win_dma_write[t])
-      void'(link_sb(t).dma_write(p, dma_region(t, WriteRegion) + AddrWidth'(512 * (link_slot[t]++ %
-                                 (8 * RegionPages))), 512, $urandom_range(7)));
+      void'(link_sb(
+          t
+      ).dma_write(
+          p,
+          dma_region(
+              t, WriteRegion
+          ) + AddrWidth'(512 * (
+          link_slot[t]++
+          % (8 * RegionPages))),
+          512,
+          $urandom_range(
+              7)
+      ));
     if (win_write[t] != 0 && link_host_pending(t, 1) < win_write[t]) void'(link_host_write(t));
     if (win_read[t] != 0 && link_host_pending(t, 0) < win_read[t]) void'(link_host_read(t));
     pass++;
@@ -468,23 +549,33 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   function void dma_reads_step(int t);
     int p = port_of(t);
     if (link_reads_pending(t) < win_dma_read[t])
-      void'(link_sb(t).dma_read(p, dma_region(t, ReadRegion) + AddrWidth'(512 * (link_slot[t]++ %
-                                (8 * RegionPages))), 512, 0));
+      void'(link_sb(
+          t
+      ).dma_read(
+          p,
+          dma_region(
+              t, ReadRegion
+          ) + AddrWidth'(512 * (
+          link_slot[t]++
+          % (8 * RegionPages))),
+          512,
+          0
+      ));
   endfunction
 
   task link_loop(int t, int unsigned run);
     int unsigned pass;
     while (links_on && run == generation) begin
       // A link without a partner to train with carries nothing, whatever its load says
-      if (trained_links()[t])
-      case (load[t])
-        LoadRandom: random_step(t, pass);
-        LoadSteady: steady_step(t);
-        LoadPaced: paced_step(t);
-        LoadDmaWrites: dma_writes_step(t, pass);
-        LoadDmaReads: dma_reads_step(t);
-        default: ;
-      endcase
+      if (trained(t))
+        case (load[t])
+          LoadRandom: random_step(t, pass);
+          LoadSteady: steady_step(t);
+          LoadPaced: paced_step(t);
+          LoadDmaWrites: dma_writes_step(t, pass);
+          LoadDmaReads: dma_reads_step(t);
+          default: ;
+        endcase
       @(posedge env.pipe_vif[0].clk);
     end
   endtask
@@ -505,8 +596,15 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   function bit links_quiet();
     bit quiet = env.host.outstanding == 0;
     for (int t = 0; t < LinkTargetCount; t++)
-    quiet &= env.link_partner(t).idle() && link_reads_pending(t) == 0 &&
-        env.link_completer(t).pending.size() == 0 && link_dma_pending(t) == 0;
+    quiet &= env.link_partner(
+        t
+    ).idle() && link_reads_pending(
+        t
+    ) == 0 && env.link_completer(
+        t
+    ).pending.size() == 0 && link_dma_pending(
+        t
+    ) == 0;
     return quiet;
   endfunction
 
@@ -521,16 +619,33 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       @(posedge env.pipe_vif[0].clk);
     end
     if (!ok) begin
-      error($sformatf("links did not drain within %0d cycles: %0d host responses missing",
-                      max_cycles, env.host.outstanding));
+      error($sformatf(
+            "links did not drain within %0d cycles: %0d host responses missing",
+            max_cycles,
+            env.host.outstanding
+            ));
       for (int t = 0; t < LinkTargetCount; t++)
-      $display("link %0d: %0d DMA reads outstanding, %0d DMA writes without B, %0d completions queued, partner %s",
-               t, link_reads_pending(t), link_dma_pending(t), env.link_completer(t).pending.size(),
-               env.link_partner(t).state.name());
+      $display(
+          "link %0d: %0d DMA reads outstanding, %0d DMA writes without B, %0d completions queued, partner %s",
+          t,
+          link_reads_pending(
+              t
+          ),
+          link_dma_pending(
+              t
+          ),
+          env.link_completer(
+              t
+          ).pending.size(),
+          env.link_partner(
+              t
+          ).state.name()
+      );
     end
     for (int unsigned i = 0; i < PostedDrainCycles; i += 16) begin
       bit delivered = 1;
-      for (int t = 0; t < LinkTargetCount; t++) delivered &= link_sb(t).posted_owed(port_of(t)) == 0;
+      for (int t = 0; t < LinkTargetCount; t++)
+      delivered &= link_sb(t).posted_owed(port_of(t)) == 0;
       if (delivered) break;
       env.wait_cycles(16);
     end
@@ -540,7 +655,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // Every scoreboard check of the links given. DECERR is allowed where windows were emptied,
   // drops where a link was contained or reset.
   task check_link_set(bit [LinkTargetCount-1:0] links = '1, bit allow_drops = 0,
-                   bit allow_refused = 0);
+                      bit allow_refused = 0);
     for (int t = 0; t < LinkTargetCount; t++) begin
       ikr_scoreboard board = link_sb(t);
       int p = port_of(t);
@@ -558,10 +673,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       end
       board.check_dma_writes(p, allow_drops);
       board.check_dma_reads(p, allow_drops);
-      $display("scoreboard: link %0d host %0d writes, %0d reads, %0d config; DMA %0d writes, %0d reads",
-               t, board.host_writes[p].size(), board.host_reads[p].size(),
-               board.config_writes[p].size() + board.config_reads[p].size(), board.b_count[p],
-               board.dma_reads[p].size());
+      $display(
+          "scoreboard: link %0d host %0d writes, %0d reads, %0d config; DMA %0d writes, %0d reads",
+          t, board.host_writes[p].size(), board.host_reads[p].size(),
+          board.config_writes[p].size() + board.config_reads[p].size(), board.b_count[p],
+          board.dma_reads[p].size());
     end
   endtask
 
@@ -580,8 +696,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     check_link_set(links);
     for (int t = 0; t < LinkTargetCount; t++)
       if (links[t] && env.link_partner(t).link_downs != 0)
-        error($sformatf("link %0d partner took the link down %0d times", t,
-                        env.link_partner(t).link_downs));
+        error($sformatf(
+              "link %0d partner took the link down %0d times", t, env.link_partner(t).link_downs));
   endtask
 
   // Forget a link's epoch after a reset or containment and start the next one
@@ -612,11 +728,29 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     bit got_refused;
     read_mode(t, got_mode, got_present, got_refused);
     if (got_mode != mode || got_present != is_present || got_refused != refused)
-      error($sformatf("%s: link %0d PORT_MODE MODE %0d PRESENT %0d REFUSED %0d, expected %0d %0d %0d",
-                      label, t, got_mode, got_present, got_refused, mode, is_present, refused));
+      error($sformatf(
+            "%s: link %0d PORT_MODE MODE %0d PRESENT %0d REFUSED %0d, expected %0d %0d %0d",
+            label,
+            t,
+            got_mode,
+            got_present,
+            got_refused,
+            mode,
+            is_present,
+            refused
+            ));
     if (env.pipe_vif[port_of(t)].port_tx.mode !== ikr_port_mode_e'(got_mode))
-      error($sformatf("%s: port %0d PIPE mode %0d, PORT_MODE reads %0d", label, port_of(t),
-                      env.pipe_vif[port_of(t)].port_tx.mode, got_mode));
+      error($sformatf(
+            "%s: port %0d PIPE mode %0d, PORT_MODE reads %0d",
+            label,
+            port_of(
+                t
+            ),
+            env.pipe_vif[port_of(
+                t
+            )].port_tx.mode,
+            got_mode
+            ));
   endtask
 
   // Mode command through the link A block, REFUSED cleared in the same write. The steering's
@@ -659,8 +793,18 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
     error($sformatf(
           "link %0d not in L0 at x%0d group %0d within %0d cycles: LINK_STATE %0d, x%0d group %0d, lane test %0d, partner %s at x%0d group %0d",
-          t, lanes, group, max_cycles, link[2:0], status.lanes, status.group, status.lane_test,
-          partner.state.name(), partner.width(), partner.group()));
+          t,
+          lanes,
+          group,
+          max_cycles,
+          link[2:0],
+          status.lanes,
+          status.group,
+          status.lane_test,
+          partner.state.name(),
+          partner.width(),
+          partner.group()
+          ));
   endtask
 
   task read_link_lanes(int t, output lane_status_t status);
@@ -678,21 +822,34 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
 
   // LANE_STATUS of a link against its lanes, in the link's own numbers
   task check_link_lanes(string label, int t);
-    int unsigned lanes;
-    int unsigned group;
+    int unsigned  lanes;
+    int unsigned  group;
     lane_status_t status;
     link_width_expected(t, lanes, group);
     read_link_lanes(t, status);
     $display("%s: link %0d at x%0d group %0d, masks %02h %02h", label, t, status.lanes,
              status.group, status.receive_mask, status.partner_mask);
     if (status.lanes != lanes || status.group != group)
-      error($sformatf("%s: link %0d at x%0d group %0d, expected x%0d group %0d", label, t,
-                      status.lanes, status.group, lanes, group));
+      error($sformatf(
+            "%s: link %0d at x%0d group %0d, expected x%0d group %0d",
+            label,
+            t,
+            status.lanes,
+            status.group,
+            lanes,
+            group
+            ));
     if (status.receive_mask != 8'(link_lanes[t][ToPort]) ||
         status.partner_mask != 8'(link_lanes[t][ToPartner]))
-      error($sformatf("%s: link %0d RECEIVE_MASK %02h PARTNER_MASK %02h, expected %02h %02h",
-                      label, t, status.receive_mask, status.partner_mask, link_lanes[t][ToPort],
-                      link_lanes[t][ToPartner]));
+      error($sformatf(
+            "%s: link %0d RECEIVE_MASK %02h PARTNER_MASK %02h, expected %02h %02h",
+            label,
+            t,
+            status.receive_mask,
+            status.partner_mask,
+            link_lanes[t][ToPort],
+            link_lanes[t][ToPartner]
+            ));
   endtask
 
   // A lane of a link, in its own numbers, fails or heals on a board of two x4 partners
@@ -722,11 +879,12 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     while (hist_on) begin
       for (int t = 0; t < LinkTargetCount; t++) begin
         ikr_requester requester = env.link_requester(t);
+        ikr_scoreboard link_board = link_sb(t);
         int p = port_of(t);
         while (dma_read_seen[t] < requester.finished.size())
-          dma_read_bytes[t] += longint'(requester.finished[dma_read_seen[t]++].data.size());
-        hist_to_link[t].push_back(link_sb(t).tx_payload_bytes[p]);
-        hist_to_host[t].push_back(link_sb(t).rx_payload_bytes[p]);
+        dma_read_bytes[t] += longint'(requester.finished[dma_read_seen[t]++].data.size());
+        hist_to_link[t].push_back(link_board.tx_payload_bytes[p]);
+        hist_to_host[t].push_back(link_board.rx_payload_bytes[p]);
         hist_dma_read[t].push_back(dma_read_bytes[t]);
       end
       @(posedge env.pipe_vif[0].clk);
@@ -758,11 +916,23 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   function real link_rate(int t, bit to_host, longint unsigned from, longint unsigned to);
     longint unsigned bytes;
     if (to_host)
-      bytes = hist_at(hist_to_host[t], to) - hist_at(hist_to_host[t], from) +
-          read_returns(t, from, to);
+      bytes = hist_at(
+          hist_to_host[t], to
+      ) - hist_at(
+          hist_to_host[t], from
+      ) + read_returns(
+          t, from, to
+      );
     else
-      bytes = hist_at(hist_to_link[t], to) - hist_at(hist_to_link[t], from) +
-          hist_at(hist_dma_read[t], to) - hist_at(hist_dma_read[t], from);
+      bytes = hist_at(
+          hist_to_link[t], to
+      ) - hist_at(
+          hist_to_link[t], from
+      ) + hist_at(
+          hist_dma_read[t], to
+      ) - hist_at(
+          hist_dma_read[t], from
+      );
     return real'(bytes) / real'(to - from);
   endfunction
 
@@ -836,11 +1006,20 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     if (header == null) begin
       // A completion on its way at the flush is dropped as unexpected and logged
       if (status[ErrUnexpectedCpl] && logged[HeaderWidth-1-:8] inside {TlpCpl, TlpCplD}) return;
-      error($sformatf("link %0d header log %032h filled after error %0d, which carries none", t,
-                      logged, error_number));
+      error($sformatf(
+            "link %0d header log %032h filled after error %0d, which carries none",
+            t,
+            logged,
+            error_number
+            ));
     end else if (logged != header.header_log())
-      error($sformatf("link %0d header log %032h, first failing TLP %032h (%s)", t, logged,
-                      header.header_log(), header.describe()));
+      error($sformatf(
+            "link %0d header log %032h, first failing TLP %032h (%s)",
+            t,
+            logged,
+            header.header_log(),
+            header.describe()
+            ));
   endtask
 
   function void open_link_requests(int t, ref ikr_axi_transfer open[$]);
@@ -859,7 +1038,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   endfunction
 
   // Every host request of the link open at the event is answered within the bound
-  task check_link_responses(string label, ref ikr_axi_transfer open[$], input longint unsigned from);
+  task check_link_responses(string label, ref ikr_axi_transfer open[$],
+                            input longint unsigned from);
     longint unsigned last;
     for (int unsigned i = 0; i < 4 * ResponseBound; i++) begin
       bit all_done = 1;
@@ -869,22 +1049,30 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
     foreach (open[k]) begin
       if (!open[k].done) begin
-        error($sformatf("%s: request to %016h still open %0d cycles after the event", label,
-                        open[k].address, 4 * ResponseBound));
+        error($sformatf(
+              "%s: request to %016h still open %0d cycles after the event",
+              label,
+              open[k].address,
+              4 * ResponseBound
+              ));
         continue;
       end
       if (open[k].finished > last) last = open[k].finished;
     end
-    $display("MEASURE %s_responses %0d cycles %0d (%0d open)", label, last > from ? last - from : 0,
-             ResponseBound, open.size());
+    $display("MEASURE %s_responses %0d cycles %0d (%0d open)", label,
+             last > from ? last - from : 0, ResponseBound, open.size());
     if (last > from + longint'(ResponseBound))
-      error($sformatf("%s: last of %0d open responses came %0d cycles after the event", label,
-                      open.size(), last - from));
+      error($sformatf(
+            "%s: last of %0d open responses came %0d cycles after the event",
+            label,
+            open.size(),
+            last - from
+            ));
   endtask
 
   function void restore_link_partner(int t);
     ikr_partner_knobs knobs = env.link_knobs(t);
-    ikr_link_partner partner = env.link_partner(t);
+    ikr_link_partner  partner = env.link_partner(t);
     knobs.malformed_rate = 0;
     knobs.ignore_credits = 0;
     knobs.withhold_completions = 0;
@@ -986,14 +1174,14 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     bit [DataCreditWidth-1:0] data_limit = partner.design_data_limit[ClassPosted];
     for (int unsigned i = 0; i < 20000 && still < 400; i++) begin
       @(posedge env.pipe_vif[0].clk);
-      if (partner.tx_queue[ClassPosted].size() != 0 &&
-          !partner.within_credit(partner.tx_queue[ClassPosted][0]) &&
-          partner.design_header_limit[ClassPosted] == header_limit &&
-          partner.design_data_limit[ClassPosted] == data_limit)
+      if (partner.tx_queue[ClassPosted].size() != 0 && !partner.within_credit(
+              partner.tx_queue[ClassPosted][0]
+          ) && partner.design_header_limit[ClassPosted] == header_limit &&
+              partner.design_data_limit[ClassPosted] == data_limit)
         still++;
       else still = 0;
       header_limit = partner.design_header_limit[ClassPosted];
-      data_limit = partner.design_data_limit[ClassPosted];
+      data_limit   = partner.design_data_limit[ClassPosted];
     end
     if (still < 400) error($sformatf("link %0d partner never ran out of posted credit", t));
   endtask
@@ -1134,7 +1322,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     // The faulty link's epoch with drops allowed, then mixed traffic everywhere
     hist_on = 0;
     load[faulty] = LoadOff;
-    for (int unsigned i = 0; i < 20000 && link_host_pending(faulty, 1) + link_host_pending(faulty, 0) != 0; i++)
+    for (
+        int unsigned i = 0;
+        i < 20000 && link_host_pending(faulty, 1) + link_host_pending(faulty, 0) != 0;
+        i++
+    )
       @(posedge env.pipe_vif[0].clk);
     wait_writes_delivered_link(faulty);
     link_sb(faulty).check_host_requests(p, 1);
@@ -1184,10 +1376,23 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   function void report_noise(string figure);
     for (int t = 0; t < LinkTargetCount; t++)
     if (env.link_partner(t).l0_entries != 0)
-      $display("MEASURE %s_link%0d payload_flits to_partner %0d from_partner %0d uncorrectable %0d %0d",
-               figure, t, env.link_partner(t).payload_flits_received,
-               env.link_partner(t).payload_flits_sent, env.link_downstream(t).uncorrectable_flits,
-               env.link_upstream(t).uncorrectable_flits);
+      $display(
+          "MEASURE %s_link%0d payload_flits to_partner %0d from_partner %0d uncorrectable %0d %0d",
+          figure,
+          t,
+          env.link_partner(
+              t
+          ).payload_flits_received,
+          env.link_partner(
+              t
+          ).payload_flits_sent,
+          env.link_downstream(
+              t
+          ).uncorrectable_flits,
+          env.link_upstream(
+              t
+          ).uncorrectable_flits
+      );
   endfunction
 
   function void quiet_partner_timers();
@@ -1236,10 +1441,23 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       ok = 1;
       for (int link = 0; link < LinkCount; link++) begin
         int t = target_of(p, link);
-        ok &= link_host_pending(t, 1) + link_host_pending(t, 0) == 0 &&
-            env.link_partner(t).idle() && link_reads_pending(t) == 0 &&
-            env.link_completer(t).pending.size() == 0 && link_dma_pending(t) == 0 &&
-            link_sb(t).posted_owed(p) == 0;
+        ok &= link_host_pending(
+            t, 1
+        ) + link_host_pending(
+            t, 0
+        ) == 0 && env.link_partner(
+            t
+        ).idle() && link_reads_pending(
+            t
+        ) == 0 && env.link_completer(
+            t
+        ).pending.size() == 0 && link_dma_pending(
+            t
+        ) == 0 && link_sb(
+            t
+        ).posted_owed(
+            p
+        ) == 0;
       end
       if (!ok) @(posedge env.pipe_vif[0].clk);
     end
@@ -1250,7 +1468,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     bit [LinkTargetCount-1:0] wanted;
     quiesce_port(p, ok);
     if (!ok) return;
-    for (int link = 0; link < LinkCount; link++) check_link_set(LinkTargetCount'(1) << target_of(p, link));
+    for (int link = 0; link < LinkCount; link++)
+      check_link_set(LinkTargetCount'(1) << target_of(p, link));
     env.disable_port(p, UpPolls, ok);
     if (!ok) begin
       error($sformatf("port %0d links did not reach disabled", p));
@@ -1407,19 +1626,30 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     start_links();
     env.wait_cycles(16000);
     link_state_of(1, state, up);
-    if (up || state == 3'd3) error($sformatf("link B reached L0 with no partner, state %0d", state));
+    if (up || state == 3'd3)
+      error($sformatf("link B reached L0 with no partner, state %0d", state));
     if (env.link_partner(0).width() != 4 || env.link_partner(0).group() != 0)
-      error($sformatf("x8 partner at x%0d group %0d, expected x4 on lanes 0 to 3",
-                      env.link_partner(0).width(), env.link_partner(0).group()));
+      error($sformatf(
+            "x8 partner at x%0d group %0d, expected x4 on lanes 0 to 3",
+            env.link_partner(
+                0
+            ).width(),
+            env.link_partner(
+                0
+            ).group()
+            ));
     link_lanes[0] = '{4'hF, 4'hF};
     check_link_lanes("x8 partner on a bifurcated port", 0);
     write = board[LinkB].host_write(0, mmio_region(1, WriteRegion), random_bytes(64), link_id(1));
-    read = board[LinkB].host_read(0, mmio_region(1, ReadRegion), 64, link_id(1));
+    read  = board[LinkB].host_read(0, mmio_region(1, ReadRegion), 64, link_id(1));
     wait_done(write, 4000);
     wait_done(read, 4000);
     if (write.transfer.resp != AxiRespSlverr || read.transfer.resp != AxiRespSlverr)
-      error($sformatf("link B without a partner answered %0d and %0d, expected SLVERR",
-                      write.transfer.resp, read.transfer.resp));
+      error($sformatf(
+            "link B without a partner answered %0d and %0d, expected SLVERR",
+            write.transfer.resp,
+            read.transfer.resp
+            ));
     restart_link(1);
     finish_links(4'b0101);
   endtask
@@ -1436,18 +1666,28 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     start_links();
     env.wait_cycles(12000);
     if (env.link_partner(0).width() != 4 || env.link_partner(0).group() != 0)
-      error($sformatf("first x4 partner at x%0d group %0d, expected x4 on lanes 0 to 3",
-                      env.link_partner(0).width(), env.link_partner(0).group()));
+      error($sformatf(
+            "first x4 partner at x%0d group %0d, expected x4 on lanes 0 to 3",
+            env.link_partner(
+                0
+            ).width(),
+            env.link_partner(
+                0
+            ).group()
+            ));
     if (env.link_partner(1).l0_entries != 0)
       error($sformatf("second x4 partner reached L0 %0d times", env.link_partner(1).l0_entries));
     check_mode("unbifurcated", 1, 0, 0, 0);
     write = board[LinkB].host_write(0, mmio_region(1, WriteRegion), random_bytes(64), link_id(1));
-    read = board[LinkB].config_read(0, 28'h010_0000, link_id(1));
+    read  = board[LinkB].config_read(0, 28'h010_0000, link_id(1));
     wait_done(write, 4000);
     wait_done(read, 4000);
     if (write.transfer.resp != AxiRespDecerr || read.transfer.resp != AxiRespDecerr)
-      error($sformatf("link B targets of an unbifurcated port answered %0d and %0d, expected DECERR",
-                      write.transfer.resp, read.transfer.resp));
+      error($sformatf(
+            "link B targets of an unbifurcated port answered %0d and %0d, expected DECERR",
+            write.transfer.resp,
+            read.transfer.resp
+            ));
     restart_link(1);
     finish_links(4'b0101);
   endtask
@@ -1552,7 +1792,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       end
       if (req.aw_valid && resp.aw_ready)
         w_order[p].push_back('{core: int'(req.aw.id[DmaIdWidth-1]), beats: int'(req.aw.len) + 1,
-                            sent: 0, serial: w_serial[p]++, drain: 0});
+                             sent: 0, serial: w_serial[p]++, drain: 0});
       if (req.w_valid && resp.w_ready) early.push_back(req.w);
       while (early.size() != 0 && w_order[p].size() != 0) w_beat_taken(p, early.pop_front());
       if (w_armed[p] && early.size() == 0 && w_order[p].size() != 0 &&
@@ -1573,14 +1813,19 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     if (w_order[p][0].drain) begin
       if (w.strb != '0) begin
         w_drain_errors[p]++;
-        error($sformatf("port %0d core %0d W beat %0d of a drained burst has strobes %016h", p,
-                        w_order[p][0].core, w_order[p][0].sent, w.strb));
+        error($sformatf(
+              "port %0d core %0d W beat %0d of a drained burst has strobes %016h",
+              p,
+              w_order[p][0].core,
+              w_order[p][0].sent,
+              w.strb
+              ));
       end else if (w_order[p][0].serial == w_watched[p]) w_drained_beats[p]++;
     end
     w_order[p][0].sent++;
     if (w.last != (w_order[p][0].sent == w_order[p][0].beats))
-      error($sformatf("port %0d W last on beat %0d of %0d", p, w_order[p][0].sent,
-                      w_order[p][0].beats));
+      error($sformatf(
+            "port %0d W last on beat %0d of %0d", p, w_order[p][0].sent, w_order[p][0].beats));
     if (w.last) begin
       if (w_order[p][0].serial == w_watched[p]) w_watched_done[p] = 1;
       void'(w_order[p].pop_front());
@@ -1627,9 +1872,9 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     r_held[p][core] = hold;
     if (!hold)
       foreach (env.memory[p].r_queue[i])
-      if (int'(env.memory[p].r_queue[i].ax.id[DmaIdWidth-1]) == core &&
+        if (int'(env.memory[p].r_queue[i].ax.id[DmaIdWidth-1]) == core &&
           env.memory[p].r_queue[i].due == longint'(HeldDue))
-        env.memory[p].r_queue[i].due = env.memory[p].cycle;
+          env.memory[p].r_queue[i].due = env.memory[p].cycle;
   endtask
 
   function int unsigned held_reads(int p, int core);
@@ -1651,20 +1896,13 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // ---------------------------------------------------------------------------
   // Soft resets under DMA traffic
   // ---------------------------------------------------------------------------
-  // Links that are up and carry traffic beside the given one
-  function bit [LinkTargetCount-1:0] others_of(int t);
-    bit [LinkTargetCount-1:0] others = trained_links();
-    others[t] = 1'b0;
-    return others;
-  endfunction
-
   // Soft reset of a link with W stopped after the given beat of one of its eight-beat bursts.
   // The rest of that burst and every later burst the core owes must come as empty beats, the
   // link's open host requests are answered within the bound, and the sibling's writes go on.
   task reset_at_beat(int p, int core, int unsigned beat, output bit ok);
     int t = target_of(p, core);
     int sibling = sibling_of(t);
-    bit sibling_up = trained_links()[sibling];
+    bit sibling_up = trained(sibling);
     int unsigned sibling_before;
     ikr_axi_transfer open[$];
     longint unsigned reset_at;
@@ -1689,18 +1927,22 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     env.wait_cycles(16);
     mark_drain(p, core);
     link_sb(t).link_reset(p);
-    if (sibling_up) sibling_before = link_sb(sibling).b_count[p];
+    if (sibling_up) sibling_before = b_count_of(sibling);
     env.memory[p].w_ready_rate = -1;
     w_stopped[p] = 0;
     for (int unsigned i = 0; i < ResponseBound && !w_watched_done[p]; i++)
       @(posedge env.pipe_vif[0].clk);
     if (!w_watched_done[p]) error($sformatf("%s: the stopped burst never ended", label));
     else if (w_drained_beats[p] != BurstBeats - beat)
-      error($sformatf("%s: %0d empty beats ended the burst, expected %0d", label,
-                      w_drained_beats[p], BurstBeats - beat));
+      error($sformatf(
+            "%s: %0d empty beats ended the burst, expected %0d",
+            label,
+            w_drained_beats[p],
+            BurstBeats - beat
+            ));
     check_link_responses(label, open, reset_at);
     env.wait_cycles(1000);
-    if (sibling_up && link_sb(sibling).b_count[p] == sibling_before)
+    if (sibling_up && b_count_of(sibling) == sibling_before)
       error($sformatf("%s: link %0d wrote nothing in the 1,000 cycles after", label, sibling));
 
     // The link's epoch with drops allowed, then out of reset into an epoch of its own
@@ -1739,8 +1981,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       for (int unsigned beat = 0; beat < BurstBeats; beat++) reset_at_beat(1, LinkA, beat, ok);
     join
     for (int p = 0; p < PortCount; p++)
-      $display("port %0d: %0d drained bursts, %0d drain errors", p, link_sb(target_of(p, LinkA)).drained_bursts[p],
-               w_drain_errors[p]);
+      $display("port %0d: %0d drain errors", p, w_drain_errors[p]);
     finish_links(trained_links());
   endtask
 
@@ -1749,7 +1990,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   task reset_with_reads(int p, int core, output bit ok);
     int t = target_of(p, core);
     int sibling = sibling_of(t);
-    bit sibling_up = trained_links()[sibling];
+    bit sibling_up = trained(sibling);
     int unsigned entries = env.link_partner(t).l0_entries;
     int unsigned sibling_before;
     int unsigned held;
@@ -1774,8 +2015,14 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     env.wait_cycles(3000);
     link_state_of(t, state, up);
     if (up || env.link_partner(t).l0_entries != entries)
-      error($sformatf("%s: link left reset with %0d reads still held, LINK_STATE %0d", label,
-                      held_reads(p, core), state));
+      error($sformatf(
+            "%s: link left reset with %0d reads still held, LINK_STATE %0d",
+            label,
+            held_reads(
+                p, core
+            ),
+            state
+            ));
     if (sibling_up && env.link_requester(sibling).finished.size() == sibling_before)
       error($sformatf("%s: link %0d finished no read while the reads were held", label, sibling));
     $display("%s: %0d reads held, sibling finished %0d reads meanwhile", label, held,
@@ -1785,8 +2032,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     for (int unsigned i = 0; i < ResponseBound && memory_reads(p, core) != 0; i++)
       @(posedge env.pipe_vif[0].clk);
     if (memory_reads(p, core) != 0)
-      error($sformatf("%s: %0d reads still at the memory after release", label,
-                      memory_reads(p, core)));
+      error($sformatf(
+            "%s: %0d reads still at the memory after release", label, memory_reads(p, core)));
     link_sb(t).check_host_requests(p, 1);
     restart_link(t);
     wait_link_l0(t, UpPolls, ok);
@@ -1826,8 +2073,12 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // ---------------------------------------------------------------------------
   // Completion header room the partner of a link still gives the design
   function int unsigned cpl_room(int t);
-    bit [HeaderCreditWidth-1:0] room = env.link_partner(t).own_header_limit[ClassCpl] -
-        HeaderCreditWidth'(link_sb(t).header_used[port_of(t)][ClassCpl]);
+    ikr_link_partner partner = env.link_partner(t);
+    ikr_scoreboard link_board = link_sb(t);
+    bit [HeaderCreditWidth-1:0] room = partner.own_header_limit[ClassCpl] -
+        HeaderCreditWidth'(link_board.header_used[port_of(
+        t
+    )][ClassCpl]);
     return int'(room);
   endfunction
 
@@ -1871,7 +2122,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     win_read[1] = 0;
     for (int t = 2; t < LinkTargetCount; t++) begin
       win_write[t] = 2;
-      win_read[t] = 2;
+      win_read[t]  = 2;
     end
     start_links();
     fork
@@ -1943,15 +2194,17 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     env.wait_cycles(3000);
     start = env.host.cycle;
     env.wait_cycles(WindowCycles);
-    for (int d = 0; d < 2; d++) rate_before[d] = link_rate(0, 1'(1 - d), start, start + WindowCycles);
+    for (int d = 0; d < 2; d++)
+      rate_before[d] = link_rate(0, 1'(1 - d), start, start + WindowCycles);
 
     event_at = env.host.cycle;
     if (degrade) fail_link_lane(1, ToPort, 2);
     else write_link(1, PortLaneCommand, 32'h1);
     wait_until(event_at + WindowCycles);
-    check_kept({figure, "_to_host"}, rate_before[0], link_rate(0, 1, event_at, event_at + WindowCycles));
-    check_kept({figure, "_to_link"}, rate_before[1], link_rate(0, 0, event_at, event_at + WindowCycles),
-               1);
+    check_kept({figure, "_to_host"}, rate_before[0], link_rate(
+               0, 1, event_at, event_at + WindowCycles));
+    check_kept({figure, "_to_link"}, rate_before[1], link_rate(
+               0, 0, event_at, event_at + WindowCycles), 1);
     wait_link_width(1, DegradeCycles, ok);
     check_link_lanes(degrade ? "link B lane 2 lost" : "link B retrained", 1);
 
@@ -1959,10 +2212,10 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       event_at = env.host.cycle;
       heal_link_lane(1, ToPort, 2);
       wait_until(event_at + RepairCycles + WindowCycles);
-      check_kept({figure, "_repair_to_host"}, rate_before[0],
-                 link_rate(0, 1, event_at, event_at + RepairCycles + WindowCycles));
-      check_kept({figure, "_repair_to_link"}, rate_before[1],
-                 link_rate(0, 0, event_at, event_at + RepairCycles + WindowCycles), 1);
+      check_kept({figure, "_repair_to_host"}, rate_before[0], link_rate(
+                 0, 1, event_at, event_at + RepairCycles + WindowCycles));
+      check_kept({figure, "_repair_to_link"}, rate_before[1], link_rate(
+                 0, 0, event_at, event_at + RepairCycles + WindowCycles), 1);
       wait_link_width(1, 4 * RepairCycles + DegradeCycles, ok);
       check_link_lanes("link B repaired", 1);
     end
@@ -1986,6 +2239,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     int unsigned beats;
     int unsigned first_mrd;
     ikr_partner_knobs knobs = env.link_knobs(OtherTarget);
+    ikr_link_partner other = env.link_partner(OtherTarget);
     bif_start(ok);
     if (!ok) return;
     backpressure(1000, 1000, 20);
@@ -1994,8 +2248,15 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     first_mrd = env.link_completer(OtherTarget).requests.size();
     load[OtherTarget] = LoadOff;
     for (int i = 0; i < 32; i++) begin
-      reads.push_back(sb.host_read(OtherPort, mmio_region(OtherTarget, ReadRegion) +
-                                   AddrWidth'(PageBytes * i), 1024, link_id(OtherTarget)));
+      reads.push_back(sb.host_read(
+                      OtherPort,
+                      mmio_region(
+                          OtherTarget, ReadRegion
+                      ) + AddrWidth'(PageBytes * i),
+                      1024,
+                      link_id(
+                          OtherTarget)
+                      ));
       beats += reads[$].transfer.beats();
     end
     for (int t = 0; t < LinkCount; t++) begin
@@ -2009,22 +2270,27 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     fork
       record_links();
     join_none
-    for (int unsigned i = 0; i < 10000 && env.link_completer(OtherTarget).requests.size() - first_mrd < 64; i++)
+    for (
+        int unsigned i = 0;
+        i < 10000 && env.link_completer(OtherTarget).requests.size() - first_mrd < 64;
+        i++
+    )
       @(posedge env.pipe_vif[0].clk);
     env.wait_cycles(3000);
     foreach (reads[i])
-      if (reads[i].transfer.done) error($sformatf("port 1 read %0d answered before containment", i));
+      if (reads[i].transfer.done)
+        error($sformatf("port 1 read %0d answered before containment", i));
     $display("MEASURE bif_flush_outstanding reads %0d beats %0d MRd %0d", reads.size(), beats,
              env.link_completer(OtherTarget).requests.size() - first_mrd);
     start = env.host.cycle;
     env.wait_cycles(WindowCycles);
-    rate_before = link_rate(0, 1, start, start + WindowCycles) + link_rate(1, 1, start, start + WindowCycles);
+    rate_before = link_rate(0, 1, start, start + WindowCycles) +
+        link_rate(1, 1, start, start + WindowCycles);
 
     header = link_malformed(OtherTarget);
     env.link_partner(OtherTarget).send(header);
     start = env.host.cycle;
-    while (env.link_partner(OtherTarget).tx_queue[ClassPosted].size() != 0)
-      @(posedge env.pipe_vif[0].clk);
+    while (other.tx_queue[ClassPosted].size() != 0) @(posedge env.pipe_vif[0].clk);
     arrival = env.host.cycle + longint'(FlitBeats * env.link_upstream(OtherTarget).latency_flits);
     wait_link_contained(OtherTarget, 4000, ok, contained);
     if (!ok) begin
@@ -2043,16 +2309,20 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       else begin
         if (reads[k].transfer.finished > last) last = reads[k].transfer.finished;
         if (reads[k].transfer.resp != AxiRespSlverr)
-          error($sformatf("port 1 read %0d answered %0d, its completions never came", k,
-                          reads[k].transfer.resp));
+          error(
+              $sformatf(
+              "port 1 read %0d answered %0d, its completions never came", k, reads[k].transfer.resp
+              ));
       end
     end
     $display("MEASURE bif_flush_last_response %0d cycles 2000", last - arrival);
     if (last > arrival + longint'(ResponseBound))
-      error($sformatf("port 1: last of 32 reads answered %0d cycles after the error arrived",
-                      last - arrival));
+      error($sformatf(
+            "port 1: last of 32 reads answered %0d cycles after the error arrived", last - arrival
+            ));
     wait_until(start + WindowCycles);
-    rate_after = link_rate(0, 1, start, start + WindowCycles) + link_rate(1, 1, start, start + WindowCycles);
+    rate_after = link_rate(0, 1, start, start + WindowCycles) +
+        link_rate(1, 1, start, start + WindowCycles);
     check_kept("bif_flush_bifurcated_port_reads", rate_before, rate_after);
     hist_on = 0;
 
@@ -2076,9 +2346,15 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
 
   function void expect_resp(string label, ikr_host_request request, bit [1:0] resp);
     if (!request.transfer.done || request.transfer.resp != resp)
-      error($sformatf("%s: %s of %016h answered %0d (done %0d), expected %0d", label,
-                      request.transfer.write ? "write" : "read", request.transfer.address,
-                      request.transfer.resp, request.transfer.done, resp));
+      error($sformatf(
+            "%s: %s of %016h answered %0d (done %0d), expected %0d",
+            label,
+            request.transfer.write ? "write" : "read",
+            request.transfer.address,
+            request.transfer.resp,
+            request.transfer.done,
+            resp
+            ));
   endfunction
 
   // Plain AXI requests outside the scoreboards, for addresses that must decode to nothing
@@ -2118,12 +2394,12 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       int p = port_of(t);
       if (!links[t]) continue;
       for (int i = 0; i < 4; i++)
-        requests.push_back(link_sb(t).config_write(p, config_offset(t, i), $urandom, 4'hF,
-                                                   link_id(t)));
-      requests.push_back(link_sb(t).host_write(p, mmio_region(t, WriteRegion) + 64'h40,
-                                               random_bytes(200), link_id(t)));
-      requests.push_back(link_sb(t).host_read(p, mmio_region(t, ReadRegion) + 64'h80, 300,
-                                              link_id(t)));
+      requests.push_back(link_sb(t).config_write(p, config_offset(t, i), $urandom, 4'hF, link_id(t)
+                         ));
+      requests.push_back(link_sb(t).host_write(
+                         p, mmio_region(t, WriteRegion) + 64'h40, random_bytes(200), link_id(t)));
+      requests.push_back(link_sb(t).host_read(
+                         p, mmio_region(t, ReadRegion) + 64'h80, 300, link_id(t)));
     end
     wait_requests(requests, 20000);
 
@@ -2157,16 +2433,21 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     set_latency(0, 1200, 1200);
     base = env.link_completer(1).writes.size();
     first = sb.config_write(0, 28'h010_0040, 32'hCAFE_0001, 4'hF, 8'h55);
-    second = board[LinkB].host_write(0, mmio_region(1, WriteRegion) + 64'h1000, random_bytes(64), 8'h55);
+    second =
+        board[LinkB].host_write(0, mmio_region(1, WriteRegion) + 64'h1000, random_bytes(64), 8'h55);
     arrived = 0;
     for (int unsigned i = 0; i < 20000 && !(first.transfer.done && second.transfer.done); i++) begin
       if (arrived == 0 && env.link_completer(1).writes.size() > base) arrived = env.host.cycle;
       @(posedge env.pipe_vif[0].clk);
     end
-    if (!first.transfer.done || !second.transfer.done) error("same-ID requests on two links did not finish");
+    if (!first.transfer.done || !second.transfer.done)
+      error("same-ID requests on two links did not finish");
     else if (arrived != 0 && arrived <= first.transfer.finished)
-      error($sformatf("MWr on ID 55 reached link 1 at %0d, before link 0's CfgWr B at %0d", arrived,
-                      first.transfer.finished));
+      error($sformatf(
+            "MWr on ID 55 reached link 1 at %0d, before link 0's CfgWr B at %0d",
+            arrived,
+            first.transfer.finished
+            ));
 
     // One ID on links of both ports: the MRd to link 3 waits for link 2's last R
     set_latency(2, 800, 800);
@@ -2178,10 +2459,14 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       if (arrived == 0 && env.link_completer(3).requests.size() > base) arrived = env.host.cycle;
       @(posedge env.pipe_vif[0].clk);
     end
-    if (!first.transfer.done || !second.transfer.done) error("same-ID reads on two links did not finish");
+    if (!first.transfer.done || !second.transfer.done)
+      error("same-ID reads on two links did not finish");
     else if (arrived != 0 && arrived <= first.transfer.finished)
-      error($sformatf("MRd on ID 66 reached link 3 at %0d, before link 2's last R at %0d", arrived,
-                      first.transfer.finished));
+      error($sformatf(
+            "MRd on ID 66 reached link 3 at %0d, before link 2's last R at %0d",
+            arrived,
+            first.transfer.finished
+            ));
     for (int t = 0; t < LinkTargetCount; t++) set_latency(t, 4, 400);
 
     // Port 1 unbifurcated: its link B targets decode to nothing, port 0's still work
@@ -2268,8 +2553,12 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     for (int unsigned i = 0; i < cycles; i++) begin
       @(posedge env.pipe_vif[0].clk);
       if (env.pipe_vif[p].port_tx.mode !== mode) begin
-        error($sformatf("port %0d mode changed to %0d %0d cycles after presetn, nothing was asked",
-                        p, env.pipe_vif[p].port_tx.mode, i));
+        error($sformatf(
+              "port %0d mode changed to %0d %0d cycles after presetn, nothing was asked",
+              p,
+              env.pipe_vif[p].port_tx.mode,
+              i
+              ));
         return;
       end
     end
@@ -2295,17 +2584,19 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     stop_dma();
     presetn_pulse(env.port_register(0, ikr_env::PortMode), value, slverr, released);
     if (slverr || value[8:0] != 9'h003)
-      error($sformatf("PORT_MODE of port 0 in the first cycle after presetn: %08h, PSLVERR %0d",
-                      value, slverr));
+      error($sformatf(
+            "PORT_MODE of port 0 in the first cycle after presetn: %08h, PSLVERR %0d", value, slverr
+            ));
     stop_links(ok);
     check_link_set(trained_links(), 0, 1);
     check_modes("after presetn");
     for (int t = 0; t < LinkTargetCount; t++) begin
       read_link(t, ikr_env::PortControl, value);
       if (value[0]) error($sformatf("link %0d ENABLE survived presetn", t));
-      if (!trained_links()[t]) continue;
+      if (!trained(t)) continue;
       link_state_of(t, state, up);
-      if (!up || state != 3'd3) error($sformatf("link %0d left L0 on presetn, state %0d", t, state));
+      if (!up || state != 3'd3)
+        error($sformatf("link %0d left L0 on presetn, state %0d", t, state));
       refused.push_back(raw_write(mmio_region(t, WriteRegion), 64, link_id(t)));
       refused.push_back(raw_read(mmio_region(t, ReadRegion), 64, link_id(t)));
     end
@@ -2384,8 +2675,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     presetn_pulse(env.port_register(0, ikr_env::PortMode), value, slverr, released);
     mode_of[0] = ModeX8;
     if (slverr || value[8:0] != 9'h002)
-      error($sformatf("PORT_MODE of port 0 in the first cycle after presetn: %08h, expected x8",
-                      value));
+      error($sformatf(
+            "PORT_MODE of port 0 in the first cycle after presetn: %08h, expected x8", value));
     hold_mode(0, 3000);
     check_modes("command before presetn");
     resume_after_presetn(4'b0100);
@@ -2405,7 +2696,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
                          ikr_env::ModeCommand | ModeRefused | 32'(ModeBifurcated));
       begin
         while (!(env.apb.vif.psel === 1'b1 && env.apb.vif.penable === 1'b1))
-          @(posedge env.pipe_vif[0].clk);
+        @(posedge env.pipe_vif[0].clk);
         #1ps;
         ikr_hold_presetn = 1;
         env.wait_cycles(8);
@@ -2455,8 +2746,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       string label = $sformatf("link%0d_soft_reset", t);
       load[t] = LoadOff;
       open_link_requests(t, open);
-      for (int o = 0; o < LinkTargetCount; o++)
-        others_before[o] = env.link_partner(o).received.size() + link_sb(o).b_count[port_of(o)];
+      for (int o = 0; o < LinkTargetCount; o++) others_before[o] = moved(o);
       write_link(t, ikr_env::PortControl, ikr_env::ControlEnable | ControlSoftReset);
       reset_at = env.host.cycle;
       link_sb(t).link_reset(p);
@@ -2465,16 +2755,15 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       wait_done(write, 5000);
       expect_resp({label, ", request in reset"}, write, AxiRespSlverr);
       for (int o = 0; o < LinkTargetCount; o++)
-        if (others_of(t)[o] && env.link_partner(o).received.size() + link_sb(o).b_count[port_of(o)] ==
-            others_before[o])
-          error($sformatf("%s: link %0d moved nothing during the reset", label, o));
+      if (o != t && trained(o) && moved(o) == others_before[o])
+        error($sformatf("%s: link %0d moved nothing during the reset", label, o));
       env.wait_cycles(500);
       link_sb(t).check_host_requests(p, 1);
       restart_link(t);
 
       // Requests wait on AW and AR for the release
       write = link_sb(t).host_write(p, mmio_region(t, WriteRegion), random_bytes(64), link_id(t));
-      read = link_sb(t).host_read(p, mmio_region(t, ReadRegion), 64, link_id(t));
+      read  = link_sb(t).host_read(p, mmio_region(t, ReadRegion), 64, link_id(t));
       write_link(t, ikr_env::PortControl, ikr_env::ControlEnable);
       wait_done(write, 5000);
       wait_done(read, 5000);
@@ -2489,12 +2778,16 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
 
     // Link B of unbifurcated port 1: no effect on link A
     entries = env.link_partner(OtherTarget).l0_entries;
-    others_before[OtherTarget] = link_sb(OtherTarget).b_count[OtherPort];
+    others_before[OtherTarget] = moved(OtherTarget);
     write_link(3, ikr_env::PortControl, ControlSoftReset);
     env.wait_cycles(2000);
-    if (env.link_partner(OtherTarget).l0_entries != entries ||
-        !env.link_partner(OtherTarget).link_up() ||
-        link_sb(OtherTarget).b_count[OtherPort] == others_before[OtherTarget])
+    if (env.link_partner(
+            OtherTarget
+        ).l0_entries != entries || !env.link_partner(
+            OtherTarget
+        ).link_up() || moved(
+            OtherTarget
+        ) == others_before[OtherTarget])
       error("link B's soft reset of unbifurcated port 1 touched its link A");
     write_link(3, ikr_env::PortControl, 0);
     finish_links(trained_links());
@@ -2516,16 +2809,25 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     for (int round = 0; round < 2; round++) begin
       for (int r = 0; r < 16; r++)
       for (int t = 0; t < LinkCount; t++)
-      void'(link_sb(t).host_read(0, mmio_region(t, ReadRegion) +
-                                 AddrWidth'(PageBytes * unsigned'(16 * round + r)), 1024,
-                                 link_id(t)));
+      void'(link_sb(
+          t
+      ).host_read(
+          0,
+          mmio_region(
+              t, ReadRegion
+          ) + AddrWidth'(PageBytes * unsigned'(16 * round + r)),
+          1024,
+          link_id(
+              t)
+      ));
       for (int unsigned i = 0; i < 4000; i++) begin
         for (int t = 0; t < LinkCount; t++) begin
           ikr_completer completer = env.link_completer(t);
           bit [IdWidth-1:0] our_id = link_sb(t).design_id(0);
           bit [255:0] tags = '0;
           foreach (completer.pending[k])
-          if (completer.pending[k].tlp.requester_id == our_id) tags[completer.pending[k].tlp.tag] = 1'b1;
+          if (completer.pending[k].tlp.requester_id == our_id)
+            tags[completer.pending[k].tlp.tag] = 1'b1;
           if ($countones(tags) > most[t]) most[t] = $countones(tags);
         end
         @(posedge env.pipe_vif[0].clk);
@@ -2565,15 +2867,22 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     loss.armed = 1;
     env.link_upstream(1).lose_flit(1);
     env.wait_cycles(4000);
-    $display("link 1: NAK of %0d lost, %0d selective and %0d repeat NAKs, %0d go-back-N, %0d resends",
-             loss.lost_sequence, loss.selective, loss.repeats, loss.go_backs,
-             env.link_partner(1).resent_flits - resent);
-    if (loss.lost != 1) error($sformatf("%0d selective NAKs of link 1 were lost, expected 1", loss.lost));
+    $display(
+        "link 1: NAK of %0d lost, %0d selective and %0d repeat NAKs, %0d go-back-N, %0d resends",
+        loss.lost_sequence, loss.selective, loss.repeats, loss.go_backs, env.link_partner(1
+        ).resent_flits - resent);
+    if (loss.lost != 1)
+      error($sformatf("%0d selective NAKs of link 1 were lost, expected 1", loss.lost));
     if (loss.repeats == 0) error("link 1 sent no repeat NAK after its NAK was lost");
-    if (loss.go_backs != 0) error($sformatf("link 1 fell back to go-back-N %0d times", loss.go_backs));
+    if (loss.go_backs != 0)
+      error($sformatf("link 1 fell back to go-back-N %0d times", loss.go_backs));
     if (env.link_partner(1).resent_flits - resent != 1)
-      error($sformatf("link 1's partner resent %0d flits, expected the lost one",
-                      env.link_partner(1).resent_flits - resent));
+      error($sformatf(
+            "link 1's partner resent %0d flits, expected the lost one",
+            env.link_partner(
+                1
+            ).resent_flits - resent
+            ));
     finish_links(trained_links());
   endtask
 
