@@ -19,7 +19,7 @@ class ikr_scoreboard;
   ikr_completer completer[PortCount];
   ikr_requester requester[PortCount];
   w_owner_t w_owners[PortCount][$];
-  bit early_owner[PortCount];  // the AW on the bus already owns W beats
+  ikr_axi_w_t w_waiting[PortCount][$];  // beats ahead of their AW, which the AXI checker reports
   int unsigned epoch[PortCount];
   int unsigned drained_bursts[PortCount];
   int unsigned max_payload[PortCount];
@@ -331,19 +331,83 @@ class ikr_scoreboard;
 
   // The link's core was reset: bursts it still owed may end in empty beats from the merge's drain
   function void link_reset(int port);
-    foreach (w_owners[port][i]) if (w_owners[port][i].mine) w_owners[port][i].drainable = 1;
+    for (int i = 0; i < w_owners[port].size(); i++)
+      if (w_owners[port][i].mine) w_owners[port][i].drainable = 1;
+  endfunction
+
+  // Data and strobes of one beat, in the burst of the oldest AW still owed beats. Only bursts of
+  // this scoreboard's link and epoch are checked.
+  function void take_w(int port, ikr_axi_w_t w);
+    ikr_tlp write;
+    bit own_beat = w_owners[port][0].mine && w_owners[port][0].epoch == epoch[port];
+
+    // A burst owed at a link reset may end in empty beats, and then only in empty beats
+    if (w_owners[port][0].mine && w_owners[port][0].drainable && w.strb == '0)
+      w_owners[port][0].drained = 1;
+    else if (w_owners[port][0].drained)
+      error($sformatf("port %0d link %0d W beat with strobes %016h after an empty beat", port, link,
+                      w.strb));
+    if (w_owners[port][0].drained) own_beat = 0;
+    if (w.last) begin
+      if (w_owners[port][0].drained) drained_bursts[port]++;
+      if (w_owners[port][0].drained && w_owners[port][0].epoch == epoch[port]) begin
+        w_beat[port] = 0;
+        w_burst[port]++;
+      end
+      void'(w_owners[port].pop_front());
+    end
+
+    if (own_beat) begin
+      write = partner_write(port, w_burst[port]);
+      if (write != null) begin
+        longint unsigned base = (longint'(write.address) & ~longint'(63)) + 64 * w_beat[port];
+        for (int k = 0; k < 64; k++) begin
+          longint unsigned address = base + longint'(k);
+          int index = int'(address - longint'(write.address));
+          bit expected = index >= 0 && index < write.payload.size() && ikr_completer::byte_enabled(
+              write, index
+          );
+          if (w.strb[k] != expected) begin
+            error($sformatf(
+                  "port %0d W beat %0d of %s: strobe of byte %016h is %0d",
+                  port,
+                  w_beat[port],
+                  write.describe(),
+                  address,
+                  w.strb[k]
+                  ));
+            break;
+          end
+          if (expected && w.data[8*k+:8] != write.payload[index]) begin
+            error($sformatf(
+                  "port %0d W byte %016h is %02h, partner wrote %02h",
+                  port,
+                  address,
+                  w.data[8*k+:8],
+                  write.payload[index]
+                  ));
+            break;
+          end
+          if (expected) rx_payload_bytes[port]++;
+        end
+      end
+      w_beat[port]++;
+      if (w.last) begin
+        w_beat[port] = 0;
+        w_burst[port]++;
+      end
+    end
   endfunction
 
   function void monitor_dma(int port);
     ikr_dma_req_t req = env.memory[port].vif.req;
     ikr_dma_resp_t resp = env.memory[port].vif.resp;
     ikr_tlp write;
-    bit own_beat;
 
     // The port's master loses every burst in a reset of the whole datapath
     if (env.memory[port].vif.rst_n !== 1'b1) begin
       w_owners[port].delete();
-      early_owner[port] = 0;
+      w_waiting[port].delete();
       return;
     end
 
@@ -354,18 +418,9 @@ class ikr_scoreboard;
     end
 
     // Writes in arrival order, MSI and fenced writes after every earlier B
-    // A W beat ahead of its AW, which the AXI checker reports, belongs to the AW waiting on the
-    // bus. Its owner goes in at the beat, so that the beats after it keep their bursts.
-    if (req.aw_valid && resp.aw_ready && !early_owner[port])
+    if (req.aw_valid && resp.aw_ready)
       w_owners[port].push_back('{mine: own_id(req.aw.id), epoch: epoch[port], drainable: 0,
                                 drained: 0});
-    if (req.aw_valid && resp.aw_ready) early_owner[port] = 0;
-    if (req.w_valid && resp.w_ready && w_owners[port].size() == 0 && req.aw_valid &&
-        !early_owner[port]) begin
-      w_owners[port].push_back('{mine: own_id(req.aw.id), epoch: epoch[port], drainable: 0,
-                                drained: 0});
-      early_owner[port] = 1;
-    end
     if (req.aw_valid && resp.aw_ready && own_id(req.aw.id)) begin
       write = partner_write(port, aw_count[port]);
       if (write == null)
@@ -396,65 +451,10 @@ class ikr_scoreboard;
       aw_count[port]++;
     end
 
-    // Data and strobes of every beat of the link's bursts of this epoch
-    own_beat = 0;
-    if (req.w_valid && resp.w_ready && w_owners[port].size() != 0) begin
-      own_beat = w_owners[port][0].mine && w_owners[port][0].epoch == epoch[port];
-      if (w_owners[port][0].mine && w_owners[port][0].drainable && req.w.strb == '0)
-        w_owners[port][0].drained = 1;
-      else if (w_owners[port][0].drained)
-        error($sformatf("port %0d link %0d W beat with strobes %016h after an empty beat", port,
-                        link, req.w.strb));
-      if (w_owners[port][0].drained) own_beat = 0;
-      if (req.w.last) begin
-        if (w_owners[port][0].drained) drained_bursts[port]++;
-        if (w_owners[port][0].drained && w_owners[port][0].epoch == epoch[port]) begin
-          w_beat[port] = 0;
-          w_burst[port]++;
-        end
-        void'(w_owners[port].pop_front());
-      end
-    end
-    if (own_beat) begin
-      write = partner_write(port, w_burst[port]);
-      if (write != null) begin
-        longint unsigned base = (longint'(write.address) & ~longint'(63)) + 64 * w_beat[port];
-        for (int k = 0; k < 64; k++) begin
-          longint unsigned address = base + longint'(k);
-          int index = int'(address - longint'(write.address));
-          bit expected = index >= 0 && index < write.payload.size() && ikr_completer::byte_enabled(
-              write, index
-          );
-          if (req.w.strb[k] != expected) begin
-            error($sformatf(
-                  "port %0d W beat %0d of %s: strobe of byte %016h is %0d",
-                  port,
-                  w_beat[port],
-                  write.describe(),
-                  address,
-                  req.w.strb[k]
-                  ));
-            break;
-          end
-          if (expected && req.w.data[8*k+:8] != write.payload[index]) begin
-            error($sformatf(
-                  "port %0d W byte %016h is %02h, partner wrote %02h",
-                  port,
-                  address,
-                  req.w.data[8*k+:8],
-                  write.payload[index]
-                  ));
-            break;
-          end
-          if (expected) rx_payload_bytes[port]++;
-        end
-      end
-      w_beat[port]++;
-      if (req.w.last) begin
-        w_beat[port] = 0;
-        w_burst[port]++;
-      end
-    end
+    // W beats in AW order, each once the AW of its burst is in
+    if (req.w_valid && resp.w_ready) w_waiting[port].push_back(req.w);
+    while (w_waiting[port].size() != 0 && w_owners[port].size() != 0)
+      take_w(port, w_waiting[port].pop_front());
 
     // Reads wait for the B of every earlier write, IDO for those of its bucket
     if (req.ar_valid && resp.ar_ready && own_id(req.ar.id)) begin

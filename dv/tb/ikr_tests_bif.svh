@@ -7,6 +7,7 @@ class ikr_tests_bif extends ikr_tests_lane_long;
   localparam bit [AddrWidth-1:0] LinkBDmaOffset = 64'h0800_0000;
   localparam int unsigned SmokeCycles = 10000;
   localparam int unsigned SmokePages = 256;
+  localparam int unsigned ShortEpochs = 3;
 
   ikr_scoreboard board[LinkCount];
 
@@ -79,44 +80,73 @@ class ikr_tests_bif extends ikr_tests_lane_long;
     return count;
   endfunction
 
+  // A configuration write of a fresh register, or a read of one whose write was answered
+  function void link_config(int target);
+    int p = ikr_env::target_port(target);
+    ikr_scoreboard link_board = board[ikr_env::target_link(target)];
+    ikr_host_request written[$];
+    bit [27:0] offset;
+    ikr_host_request writes[$] = link_board.config_writes[p];
+    foreach (writes[i]) if (writes[i].transfer.done) written.push_back(writes[i]);
+    if (written.size() != 0 && $urandom_range(1) != 0) begin
+      offset = written[$urandom_range(written.size()-1)].transfer.address[27:0];
+      void'(link_board.config_read(p, offset, link_id(target)));
+      return;
+    end
+    offset = {8'($urandom_range(3, 1)), 5'($urandom), 3'($urandom), 10'($urandom), 2'b00};
+    void'(link_board.config_write(p, offset, $urandom, 4'($urandom), link_id(target)));
+  endfunction
+
+  // Closed-loop host and partner traffic on one link, in the windows of the traffic tests
   task link_traffic(int target, int unsigned cycles);
     int p = ikr_env::target_port(target);
     ikr_scoreboard link_board = board[ikr_env::target_link(target)];
     ikr_requester requester = env.link_requester(target);
     bit [AddrWidth-1:0] mmio = ikr_env::link_mmio_base(target);
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
-      if (open_requests(link_board.host_writes[p]) < 8) begin
-        int unsigned bytes = random_size(1024);
-        void'(link_board.host_write(
-            p, link_address(mmio + WriteRegion, bytes), random_bytes(bytes), link_id(target)
-        ));
+      int unsigned bytes;
+      int unsigned function_number;
+      bit [AddrWidth-1:0] address;
+      bit [AddrWidth-1:0] region;
+
+      // Host requests
+      if (open_requests(
+              link_board.host_writes[p]
+          ) + open_requests(
+              link_board.config_writes[p]
+          ) < host_write_window[p]) begin
+        bytes   = random_size(write_bytes_max);
+        address = link_address(mmio + WriteRegion, bytes);
+        if ($urandom_range(999) < config_rate) link_config(target);
+        else void'(link_board.host_write(p, address, random_bytes(bytes), link_id(target)));
       end
-      if (open_requests(link_board.host_reads[p]) < 4) begin
-        int unsigned bytes = random_size(1024);
-        void'(link_board.host_read(
-            p, link_address(mmio + ReadRegion, bytes), bytes, link_id(target)
-        ));
+      if (open_requests(
+              link_board.host_reads[p]
+          ) + open_requests(
+              link_board.config_reads[p]
+          ) < host_read_window[p]) begin
+        bytes   = random_size(read_bytes_max);
+        address = link_address(mmio + ReadRegion, bytes);
+        if ($urandom_range(999) < config_rate) link_config(target);
+        else void'(link_board.host_read(p, address, bytes, link_id(target)));
       end
-      if (requester.writes.size() - link_board.write_base[p] - link_board.b_count[p] < 8) begin
-        int unsigned bytes = $urandom_range(512, 1);
+
+      // Partner requests
+      function_number = $urandom_range(7);
+      if (requester.writes.size() - link_board.write_base[p] - link_board.b_count[p] <
+          dma_write_window[p]) begin
+        bytes   = $urandom_range(512, 1);
+        address = link_address(link_dma_base(target, WriteRegion), bytes);
         void'(link_board.dma_write(
-            p,
-            link_address(
-                link_dma_base(target, WriteRegion), bytes
-            ),
-            bytes,
-            $urandom_range(
-                7
-            ),
-            $urandom_range(
-                1)
+            p, address, bytes, function_number, $urandom_range(999) < ro_rate
         ));
       end
-      if (requester.reads_outstanding() < 4) begin
-        int unsigned bytes = $urandom_range(512, 1);
-        bit [AddrWidth-1:0] region = $urandom_range(1) ? ReadRegion : WriteRegion;
+      if (requester.reads_outstanding() < dma_read_window[p]) begin
+        bytes   = $urandom_range(512, 1);
+        region  = $urandom_range(1) != 0 ? ReadRegion : WriteRegion;
+        address = link_address(link_dma_base(target, region), bytes);
         void'(link_board.dma_read(
-            p, link_address(link_dma_base(target, region), bytes), bytes, $urandom_range(7)
+            p, address, bytes, function_number, $urandom_range(999) < ro_rate
         ));
       end
       @(posedge env.pipe_vif[0].clk);
@@ -155,15 +185,65 @@ class ikr_tests_bif extends ikr_tests_lane_long;
     for (int t = 0; t < LinkTargetCount; t++) begin
       int p = ikr_env::target_port(t);
       ikr_scoreboard link_board = board[ikr_env::target_link(t)];
+      ikr_host_request reads[$];
+      ikr_host_request writes[$];
       if (!targets[t]) continue;
+      reads  = {link_board.host_reads[p], link_board.config_reads[p]};
+      writes = link_board.config_writes[p];
       link_board.check_host_requests(p);
-      foreach (link_board.host_reads[p][i]) link_board.check_host_read(link_board.host_reads[p][i]);
+      foreach (reads[i]) link_board.check_host_read(reads[i]);
+      foreach (writes[i])
+      if (writes[i].transfer.resp != AxiRespOkay)
+        error($sformatf("link %0d CfgWr answered %0d", t, writes[i].transfer.resp));
       link_board.check_dma_writes(p);
       link_board.check_dma_reads(p);
-      $display("link %0d: %0d host writes, %0d host reads, %0d DMA writes, %0d DMA reads", t,
-               link_board.host_writes[p].size(), link_board.host_reads[p].size(),
-               link_board.b_count[p], link_board.dma_reads[p].size());
+      $display(
+          "link %0d: %0d host writes, %0d host reads, %0d configuration, %0d DMA writes, %0d DMA reads",
+          t, link_board.host_writes[p].size(), link_board.host_reads[p].size(),
+          link_board.config_writes[p].size() + link_board.config_reads[p].size(),
+          link_board.b_count[p], link_board.dma_reads[p].size());
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Use case 1 on links
+  // ---------------------------------------------------------------------------
+  // About one flit in 100 uncorrectable with bursts on both channels of each link of the mask,
+  // and receive gaps on their ports. Without FEC every byte error fails the CRC, so the lite
+  // build gets no correctable errors and keeps that rate.
+  function void noisy_links(bit [LinkTargetCount-1:0] targets);
+    for (int t = 0; t < LinkTargetCount; t++) begin
+      ikr_channel channels[2];
+      if (!targets[t]) continue;
+      channels[0] = env.link_downstream(t);
+      channels[1] = env.link_upstream(t);
+      foreach (channels[d]) begin
+        channels[d].set_noisy();
+        if (!env.cfg.fec_enable) channels[d].correctable_rate = 0;
+      end
+      env.phy[ikr_env::target_port(t)].gap_rate = 50;
+    end
+  endfunction
+
+  // The logs of a checked epoch go, and the link's scoreboard starts again. The port's memory log
+  // goes only with both of its links.
+  function void forget_link(int target);
+    int p = ikr_env::target_port(target);
+    ikr_scoreboard link_board = board[ikr_env::target_link(target)];
+    env.link_requester(target).writes.delete();
+    env.link_requester(target).finished.delete();
+    env.link_completer(target).writes.delete();
+    env.link_completer(target).requests.delete();
+    env.link_partner(target).received.delete();
+    link_board.received_seen[p] = 0;
+    link_board.restart(p);
+  endfunction
+
+  function void forget_memory(int p);
+    env.memory[p].writes.delete();
+    env.memory[p].reads.delete();
+    env.memory[p].bursts.delete();
+    env.memory[p].b_logged = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -189,10 +269,44 @@ class ikr_tests_bif extends ikr_tests_lane_long;
         error($sformatf("link %0d entered L0 %0d times", t, env.link_partner(t).l0_entries));
   endtask
 
+
+
+  // Use case 1 on four links at once: both ports bifurcated, mixed traffic through noisy channels
+  // on every link, and each epoch drained and checked by the links' scoreboards
+  task bif_uc1_short();
+    bit ok;
+    bring_up_links('1, ok);
+    if (!ok) return;
+    backpressure();
+    ro_rate = 250;
+    noisy_links('1);
+    for (int epoch = 0; epoch < ShortEpochs; epoch++) begin
+      fork
+        link_traffic(2 * 0 + LinkA, ShortEpochCycles);
+        link_traffic(2 * 0 + LinkB, ShortEpochCycles);
+        link_traffic(2 * 1 + LinkA, ShortEpochCycles);
+        link_traffic(2 * 1 + LinkB, ShortEpochCycles);
+      join
+      drain_links('1, ok);
+      check_links('1);
+      $display("EPOCH %0d errors %0d", epoch + 1, env.errors);
+      if (env.errors != 0) break;
+      for (int t = 0; t < LinkTargetCount; t++) forget_link(t);
+      for (int p = 0; p < PortCount; p++) forget_memory(p);
+    end
+    for (int t = 0; t < LinkTargetCount; t++) begin
+      ikr_link_partner partner = env.link_partner(t);
+      $display("link %0d payload flits to partner %0d from partner %0d, uncorrectable %0d %0d", t,
+               partner.payload_flits_received, partner.payload_flits_sent, env.link_downstream(t
+               ).uncorrectable_flits, env.link_upstream(t).uncorrectable_flits);
+    end
+  endtask
+
   virtual task dispatch(string name, output bit found);
     found = 1;
     case (name)
       "bif_smoke": bif_smoke();
+      "bif_uc1_short": bif_uc1_short();
       default: super.dispatch(name, found);
     endcase
   endtask
