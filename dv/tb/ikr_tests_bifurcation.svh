@@ -340,7 +340,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   endfunction
 
   // Configuration write of a fresh register, or a read of one whose write has its B
-  function ikr_host_request link_config(int t);
+  function ikr_host_request link_config_request(int t);
     int p = port_of(t);
     bit [27:0] offset;
     ikr_host_request written[$];
@@ -471,11 +471,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // ---------------------------------------------------------------------------
   function void random_step(int t, ref int unsigned pass);
     if (win_write[t] != 0 && link_host_pending(t, 1) < win_write[t]) begin
-      if ($urandom_range(999) < config_rate) void'(link_config(t));
+      if ($urandom_range(999) < config_rate) void'(link_config_request(t));
       else void'(link_host_write(t));
     end
     if (win_read[t] != 0 && link_host_pending(t, 0) < win_read[t]) begin
-      if ($urandom_range(999) < config_rate) void'(link_config(t));
+      if ($urandom_range(999) < config_rate) void'(link_config_request(t));
       else void'(link_host_read(t));
     end
     if (win_dma_write[t] != 0 && link_dma_pending(t) < win_dma_write[t]) link_dma_write(t);
@@ -1350,7 +1350,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // ---------------------------------------------------------------------------
   // Use case 1 on bifurcated links
   // ---------------------------------------------------------------------------
-  function void noisy_links();
+  function void uc1_links_setup();
     backpressure();
     ro_rate  = 250;
     ido_rate = 250;
@@ -1408,7 +1408,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     quiet_partner_timers();
     bif_start(ok);
     if (!ok) return;
-    noisy_links();
+    uc1_links_setup();
     start_links();
     env.wait_cycles(cycles);
     finish_links(trained_links());
@@ -1421,7 +1421,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     quiet_partner_timers();
     bif_start(ok, ModeBifurcated, ModeBifurcated, BoardTwoX4, BoardTwoX4);
     if (!ok) return;
-    noisy_links();
+    uc1_links_setup();
     start_links();
     env.wait_cycles(cycles);
     finish_links('1);
@@ -1502,7 +1502,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     bit ok;
     bif_start(ok, ModeX8, ModeX8, BoardX8, BoardX8);
     if (!ok) return;
-    noisy_links();
+    uc1_links_setup();
     start_links();
     env.wait_cycles(6000);
 
