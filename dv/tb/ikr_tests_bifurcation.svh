@@ -59,6 +59,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     int unsigned sent;
     int unsigned serial;
     bit drain;  // owed by a core in reset when W was stopped, so every later beat is empty
+    bit offered;  // its next beat was on offer at the reset and keeps its data, as AXI asks
   } w_burst_t;
 
   localparam bit [AddrWidth-1:0] LinkDmaStride = 64'h0800_0000;
@@ -700,6 +701,19 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
               "link %0d partner took the link down %0d times", t, env.link_partner(t).link_downs));
   endtask
 
+  // Bursts a link owes when its core goes into reset may end in empty beats from the drain. The
+  // reset reaches the core a few cycles after the register write, so bursts issued meanwhile are
+  // marked as well.
+  task mark_link_reset(int t, int unsigned cycles = 64);
+    automatic int target = t;
+    fork
+      repeat (cycles) begin
+        link_sb(target).link_reset(port_of(target));
+        @(posedge env.pipe_vif[0].clk);
+      end
+    join_none
+  endtask
+
   // Forget a link's epoch after a reset or containment and start the next one
   task restart_link(int t);
     drop_link_requests(t);
@@ -1304,7 +1318,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     // flush, the release and the retraining
     pace_dma[faulty] = 0;
     restore_link_partner(faulty);
-    link_sb(faulty).link_reset(p);
+    mark_link_reset(faulty, 400);
     released = env.host.cycle;
     release_link(faulty, ok);
     wait (measured);
@@ -1792,7 +1806,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       end
       if (req.aw_valid && resp.aw_ready)
         w_order[p].push_back('{core: int'(req.aw.id[DmaIdWidth-1]), beats: int'(req.aw.len) + 1,
-                             sent: 0, serial: w_serial[p]++, drain: 0});
+                             sent: 0, serial: w_serial[p]++, drain: 0, offered: 0});
       if (req.w_valid && resp.w_ready) early.push_back(req.w);
       while (early.size() != 0 && w_order[p].size() != 0) w_beat_taken(p, early.pop_front());
       if (w_armed[p] && early.size() == 0 && w_order[p].size() != 0 &&
@@ -1810,7 +1824,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   endtask
 
   function void w_beat_taken(int p, ikr_axi_w_t w);
-    if (w_order[p][0].drain) begin
+    if (w_order[p][0].offered) w_order[p][0].offered = 0;
+    else if (w_order[p][0].drain) begin
       if (w.strb != '0) begin
         w_drain_errors[p]++;
         error($sformatf(
@@ -1847,6 +1862,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // Every burst a core still owes now ends in empty beats
   function void mark_drain(int p, int core);
     foreach (w_order[p][i]) if (w_order[p][i].core == core) w_order[p][i].drain = 1;
+  endfunction
+
+  // The head burst's next beat is on W while W is held, so it goes with its data
+  function void mark_offered(int p);
+    if (w_order[p].size() != 0 && env.memory[p].vif.req.w_valid === 1'b1) w_order[p][0].offered = 1;
   endfunction
 
   // Reads of one core that reach the memory are held there until released
@@ -1907,6 +1927,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     ikr_axi_transfer open[$];
     longint unsigned reset_at;
     string label = $sformatf("soft_reset_link%0d_beat%0d", t, beat);
+    bit offered;
     ok = 0;
     w_arm_core[p] = core;
     w_arm_beat[p] = beat;
@@ -1921,24 +1942,27 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
 
     load[t] = LoadOff;
     open_link_requests(t, open);
+    env.wait_cycles(2);
+    offered = env.memory[p].vif.req.w_valid === 1'b1;
+    mark_offered(p);
     write_link(t, ikr_env::PortControl, ikr_env::ControlEnable | ControlSoftReset);
     reset_at = env.host.cycle;
     mark_drain(p, core);
+    mark_link_reset(t);
     env.wait_cycles(16);
     mark_drain(p, core);
-    link_sb(t).link_reset(p);
     if (sibling_up) sibling_before = b_count_of(sibling);
     env.memory[p].w_ready_rate = -1;
     w_stopped[p] = 0;
     for (int unsigned i = 0; i < ResponseBound && !w_watched_done[p]; i++)
       @(posedge env.pipe_vif[0].clk);
     if (!w_watched_done[p]) error($sformatf("%s: the stopped burst never ended", label));
-    else if (w_drained_beats[p] != BurstBeats - beat)
+    else if (w_drained_beats[p] != BurstBeats - beat - int'(offered))
       error($sformatf(
             "%s: %0d empty beats ended the burst, expected %0d",
             label,
             w_drained_beats[p],
-            BurstBeats - beat
+            BurstBeats - beat - int'(offered)
             ));
     check_link_responses(label, open, reset_at);
     env.wait_cycles(1000);
@@ -2749,7 +2773,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       for (int o = 0; o < LinkTargetCount; o++) others_before[o] = moved(o);
       write_link(t, ikr_env::PortControl, ikr_env::ControlEnable | ControlSoftReset);
       reset_at = env.host.cycle;
-      link_sb(t).link_reset(p);
+      mark_link_reset(t);
       check_link_responses(label, open, reset_at);
       write = link_sb(t).host_write(p, mmio_region(t, WriteRegion), random_bytes(64), link_id(t));
       wait_done(write, 5000);
