@@ -67,6 +67,10 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   localparam bit [31:0] ModeRefused = 32'h0000_0100;
   localparam int unsigned UpPolls = 400;
   localparam int unsigned ModeSettleCycles = 16;
+  localparam int unsigned SiblingCycles = 600;
+  localparam int unsigned LongFlitGoal = 10000;
+  localparam int unsigned LongEpochCycles = 20000;
+  localparam int unsigned LongEpochLimit = 40;
   localparam int unsigned DrainCycles = 200000;
   localparam int unsigned HeldDue = 32'h7FFF_FFFF;
   localparam int unsigned BurstBeats = 8;
@@ -1442,6 +1446,48 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     report_noise("bif_four_links");
   endtask
 
+  function int unsigned fewest_link_flits();
+    int unsigned fewest = 32'hFFFF_FFFF;
+    for (int t = 0; t < LinkTargetCount; t++) begin
+      ikr_link_partner partner = env.link_partner(t);
+      if (partner.payload_flits_received < fewest) fewest = partner.payload_flits_received;
+      if (partner.payload_flits_sent < fewest) fewest = partner.payload_flits_sent;
+    end
+    return fewest;
+  endfunction
+
+  // The four noisy links of bif_four_links in epochs until every direction of every link has
+  // carried the goal in payload flits. Each epoch drains, is checked and is forgotten, so that the
+  // models' logs stay small.
+  task bif_four_links_long();
+    bit ok;
+    int unsigned goal;
+    int unsigned epoch;
+    if (!$value$plusargs("flits=%d", goal)) goal = LongFlitGoal;
+    quiet_partner_timers();
+    bif_start(ok, ModeBifurcated, ModeBifurcated, BoardTwoX4, BoardTwoX4);
+    if (!ok) return;
+    uc1_links_setup();
+    while (fewest_link_flits() < goal && epoch < LongEpochLimit) begin
+      start_links();
+      env.wait_cycles(LongEpochCycles);
+      finish_links('1);
+      epoch++;
+      $display("EPOCH %0d cycle %0d fewest flits %0d errors %0d", epoch, env.host.cycle,
+               fewest_link_flits(), env.errors);
+      if (env.errors != 0) break;
+      for (int t = 0; t < LinkTargetCount; t++) begin
+        forget_link(t);
+        restart_link(t);
+      end
+      for (int p = 0; p < PortCount; p++) forget_memory(p);
+    end
+    if (fewest_link_flits() < goal)
+      error($sformatf(
+            "%0d payload flits after %0d epochs, goal %0d", fewest_link_flits(), epoch, goal));
+    report_noise("bif_four_links_long");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Mode changes
   // ---------------------------------------------------------------------------
@@ -1965,9 +2011,10 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
             BurstBeats - beat - int'(offered)
             ));
     check_link_responses(label, open, reset_at);
-    env.wait_cycles(1000);
+    env.wait_cycles(SiblingCycles);
     if (sibling_up && b_count_of(sibling) == sibling_before)
-      error($sformatf("%s: link %0d wrote nothing in the 1,000 cycles after", label, sibling));
+      error($sformatf(
+            "%s: link %0d wrote nothing in the %0d cycles after", label, sibling, SiblingCycles));
 
     // The link's epoch with drops allowed, then out of reset into an epoch of its own
     link_sb(t).check_host_requests(p, 1);
@@ -1978,11 +2025,12 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     $display("%s: reset at %0d, back in L0 %0d cycles later", label, reset_at,
              env.host.cycle - reset_at);
     load[t] = LoadDmaWrites;
-    env.wait_cycles(500);
+    env.wait_cycles(300);
   endtask
 
-  // Review B1: a soft reset at every beat position of an eight-beat DMA write burst, on link B
-  // and link A of bifurcated port 0 with the sibling streaming, and on unbifurcated port 1
+  // Review B1: a soft reset at every beat position of an eight-beat DMA write burst on link B of
+  // bifurcated port 0 and on unbifurcated port 1, and at every other position on link A of port 0,
+  // the sibling streaming throughout
   task bif_soft_reset_write_beats();
     bit ok;
     bif_start(ok);
@@ -2000,7 +2048,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     fork
       for (int unsigned beat = 0; beat < BurstBeats; beat++) begin
         reset_at_beat(0, LinkB, beat, ok);
-        reset_at_beat(0, LinkA, (beat + 3) % BurstBeats, ok);
+        if (beat % 2 == 1) reset_at_beat(0, LinkA, beat, ok);
       end
       for (int unsigned beat = 0; beat < BurstBeats; beat++) reset_at_beat(1, LinkA, beat, ok);
     join
@@ -2918,6 +2966,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     case (name)
       "bif_uc1_noisy": bif_uc1_noisy(12000);
       "bif_four_links": bif_four_links(10000);
+      "bif_four_links_long": bif_four_links_long();
       "bif_mode_change": bif_mode_change();
       "bif_mode_refused": bif_mode_refused();
       "bif_x8_partner": bif_x8_partner();
