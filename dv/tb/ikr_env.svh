@@ -27,6 +27,7 @@ class ikr_env;
   localparam bit [15:0] RegMmioBaseB[PortCount] = '{16'h040, 16'h050};
   localparam bit [15:0] RegMmioLimitB[PortCount] = '{16'h048, 16'h058};
   localparam bit [15:0] RegConfigBaseB = 16'h060;
+  localparam bit [AddrWidth-1:0] ConfigBEnable = 64'h1;  // bit 0 turns the second window on
   localparam bit [15:0] PortControl = 16'h000;
   localparam bit [15:0] PortIdentity = 16'h008;
   localparam bit [15:0] PortErrorStatus = 16'h030;
@@ -330,7 +331,7 @@ class ikr_env;
       write_register(link_register(target, PortIdentity), {
                      8'd0, link_number(target), RequesterIdB[p]});
     end
-    write_wide(RegConfigBaseB, ConfigBaseB);
+    write_wide(RegConfigBaseB, ConfigBaseB | ConfigBEnable);
     if (enable)
       for (int p = 0; p < PortCount; p++)
         write_register(link_register(2 * p + LinkB, PortControl), ControlEnable);
