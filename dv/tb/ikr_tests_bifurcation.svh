@@ -1,6 +1,6 @@
 // Bifurcated ports: link pairs under traffic, mode changes, mismatches, resets and sibling bounds
 
-// The first selective NAK a link sends after it is armed is lost on the wire; NAKs are counted
+// Once armed, the next selective NAK a link sends is lost on the wire. Every NAK is counted.
 class ikr_nak_loss extends ikr_flit_arrival;
   ikr_channel channel;
   bit fec_enable;
@@ -962,7 +962,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     while (env.host.cycle < cycle) @(posedge env.pipe_vif[0].clk);
   endtask
 
-  // One figure against its rate before, at 95%; a limit is printed and never fails
+  // One figure against its rate before, at 95%. A listed limit is printed and never fails.
   function void check_kept(string figure, real rate_before, real rate_after, bit limit = 0);
     real percent = rate_before > 0 ? 100.0 * rate_after / rate_before : 0.0;
     $display("MEASURE %s %.1f percent_of_before %s", figure, percent, limit ? "limit" : "95");
@@ -980,7 +980,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     write_link(t, PortSeverity, severity);
   endtask
 
-  // Poll until CONTAINED; the cycle returned is the start of the last poll that read it clear
+  // Poll until CONTAINED. The cycle returned is the start of the last poll that read it clear.
   task wait_link_contained(int t, int unsigned max_cycles, output bit ok,
                            output longint unsigned seen);
     bit [31:0] status;
@@ -1241,8 +1241,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   endtask
 
   // Use case 2 on one link of bifurcated port 0, with port 1 at x8. The faulty link carries a
-  // paced load, its sibling and the other port a steady one, and both are measured in each
-  // direction from the containment and again over the release.
+  // paced load, its sibling and the other port a steady one. Both are measured in each direction
+  // over a window that starts at the containment and covers the flush, release and retraining.
   task bif_error(string kind, int faulty, int unsigned error_number, int unsigned detect_cycles,
                  bit raise = 0);
     bit ok;
@@ -1290,7 +1290,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     rate_before[1] = link_rate(sibling, 0, start, start + WindowCycles);
     rate_before[2] = both_ways(OtherTarget, start, start + WindowCycles);
 
-    // Error, containment, responses; the windows start at the containment and cover the flush
+    // Error, containment and responses
     inject_link(faulty, kind, header);
     measured = 0;
     fork
@@ -1420,7 +1420,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
   endfunction
 
-  // Review B10: the use case 1 channel on both links of bifurcated port 0 in L0, port 1 at x8
+  // Design review B10: the use case 1 channel on both links of bifurcated port 0 in L0, port 1 at x8
   task bif_uc1_noisy(int unsigned cycles);
     bit ok;
     quiet_partner_timers();
@@ -1433,7 +1433,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     report_noise("bif_uc1_noisy");
   endtask
 
-  // Four partners on noisy channels at once, both ports bifurcated
+  // Bifurcation targets: four partners on noisy channels at once, both ports bifurcated
   task bif_four_links(int unsigned cycles);
     bit ok;
     quiet_partner_timers();
@@ -1556,7 +1556,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     if (!ok) error($sformatf("port %0d links %04b did not train after the mode change", p, wanted));
   endtask
 
-  // Review B8: x8 to bifurcated and back under the use case 1 scoreboard, the board swapped while
+  // Design review B8: x8 to bifurcated and back under the use case 1 scoreboard, the board swapped while
   // both links are disabled
   task bif_mode_change();
     bit ok;
@@ -1588,7 +1588,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Review B8: commands refused under traffic, with one link disabled, and with DMA reads
+  // Design review B8: commands refused under traffic, with one link disabled, and with DMA reads
   // outstanding on the port's master after both links were disabled
   task bif_mode_refused();
     bit ok;
@@ -1755,8 +1755,9 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  // A bifurcated link degrades to x2 on its own pair and repairs to x4: link A loses its receive
-  // lane 1 and ends on lanes 2 and 3, link B loses its partner's receive lane 2 and ends on 0 and 1
+  // Lanes within a link: a bifurcated link degrades to x2 on its own pair and repairs to x4. Link
+  // A loses its receive lane 1 and ends on lanes 2 and 3, link B loses its partner's receive lane
+  // 2 and ends on its lanes 0 and 1.
   task bif_lane_loss();
     bit ok;
     bit [31:0] count;
@@ -1790,7 +1791,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Review B3: an unbifurcated x8 port whose PHY frames group 1 a cycle late ends at x4 on lanes
+  // Design review B3: an unbifurcated x8 port whose PHY frames group 1 a cycle late ends at x4 on lanes
   // 0 to 3 and stays there past the repair time
   task bif_x8_group1_offset();
     bit ok;
@@ -1810,7 +1811,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Review B3: lanes 0 to 3 lost at x8 leave the unbifurcated port at x4 on lanes 4 to 7
+  // Design review B3: lanes 0 to 3 lost at x8 leave the unbifurcated port at x4 on lanes 4 to 7
   task bif_x8_lanes_low_lost();
     bit ok;
     bring_up_x8(ok);
@@ -2028,7 +2029,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     env.wait_cycles(300);
   endtask
 
-  // Review B1: a soft reset at every beat position of an eight-beat DMA write burst on link B of
+  // Design review B1: a soft reset at every beat position of an eight-beat DMA write burst on link B of
   // bifurcated port 0 and on unbifurcated port 1, and at every other position on link A of port 0,
   // the sibling streaming throughout
   task bif_soft_reset_write_beats();
@@ -2112,7 +2113,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     load[t] = LoadDmaReads;
   endtask
 
-  // Review B1: soft resets with partner reads outstanding on the master, link B and link A of
+  // Design review B1: soft resets with partner reads outstanding on the master, link B and link A of
   // bifurcated port 0 and unbifurcated port 1
   task bif_soft_reset_reads();
     bit ok;
@@ -2168,7 +2169,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
   endtask
 
-  // Review B2: link B's partner gives four completion headers and returns one every 9 us while
+  // Design review B2: link B's partner gives four completion headers and returns one every 9 us while
   // it reads, and link A's partner reads at full rate beside it
   task bif_cpl_credit_starved_sibling();
     bit ok;
@@ -2234,7 +2235,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Review B5: link A's rates in both directions while link B degrades to x2 and repairs, or
+  // Design review B5: link A's rates in both directions while link B degrades to x2 and repairs, or
   // while it retrains. Link to host keeps 95%. Host to link is the listed limit and is printed.
   task bif_sibling(bit degrade);
     bit ok;
@@ -2295,7 +2296,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Review B6: unbifurcated port 1 contained with its full read budget outstanding while both
+  // Design review B6: unbifurcated port 1 contained with its full read budget outstanding while both
   // links of bifurcated port 0 read at full rate. The last of port 1's reads is answered within
   // 2,000 cycles of the error's arrival, and port 0 keeps 95% of its rate.
   task bif_flush_beside_bifurcated();
@@ -2485,7 +2486,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     touch_round++;
   endtask
 
-  // Review B9: configuration and MMIO requests to all four links through both configuration
+  // Design review B9: configuration and MMIO requests to all four links through both configuration
   // windows, one ID on two links, DECERR for the x4 core of an unbifurcated port and for the
   // second window while it is off, and an unbifurcated system that decodes as in release 1.1
   task bif_config_four_links();
@@ -2636,8 +2637,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
   endtask
 
-  // Review B4: presetn alone under traffic with port 0 bifurcated and port 1 at x8. Both keep
-  // their mode and their links, PORT_MODE reads the mode in the first cycle rate_after, and nothing
+  // Design review B4: presetn alone under traffic with port 0 bifurcated and port 1 at x8. Both keep
+  // their mode and their links, PORT_MODE reads the mode in the first cycle after, and nothing
   // is left to change it later.
   task bif_presetn_modes();
     bit ok;
@@ -2719,7 +2720,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     start_links();
   endtask
 
-  // Review B4: presetn during mode changes of port 0, with port 1's host traffic running. A
+  // Design review B4: presetn during mode changes of port 0, with port 1's host traffic running. A
   // command whose write completed before presetn is carried out, a command cut by presetn is
   // carried out at once or never, and in neither case does the mode change later.
   task bif_presetn_mode_change();
@@ -2795,8 +2796,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Review B4: each link's soft reset alone under traffic on the others, with a write and a read
-  // presented in the first cycle rate_after, and link B's SOFT_RESET of an unbifurcated port
+  // Design review B4: each link's soft reset alone under traffic on the others, with a write and a read
+  // presented in the first cycle after, and link B's SOFT_RESET of an unbifurcated port
   task bif_link_soft_reset();
     bit ok;
     int order[3] = '{1, 0, 2};
@@ -2868,7 +2869,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // ---------------------------------------------------------------------------
   // Tags and replay of the x4 core
   // ---------------------------------------------------------------------------
-  // Review B7: 16 reads of 1 KB in 128-byte MRd on each link of bifurcated port 0 hold 128 tags on
+  // Design review B7: 16 reads of 1 KB in 128-byte MRd on each link of bifurcated port 0 hold 128 tags on
   // each at once
   task bif_tag_fill();
     bit ok;
@@ -2913,7 +2914,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Review B10: a payload flit from link B's partner is lost and so is the x4 core's NAK of it.
+  // Design review B10: a payload flit from link B's partner is lost and so is the x4 core's NAK of it.
   // The core's repeat NAK gets the one resend, with no go-back-N.
   task bif_lost_nak_x4();
     bit ok;
