@@ -2682,7 +2682,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     join
     check_modes("4,000 cycles after presetn");
 
-    // Configured again; the links never left L0, so traffic resumes
+    // Configured again. The links never left L0, so traffic resumes.
     resume_after_presetn('0);
     env.wait_cycles(6000);
     finish_links(trained_links());
