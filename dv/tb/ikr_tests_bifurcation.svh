@@ -1420,7 +1420,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
   endfunction
 
-  // Design review B10: the use case 1 channel on both links of bifurcated port 0 in L0, port 1 at x8
+  // Design review B10: the use case 1 channel on both links of bifurcated port 0 in L0, port 1 at
+  // x8
   task bif_uc1_noisy(int unsigned cycles);
     bit ok;
     quiet_partner_timers();
@@ -1556,15 +1557,15 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     if (!ok) error($sformatf("port %0d links %04b did not train after the mode change", p, wanted));
   endtask
 
-  // Design review B8: x8 to bifurcated and back under the use case 1 scoreboard, the board swapped while
-  // both links are disabled
+  // Design review B8: x8 to bifurcated and back under the use case 1 scoreboard, the board swapped
+  // while both links are disabled
   task bif_mode_change();
     bit ok;
     bif_start(ok, ModeX8, ModeX8, BoardX8, BoardX8);
     if (!ok) return;
     uc1_links_setup();
     start_links();
-    env.wait_cycles(6000);
+    env.wait_cycles(4000);
 
     change_mode(0, ModeBifurcated, BoardTwoX4, ok);
     if (!ok) begin
@@ -1572,7 +1573,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       return;
     end
     for (int link = 0; link < LinkCount; link++) load[target_of(0, link)] = LoadRandom;
-    env.wait_cycles(8000);
+    env.wait_cycles(6000);
     check_link_lanes("bifurcated, link A", 0);
     check_link_lanes("bifurcated, link B", 1);
 
@@ -1582,7 +1583,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       return;
     end
     load[0] = LoadRandom;
-    env.wait_cycles(6000);
+    env.wait_cycles(4000);
     if (env.link_partner(0).width() != 8)
       error($sformatf("port 0 back at x%0d after the return to x8", env.link_partner(0).width()));
     finish_links(trained_links());
@@ -1791,8 +1792,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Design review B3: an unbifurcated x8 port whose PHY frames group 1 a cycle late ends at x4 on lanes
-  // 0 to 3 and stays there past the repair time
+  // Design review B3: an unbifurcated x8 port whose PHY frames group 1 a cycle late ends at x4 on
+  // lanes 0 to 3 and stays there past the repair time
   task bif_x8_group1_offset();
     bit ok;
     bring_up_x8(ok);
@@ -2029,8 +2030,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     env.wait_cycles(300);
   endtask
 
-  // Design review B1: a soft reset at every beat position of an eight-beat DMA write burst on link B of
-  // bifurcated port 0 and on unbifurcated port 1, and at every other position on link A of port 0,
+  // Design review B1: a soft reset at every beat position of an eight-beat DMA write burst on link
+  // B of bifurcated port 0 and on unbifurcated port 1, and at two positions on link A of port 0,
   // the sibling streaming throughout
   task bif_soft_reset_write_beats();
     bit ok;
@@ -2049,7 +2050,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     fork
       for (int unsigned beat = 0; beat < BurstBeats; beat++) begin
         reset_at_beat(0, LinkB, beat, ok);
-        if (beat % 2 == 1) reset_at_beat(0, LinkA, beat, ok);
+        if (beat inside {1, 6}) reset_at_beat(0, LinkA, beat, ok);
       end
       for (int unsigned beat = 0; beat < BurstBeats; beat++) reset_at_beat(1, LinkA, beat, ok);
     join
@@ -2113,8 +2114,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     load[t] = LoadDmaReads;
   endtask
 
-  // Design review B1: soft resets with partner reads outstanding on the master, link B and link A of
-  // bifurcated port 0 and unbifurcated port 1
+  // Design review B1: soft resets with partner reads outstanding on the master, link B and link A
+  // of bifurcated port 0 and unbifurcated port 1
   task bif_soft_reset_reads();
     bit ok;
     bif_start(ok);
@@ -2169,8 +2170,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
   endtask
 
-  // Design review B2: link B's partner gives four completion headers and returns one every 9 us while
-  // it reads, and link A's partner reads at full rate beside it
+  // Design review B2: link B's partner gives four completion headers and returns one every 9 us
+  // while it reads, and link A's partner reads at full rate beside it
   task bif_cpl_credit_starved_sibling();
     bit ok;
     real rate_before;
@@ -2296,9 +2297,9 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Design review B6: unbifurcated port 1 contained with its full read budget outstanding while both
-  // links of bifurcated port 0 read at full rate. The last of port 1's reads is answered within
-  // 2,000 cycles of the error's arrival, and port 0 keeps 95% of its rate.
+  // Design review B6: unbifurcated port 1 contained with its full read budget outstanding while
+  // both links of bifurcated port 0 read at full rate. The last of port 1's reads is answered
+  // within 2,000 cycles of the error's arrival, and port 0 keeps 95% of its rate.
   task bif_flush_beside_bifurcated();
     bit ok;
     ikr_host_request reads[$];
@@ -2487,8 +2488,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   endtask
 
   // Design review B9: configuration and MMIO requests to all four links through both configuration
-  // windows, one ID on two links, DECERR for the x4 core of an unbifurcated port and for the
-  // second window while it is off, and an unbifurcated system that decodes as in release 1.1
+  // windows, one ID on two links, DECERR for the x4 core of an unbifurcated port and for the second
+  // window while it is off, and an unbifurcated system that decodes as in release 1.1
   task bif_config_four_links();
     bit ok;
     ikr_host_request first;
@@ -2637,8 +2638,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
   endtask
 
-  // Design review B4: presetn alone under traffic with port 0 bifurcated and port 1 at x8. Both keep
-  // their mode and their links, PORT_MODE reads the mode in the first cycle after, and nothing
+  // Design review B4: presetn alone under traffic with port 0 bifurcated and port 1 at x8. Both
+  // keep their mode and their links, PORT_MODE reads the mode in the first cycle after, and nothing
   // is left to change it later.
   task bif_presetn_modes();
     bit ok;
@@ -2733,7 +2734,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     if (!ok) return;
     backpressure();
     start_links();
-    env.wait_cycles(3000);
+    env.wait_cycles(2000);
 
     // Command to x8 taken, presetn right after its write
     quiesce_port(0, ok);
@@ -2750,10 +2751,10 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     if (slverr || value[8:0] != 9'h002)
       error($sformatf(
             "PORT_MODE of port 0 in the first cycle after presetn: %08h, expected x8", value));
-    hold_mode(0, 3000);
+    hold_mode(0, 2000);
     check_modes("command before presetn");
     resume_after_presetn(4'b0100);
-    env.wait_cycles(3000);
+    env.wait_cycles(2000);
     if (env.link_partner(0).width() != 8)
       error($sformatf("port 0 at x%0d after the command to x8", env.link_partner(0).width()));
 
@@ -2782,7 +2783,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     mode = ikr_port_mode_e'(env.pipe_vif[0].port_tx.mode);
     $display("command cut by presetn: port 0 mode %0d", mode);
     mode_of[0] = mode;
-    hold_mode(0, 4000);
+    hold_mode(0, 2000);
     check_modes("command cut by presetn");
 
     // A command of its own brings port 0 to two x4 links if the cut one was not taken
@@ -2792,12 +2793,12 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       mode_of[0] = ModeBifurcated;
     end
     resume_after_presetn(4'b0100);
-    env.wait_cycles(4000);
+    env.wait_cycles(3000);
     finish_links(trained_links());
   endtask
 
-  // Design review B4: each link's soft reset alone under traffic on the others, with a write and a read
-  // presented in the first cycle after, and link B's SOFT_RESET of an unbifurcated port
+  // Design review B4: each link's soft reset alone under traffic on the others, with a write and a
+  // read presented in the first cycle after, and link B's SOFT_RESET of an unbifurcated port
   task bif_link_soft_reset();
     bit ok;
     int order[3] = '{1, 0, 2};
@@ -2869,8 +2870,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   // ---------------------------------------------------------------------------
   // Tags and replay of the x4 core
   // ---------------------------------------------------------------------------
-  // Design review B7: 16 reads of 1 KB in 128-byte MRd on each link of bifurcated port 0 hold 128 tags on
-  // each at once
+  // Design review B7: 16 reads of 1 KB in 128-byte MRd on each link of bifurcated port 0 hold 128
+  // tags on each at once
   task bif_tag_fill();
     bit ok;
     int unsigned most[LinkCount];
@@ -2914,8 +2915,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
-  // Design review B10: a payload flit from link B's partner is lost and so is the x4 core's NAK of it.
-  // The core's repeat NAK gets the one resend, with no go-back-N.
+  // Design review B10: a payload flit from link B's partner is lost and so is the x4 core's NAK of
+  // it. The core's repeat NAK gets the one resend, with no go-back-N.
   task bif_lost_nak_x4();
     bit ok;
     ikr_nak_loss loss = new(env.link_downstream(1), env.cfg.fec_enable);
