@@ -59,7 +59,6 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     int unsigned sent;
     int unsigned serial;
     bit drain;  // owed by a core in reset when W was stopped, so every later beat is empty
-    bit offered;  // its next beat was on offer at the reset and keeps its data, as AXI asks
   } w_burst_t;
 
   localparam bit [AddrWidth-1:0] LinkDmaStride = 64'h0800_0000;
@@ -122,6 +121,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   int unsigned w_watched[PortCount];
   bit w_watched_done[PortCount];
   int unsigned w_drained_beats[PortCount];
+  int unsigned w_kept[PortCount];  // beats after a reset that may still carry their data
   int unsigned w_drain_errors[PortCount];
   bit w_watching;
   bit r_held[PortCount][LinkCount];
@@ -1854,7 +1854,7 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       end
       if (req.aw_valid && resp.aw_ready)
         w_order[p].push_back('{core: int'(req.aw.id[DmaIdWidth-1]), beats: int'(req.aw.len) + 1,
-                             sent: 0, serial: w_serial[p]++, drain: 0, offered: 0});
+                             sent: 0, serial: w_serial[p]++, drain: 0});
       if (req.w_valid && resp.w_ready) early.push_back(req.w);
       while (early.size() != 0 && w_order[p].size() != 0) w_beat_taken(p, early.pop_front());
       if (w_armed[p] && early.size() == 0 && w_order[p].size() != 0 &&
@@ -1872,8 +1872,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   endtask
 
   function void w_beat_taken(int p, ikr_axi_w_t w);
-    if (w_order[p][0].offered) w_order[p][0].offered = 0;
-    else if (w_order[p][0].drain) begin
+    if (w_kept[p] != 0) begin
+      w_kept[p]--;
+      if (w.strb == '0 && w_order[p][0].drain && w_order[p][0].serial == w_watched[p])
+        w_drained_beats[p]++;
+    end else if (w_order[p][0].drain) begin
       if (w.strb != '0) begin
         w_drain_errors[p]++;
         error($sformatf(
@@ -1913,8 +1916,10 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   endfunction
 
   // The head burst's next beat is on W while W is held, so it goes with its data
+  // The merge's W slice holds at most two beats taken from the core before its reset, the one on
+  // offer among them, and those leave with their data (Bifurcation, section Drain)
   function void mark_offered(int p);
-    if (w_order[p].size() != 0 && env.memory[p].vif.req.w_valid === 1'b1) w_order[p][0].offered = 1;
+    w_kept[p] = (w_order[p].size() != 0 && env.memory[p].vif.req.w_valid === 1'b1) ? 2 : 0;
   endfunction
 
   // Reads of one core that reach the memory are held there until released
@@ -2005,11 +2010,13 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     for (int unsigned i = 0; i < ResponseBound && !w_watched_done[p]; i++)
       @(posedge env.pipe_vif[0].clk);
     if (!w_watched_done[p]) error($sformatf("%s: the stopped burst never ended", label));
-    else if (w_drained_beats[p] != BurstBeats - beat - int'(offered))
+    else if (w_drained_beats[p] > BurstBeats - beat - int'(offered)
+             || w_drained_beats[p] + 2 * int'(offered) < BurstBeats - beat)
       error($sformatf(
-            "%s: %0d empty beats ended the burst, expected %0d",
+            "%s: %0d empty beats ended the burst, expected %0d to %0d",
             label,
             w_drained_beats[p],
+            BurstBeats - beat - 2 * int'(offered),
             BurstBeats - beat - int'(offered)
             ));
     check_link_responses(label, open, reset_at);
