@@ -1619,8 +1619,19 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       if (env.link_partner(link).l0_entries != entries[link] || !env.link_partner(link).link_up())
         error($sformatf("link %0d left L0 after a refused command", link));
 
-    // Link B disabled, link A still up
+    // ENABLE clear with both links idle in L0, which is no disabled link (Bifurcation, section
+    // Port mode), so the command is refused
     quiesce_port(0, ok);
+    for (int link = 0; link < LinkCount; link++)
+      write_link(link, ikr_env::PortControl, ikr_env::ControlEnable & ~32'h1);
+    env.wait_cycles(ModeSettleCycles);
+    mode_command(0, ModeX8);
+    check_mode("command with ENABLE clear in L0", 0, 1, 1, 1);
+    env.write_register(env.port_register(0, ikr_env::PortMode), ModeRefused);
+    for (int link = 0; link < LinkCount; link++)
+      write_link(link, ikr_env::PortControl, ikr_env::ControlEnable);
+
+    // Link B disabled, link A still up
     write_link(1, ikr_env::PortControl, ikr_env::ControlDisableLink);
     for (int i = 0; i < UpPolls; i++) begin
       link_state_of(1, state, up);
