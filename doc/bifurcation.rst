@@ -370,9 +370,9 @@ from holding up the other.
    * - Rule
      - Reason
    * - Each bridge accepts every R and B beat in the cycle it arrives. It reserves at AR issue the
-       completion payload space and the completion header entries the read will need (one plus one
-       per further completion at the maximum payload), and UR answers have header entries of their
-       own.
+       completion payload space and a completion record that holds every completion header the
+       read will need (DMA AXI4 master). UR answers go to the transmit completion header queue
+       without entries of their own, and never hold up R.
      - A core that held R or B would stall the other core's beats behind it on the shared channel
        (design review, case B2).
    * - ``r_ready`` and ``b_ready`` of each core's master and of the port's master are high in every

@@ -335,17 +335,19 @@ design as it stands. Where part of a case has no test yet, the row says so.
        its R and B, and the core's reset ends only after that (Bifurcation, section Drain).
      - Tests ``bif_soft_reset_write_beats`` (a soft reset at every beat position of a DMA write
        burst) and ``bif_soft_reset_reads`` (with reads outstanding), sibling measured; merge unit
-       testbench (not yet run)
+       testbench
    * - B2
      - Link B's partner returns one completion header credit every 9 us. Link B's completion
        header FIFO and read records fill, its ``r_ready`` drops, the fabric holds its next R beat at
        the head of R, and link A's completions stop for 9 us at a time with no error logged.
      - Sibling starved
-     - Each bridge reserves the completion header entries at AR issue along with the payload space,
-       UR answers have entries of their own, and ``r_ready`` and ``b_ready`` are high outside
-       reset, under assertions.
+     - Each bridge reserves at AR issue the payload space and a completion record that holds all
+       of the read's completion headers, so ``r_ready`` and ``b_ready`` are high outside reset,
+       under assertions. UR answers still share the transmit completion header queue, without
+       entries of their own, because reserving them there would cut outstanding reads below 64;
+       a UR answer never holds up R.
      - Test ``bif_cpl_credit_starved_sibling``, a partner that starves completion credits on one
-       link while the sibling reads at full rate (not yet run)
+       link while the sibling reads at full rate
    * - B3
      - With framing per four-lane group, a PHY that deskews each group alone delivers lanes 4 to 7
        a cycle behind lanes 0 to 3 on an unbifurcated port. Every x8 flit fails CRC and the link
@@ -358,7 +360,7 @@ design as it stands. Where part of a case has no test yet, the row says so.
        mode.
      - Tests ``bif_x8_group1_offset`` (unbifurcated x8 traffic with group 1 a cycle off, ending at
        x4 on lanes 0 to 3) and ``bif_x8_lanes_low_lost`` (lanes 0 to 3 lost at x8, ending at x4 on
-       lanes 4 to 7) (not yet run)
+       lanes 4 to 7)
    * - B4
      - Port 0 is bifurcated and in L0 under traffic when ``presetn`` pulses alone and the mode
        field returns to 0. Either link B's core is reset with transactions outstanding, or the
@@ -370,7 +372,7 @@ design as it stands. Where part of a case has no test yet, the row says so.
        change pending, and the register reads back the effective mode.
      - Tests ``bif_presetn_modes`` (``presetn`` in each mode under traffic) and
        ``bif_presetn_mode_change`` (during a mode change), each with an access in the first cycle
-       after (not yet run)
+       after
    * - B5
      - Both links of port 0 carry host posted writes at 85% in an even mix. Link B goes to x2 and
        its posted buffer fills. W runs in AW order on the one slave, so each link B write at the
@@ -381,34 +383,32 @@ design as it stands. Where part of a case has no test yet, the row says so.
        bound holds there in both directions. For a degrade or recovery it holds link to host, and
        host to link is a limit of the fixed interfaces like case 10, measured and listed.
      - Tests ``bif_sibling_degrade`` and ``bif_sibling_recovery``, sibling rates in both directions
-       (not yet run)
    * - B6
      - R turns per link would share R five ways, so a containment flush of 512 beats would take
        2,048 cycles.
      - Containment bound missed
      - The slave gives R turns per port and splits a bifurcated port's turn between its links.
      - Test ``bif_flush_beside_bifurcated``, containment flush of an unbifurcated port beside a busy
-       bifurcated one (not yet run)
+       bifurcated one
    * - B7
      - 16 host read slots and half the beats cap a bifurcated link near 144 outstanding MRds, so
        use case 3's fill of 256 tags cannot be reached on one link.
      - Target not reachable as stated
      - A bifurcated link's core has 128 tags, and the fill holds 128 tags on each link at once.
-     - Test ``bif_tag_fill``, the tag fill on both links (not yet run)
+     - Test ``bif_tag_fill``, the tag fill on both links
    * - B8
      - Leaving disabled keeps replay and sequence state, so after a mode change the restarted
        partner's flits are taken as duplicates.
      - Silent data loss
      - Taking the mode command pulses both cores' port reset.
      - Test ``bif_mode_change``, mode change in both directions under the use case 1 scoreboard
-       (not yet run)
    * - B9
      - The configuration window has no free address bit above the offset, so link B's targets
        cannot be reached through it.
      - Link B not configurable
      - Link B uses a second 512 MB configuration window with its own base, empty at reset.
      - Test ``bif_config_four_links``, configuration accesses to all four links and an
-       unbifurcated system's decode unchanged (not yet run)
+       unbifurcated system's decode unchanged
    * - B10
      - A hold buffer of 16 flits on the x4 core leaves about two flits of NAK margin at x4 on the
        board's channel and breaks the NAK repeat time rule.
@@ -416,5 +416,4 @@ design as it stands. Where part of a case has no test yet, the row says so.
      - The x4 core keeps a 32-flit hold buffer, and round trips at x4 are stated as wire delay in
        cycles (32 and 400).
      - Tests ``bif_uc1_noisy`` (the use case 1 error rate on a bifurcated link at the 32-cycle
-       channel) and ``bif_lost_nak_x4`` (a lost NAK on the x4 core recovered by the repeat) (not
-       yet run)
+       channel) and ``bif_lost_nak_x4`` (a lost NAK on the x4 core recovered by the repeat)
