@@ -1464,9 +1464,12 @@ listed as a known issue nor marked ``no-coverage``, one run per core, and merges
 of the runs that pass. The figures are those of the runs it made. The marks were set by ``make
 coverage-choose`` from the data of ``make coverage COVERAGE_ALL=1``, which runs every listed run.
 It keeps the tests that the cover points without a bin name, then adds runs, cheapest for what
-they add, until every line, branch and bin that the whole list hits is hit by two kept runs, or
-by one where only one run hits it. On the release RTL, 80 of the 233 runs gave exactly the figures
-of all 233, and the lite build of the replay testbench is no longer built. A new run is not
+they add with their build, until every line, branch and bin that the whole list hits is hit by a
+kept run, and every bin that a cover point of the table above names by two kept runs where two
+runs hit it. A second run of any other point would add nothing to the figures, and the two for a
+named bin keep a small change to one test from failing the target. On the release RTL with its
+lane tests, 73 of the 319 runs gave exactly the figures of all 319, and the lite builds of the
+replay and lane testbenches are no longer built. A new run is not
 marked, so it joins the coverage runs until the marks are chosen again. The runs from a random start
 state use the default build with Verilator's random initial values, which fill every variable
 left without a value, the testbench's as well as the design's. Verilator seeds its random
