@@ -7,7 +7,8 @@ connects to a transaction-level link partner with its own flit encoder, decoder 
 Expected values come from the reference model and from the scoreboard's own reading of the
 specification, never from the design. Every test runs on a fixed seed and is listed in
 ``dv/tests/list.txt``. The long use case 1 run, ``uc1_long``, is listed in ``dv/tests/regress.txt``
-instead and runs outside CI.
+instead and runs outside CI, and so are the further seeds of tests that CI runs once in each build,
+which ``make regress`` runs on their own seeds.
 
 Checkers
 --------

@@ -162,7 +162,7 @@ make ci
 
 This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
-unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and six runs from a random
+unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and four runs from a random
 start state), `formal` (the proofs of `formal/README.rst` and their checkers in simulation),
 `mutants` (the 89 one-line RTL faults of `dv/mutants/table.tsv`, each run against the test
 that must catch it) and `coverage` (the listed runs not marked `no-coverage`, under Verilator,
@@ -186,6 +186,22 @@ protocol and lane test models, `make synth` synthesizes and times the full desig
 gate-traffic` run its netlist in the simulator, and `make pnr` lays out the units, `PNR_JOBS` at a
 time. Which tool runs each step is in `tools/README.rst`.
 
+### What CI runs
+
+CI simulates each stimulus once in the simulator and once more only where Verilator's coverage
+needs it. `dv/tests/list.txt` holds one run of each test and build, the known issues, the runs that
+kill a mutant row, and the further seeds whose coverage run adds a line, branch or bin that no
+other run hits. The other seeds of a test, most of them failures that a seed sweep found and that
+were fixed since, are in `dv/tests/regress.txt` with the reason they came in, and `make regress`
+runs each of them on its own seed before the new ones. A new failing seed still goes into
+`dv/tests/list.txt` as a known issue, and moves to `dv/tests/regress.txt` once its fix lands unless
+its coverage run adds a point. The coverage runs are chosen by `make coverage-choose` so that every
+line, branch and bin that the full list hits is hit by one of them, and each bin that a cover point
+of the test plan names by two where two runs hit it, because a missed cover point fails the target.
+`make formal` runs its proofs and checker runs `JOBS` at a time, and its six top-level checker
+runs share one compile. A mutant row runs the runs of its own build first, so that a kill there
+saves the compile of the other build. Each of these leaves every check, bound and depth as it was.
+
 Verilator counts statement blocks and the arms of `if`, `case` and conditional operators. Plain
 continuous assignments, module instances and generate constructs are not in the coverage figures,
 and a file of only these is named in the summary as having no points. Condition terms, toggles
@@ -193,8 +209,9 @@ and state machine transitions are not measured. The test plan's Coverage section
 
 ## Seed regression
 
-`make regress` takes every test of `dv/tests/list.txt` whose stimulus depends on the seed, in each
-build it is listed for, and the long tests of `dv/tests/regress.txt`, and runs them on `SEEDS` new
+`make regress` first runs every run of `dv/tests/regress.txt` on its own seed: the long runs and the
+further seeds of listed tests that CI leaves out. It then takes every test of both lists whose
+stimulus depends on the seed, in each build it is listed for, and runs them on `SEEDS` new
 seeds (10 by default) counted up from `SEED_BASE` (5000), skipping every seed either list already
 holds. The codec vector test and the error and link unit testbenches are left out, because their
 stimulus is fixed. Each build is compiled once, as in `make test`, and reused for all its tests
