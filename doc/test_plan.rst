@@ -7,7 +7,8 @@ connects to a transaction-level link partner with its own flit encoder, decoder 
 Expected values come from the reference model and from the scoreboard's own reading of the
 specification, never from the design. Every test runs on a fixed seed and is listed in
 ``dv/tests/list.txt``. The long use case 1 run, ``uc1_long``, is listed in ``dv/tests/regress.txt``
-instead and runs outside CI.
+instead and runs outside CI, and so are the further seeds of tests that CI runs once in each build,
+which ``make regress`` runs on their own seeds.
 
 Checkers
 --------
@@ -1530,9 +1531,12 @@ listed as a known issue nor marked ``no-coverage``, one run per core, and merges
 of the runs that pass. The figures are those of the runs it made. The marks were set by ``make
 coverage-choose`` from the data of ``make coverage COVERAGE_ALL=1``, which runs every listed run.
 It keeps the tests that the cover points without a bin name, then adds runs, cheapest for what
-they add, until every line, branch and bin that the whole list hits is hit by two kept runs, or
-by one where only one run hits it. On the release RTL, 80 of the 233 runs gave exactly the figures
-of all 233, and the lite build of the replay testbench is no longer built. A new run is not
+they add with their build, until every line, branch and bin that the whole list hits is hit by a
+kept run, and every bin that a cover point of the table above names by two kept runs where two
+runs hit it. A second run of any other point would add nothing to the figures, and the two for a
+named bin keep a small change to one test from failing the target. On the release RTL with its
+lane tests, 73 of the 319 runs gave exactly the figures of all 319, and the lite builds of the
+replay and lane testbenches are no longer built. A new run is not
 marked, so it joins the coverage runs until the marks are chosen again. The runs from a random start
 state use the default build with Verilator's random initial values, which fill every variable
 left without a value, the testbench's as well as the design's. Verilator seeds its random
