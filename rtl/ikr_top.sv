@@ -146,6 +146,8 @@ module ikr_top
     logic [LinkCount-1:0] reset_hold;
     logic mode_reset;
     ikr_lane_mask_t wide_lanes_present;
+    logic x4_clock_enable;
+    logic x4_clock;
 
     // Core resets and lanes
     assign reset_hold[LinkA] = mode_reset || drain_hold[LinkA];
@@ -155,6 +157,19 @@ module ikr_top
 
     assign wide_lanes_present = (port_mode[port] == ModeBifurcated) ?
         (Cfg.lanes_present & LowerGroupLanes) : Cfg.lanes_present;
+
+    // The x4 core's clock stops once its port is unbifurcated and the core is in reset and
+    // drained. The core's reset asserts on a clock edge, so the clock runs until it has, and the
+    // mode command's reset pulse starts it again before the reset can end. It also runs during
+    // rst_n, so that the core's first edges, like every other unit's, come while it is in reset.
+    assign x4_clock_enable = !rst_n || (port_mode[port] == ModeBifurcated) || mode_reset
+        || !port_in_reset[TargetB] || drain_hold[LinkB];
+
+    ikr_clock_gate u_x4_clock_gate (
+        .clk      (clk),
+        .enable   (x4_clock_enable),
+        .clk_gated(x4_clock)
+    );
 
     // x8 core, link A
     ikr_port #(
@@ -199,7 +214,7 @@ module ikr_top
     ikr_port #(
         .Cfg(X4Cfg)
     ) u_x4_core (
-        .clk                   (clk),
+        .clk                   (x4_clock),
         .rst_n                 (rst_n),
         .reset_hold            (reset_hold[LinkB]),
         .lanes_present         (X4Cfg.lanes_present),
