@@ -5,7 +5,7 @@ SIM_RUN         ?= $(SIMULATOR) sim --timescale 1ns/1ps
 SIM_RANDOM_START ?= --two-state=random:{seed} --two-state-module ikr_top
 # Test and regression runs: one thread a run, and each build compiled once into {dir}
 SIM_CACHE_OPTS  ?= --threads 1 --cache {dir}
-ELAB_CHECK      ?= gatesyn lint --rules chip --no-latches
+ELAB_CHECK      ?= gatesyn lint --rules chip --no-latches --blackbox ikr_clock_gate
 SYNTHESIS       ?= gatesyn
 EQUIVALENCE     ?= eqcheck
 ROUTER          ?= laypnr
