@@ -306,7 +306,8 @@ Both causes were in the testbench and are fixed, and the four seeds are in the t
 | Item | Reason |
 | --- | --- |
 | Bifurcation's figures, proofs and sign-off are not done | No test yet measures the per-link targets of the Bifurcation chapter, section Targets (85% of the x4 rate per direction with both links busy, 84% with errors, the x4 latencies, use case 3's fill of 128 tags on each link, `uc1_long` with four links and a mode change). The merge has no formal proof, the test plan has no cover point for modes, mode changes, mismatches, refused commands or drains, and the lock-step time limit and error 16 still have no bin. Synthesis, layout, equivalence of routed units, the gate-level runs and a seed sweep have not been run on this revision; the gate-level testbench and netlist shell have the new ports but were not run. |
-| `make ci` costs more than the 120 CPU-minutes asked of this revision | Every top-level run simulates both ports' x4 cores, which are held in reset while their port is unbifurcated, and the released top-level runs now take about 1.7 times their processor time of release 1.1 on this machine. Gating the x4 core's clock while its port is unbifurcated would remove most of that; it is not done. The CI run of this revision is in the Measured results. |
+| `make ci` costs more than the 120 CPU-minutes asked of this revision | Every top-level run simulates both ports' x4 cores. Their clock stops while their port is unbifurcated and they are in reset and drained, which took about a third off the processor time of a released test in a comparison on this machine, but the released top-level runs still cost more than in release 1.1, and the `bif_` tests add about 28 CPU-minutes. The CI run of this revision is in the Measured results. |
+| The x4 core's clock gate is checked in simulation only | The wrapper (`rtl/common/ikr_clock_gate.sv`) is a latch and an AND gate, taken as a black box by the elaboration check. Synthesis, timing and layout of the gated clock have not been run, and no library clock gate cell is mapped yet. |
 | Most `bif_` runs are left out of `make coverage` | To hold the cost of CI, only a chosen set of `bif_` runs (marked in `dv/tests/list.txt`) runs under Verilator. They were chosen by hand to reach the lane steering, the merge and the host bridge's link B paths, not by `make coverage-choose`, which needs every run under Verilator once. |
 | A stalled master bridge returns one more write's data credits than in release 1.1 | The master bridge formats a write's first beats into its two-beat W buffer before its AW goes, so that W follows AW at one beat a cycle. With AXI held, those beats have left the receive posted queue and their credits return. `err_credit_overflow_stalled` therefore takes the first extra write that the partner finds past its credit, one of the writes sent past the limit, instead of the first of them. |
 | UR answers share the transmit completion header queue | The master bridge reserves a read's completion records at AR issue, so R and B are always taken, but UR answers have no header entries of their own in the transmit queues, as the design review's case B2 fix asks. Reserving them there would cut outstanding reads below 64. A UR answer never holds up R. |
