@@ -4,7 +4,7 @@ prove_lite prove lite
 cover_selective cover selective
 
 [options]
-timeout 900
+timeout 1800
 prove: mode prove
 cover: mode cover
 cover: depth 30

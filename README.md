@@ -325,7 +325,7 @@ Both causes were in the testbench and are fixed, and the four seeds are in the t
 | Two repeat NAK behaviours found by the unit tests are left as they are | A repeat that falls due as the link goes down stays on the receiver's NAK output for one to three cycles, until recovery clears it. The packer sends no flit outside L0, so it never reaches the wire. After a recovery, a NOP that shows a sequence ahead of E makes the receiver NAK every flit from E onwards selectively, beside the go-back copies, because recovery cleared the NAK table (`repeat_flag_across_recovery` sees 43 resends for about 22 flits). Both follow the Replay chapter and cost only throughput. |
 | Two mutants waived | M17 changes only a reset value that is overwritten before any use, and M89 clears a lane block counter in cycles where it is already zero in every reachable state. Neither equivalence proof closes, because induction starts from unreachable states (see `dv/mutants/waivers.txt`). The table's limit of two waivers is now reached. |
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles. Neither pdr nor k-induction with helper invariants closed them (`formal/README.rst` gives the failing induction steps). The credit proof covers header and data credits but not the posted buffer's slot room, which the posted queue's own assertion checks in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
-| One replay proof can run close to its time limit on a loaded machine | `replay_progress-prove_selective` took 269 s in the clean-clone run of this release, but once took 857 s of its 900 s limit at a load of about 30 on 8 cores. The lane gearbox proof, next in length, took 80 s there and 238 s at a load of about 20. |
+| One replay proof can run close to its time limit on a loaded machine | `replay_progress-prove_selective` took 269 s in the clean-clone run of release 1.1, but once took 857 s of its 900 s limit at a load of about 30 on 8 cores. On this revision it passed the 900 s limit neither in a clean-clone run nor alone, both at a load of 25 to 40 from other work, although none of its RTL changed (only the package's configuration struct gained a field). Its limit is now 1,800 s, and its time on an unloaded machine has not been measured again. The lane gearbox proof, next in length, took 80 s in the release 1.1 run and 238 s at a load of about 20. |
 | The replay transmit model leaves parts out | It keeps no flit in flight and leaves out recovery and the ack timer's count. Its variant with late acks and NAKs (689 s before the repeat, so not in `make model`) was not run again with the repeat (Replay chapter, section Model checking). |
 | The lane test model leaves parts out | It has 4 lanes, counts of 2, 2 and 4 for 8, 8 and 16, one block in flight and one fault a run, and leaves out TS1 and TS2, LT0 and repair, lanes marked bad and every length of time. The fix of its first case (refreeze only by the stable count) is not checked by the model, whose cover of two widths stays reachable without time; the lane unit testbench tests it. |
 | Flit data can look like an LT1 block | A good LT1 on an active lane starts a lane test in L0, and at x8 a lane carries 32 bytes of a flit in the same four cycles. Host data that forms a block with a valid CRC-32 and the lane's own number on one lane would start a recovery. Random data does so about once in 2^48 blocks a lane. A recovery loses nothing, so this costs only throughput. |
