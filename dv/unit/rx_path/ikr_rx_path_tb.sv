@@ -218,6 +218,16 @@ module ikr_rx_path_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle watchdog, about twenty times a passing run, so that a design that never answers
+  // ends the run instead of the wall clock
+  localparam longint unsigned WatchdogCycles = 200_000;
+
+  initial begin
+    wait (cycle >= WatchdogCycles);
+    $display("FAIL watchdog: %0d cycles passed", WatchdogCycles);
+    $fatal(1, "receive path testbench watchdog");
+  end
+
   function automatic void fail(string message);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, message);

@@ -103,7 +103,17 @@ unbifurcated port move two kinds of figure, and `make test` measured them again 
 
 The lane steering adds one register each way at the PIPE and the DMA master merge one each way at
 the DMA master, so the round trip gains two cycles, and its test's bound counts them (Bifurcation
-chapter, section Lane steering). Synthesis, layout, the gate-level runs and the seed sweep have not
+chapter, section Lane steering).
+
+| Check of this revision | Result | Measured by |
+| --- | --- | --- |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores, at a load of 25 to 40 from other work | lint, elab and test passed (wall and CPU minutes 2.5 and 1.6, 0.1 and 0.1, 16.0 and 95.0; 315 passed, the 8 listed known issues failing as listed); formal stopped after 15.0 and 20.9 when `replay_progress-prove_selective` passed its 900 s limit, which is now 1,800 s (see Known issues) | `time bash .ci/run` |
+| The same proof alone, at a load of about 35 | passed in 891 s (470 CPU seconds) | `make formal-replay_progress-prove_selective` |
+| Mutants in the same clone, at a load of about 35 | 93 killed, 5 proved equivalent, 2 waived (M17, M89), and M44 stopped by the 600 s wall-clock limit of a run, which is no kill: with every received header dropped, the receive path testbench waited for an AW without end. The testbench now has a cycle watchdog of 200,000 cycles (a passing run takes about 10,000), and M44 is killed by it | `make mutants`, and `make mutants MUTANT_IDS='^M44$$'` after the watchdog |
+| Bifurcation and merge tests on new seeds | 67 of 67 passed: every `bif_` test of the default build and the merge testbench on seeds 92000 and 92001 | `make regress ONLY='^(bif_\|merge$$)' SEEDS=2 SEED_BASE=92000 REGRESS_BUILDS='^(default\|unit)$$'` |
+
+A clean-clone `bash .ci/run` of the final revision, with the proof's new limit, was not completed
+before this revision was submitted, and `make coverage` had not finished on it. Synthesis, layout, the gate-level runs and the seed sweep have not
 been run on this revision, so its figures for those are still to come (see Known issues).
 
 Release 1.1 is release 1.0 with lane degrade and repair. Its figures come from the listed seeds
