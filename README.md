@@ -316,7 +316,7 @@ Both causes were in the testbench and are fixed, and the four seeds are in the t
 | Item | Reason |
 | --- | --- |
 | Bifurcation's figures, proofs and sign-off are not done | No test yet measures the per-link targets of the Bifurcation chapter, section Targets (85% of the x4 rate per direction with both links busy, 84% with errors, the x4 latencies, use case 3's fill of 128 tags on each link, `uc1_long` with four links and a mode change). The merge has no formal proof, the test plan has no cover point for modes, mode changes, mismatches, refused commands or drains, and the lock-step time limit and error 16 still have no bin. Synthesis, layout, equivalence of routed units, the gate-level runs and a seed sweep have not been run on this revision; the gate-level testbench and netlist shell have the new ports but were not run. |
-| `make ci` costs more than the 120 CPU-minutes asked of this revision | Every top-level run simulates both ports' x4 cores. Their clock stops while their port is unbifurcated and they are in reset and drained, which took about a third off the processor time of a released test in a comparison on this machine, but the released top-level runs still cost more than in release 1.1, and the `bif_` tests add about 28 CPU-minutes. The CI run of this revision is in the Measured results. |
+| `make ci` costs more than the 120 CPU-minutes asked of this revision | Every top-level run simulates both ports' x4 cores. Two attempts cut the cost: fewer repeated runs in CI (seeds that add no coverage moved to `make regress`, coverage runs chosen again, proofs in parallel, mutant rows in their own build first) and a clock gate that stops the x4 core while its port is unbifurcated. The best figure is from the clean-clone run of this revision at a load of 25 to 40 from other work: lint, elab and test took 96.7 CPU-minutes and formal 20.9 before it stopped, so with mutants and coverage the total is well above 120. The `bif_` tests add about 28 CPU-minutes to the test stage. |
 | The registers unit testbench fails under Verilator | Built for `make coverage`, it reads CONFIG_B_BASE_LO back as 0x0000_0001 after a write of 0xFFFF_FFFF, where the Registers chapter and the simulator give 0xE000_0001. The cause was not found before this revision was submitted. The run is marked `no-coverage`, so the register file's coverage comes from the top-level runs only, and the test still runs and passes in `make test`. |
 | The x4 core's clock gate is checked in simulation only | The wrapper (`rtl/common/ikr_clock_gate.sv`) is a latch and an AND gate, taken as a black box by the elaboration check. Synthesis, timing and layout of the gated clock have not been run, and no library clock gate cell is mapped yet. |
 | Most `bif_` runs are left out of `make coverage` | To hold the cost of CI, only a chosen set of `bif_` runs (marked in `dv/tests/list.txt`) runs under Verilator. They were chosen by hand to reach the lane steering, the merge and the host bridge's link B paths, not by `make coverage-choose`, which needs every run under Verilator once. |
