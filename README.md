@@ -112,8 +112,12 @@ chapter, section Lane steering).
 | Mutants in the same clone, at a load of about 35 | 93 killed, 5 proved equivalent, 2 waived (M17, M89), and M44 stopped by the 600 s wall-clock limit of a run, which is no kill: with every received header dropped, the receive path testbench waited for an AW without end. The testbench now has a cycle watchdog of 200,000 cycles (a passing run takes about 10,000), and M44 is killed by it | `make mutants`, and `make mutants MUTANT_IDS='^M44$$'` after the watchdog |
 | Bifurcation and merge tests on new seeds | 67 of 67 passed: every `bif_` test of the default build and the merge testbench on seeds 92000 and 92001 | `make regress ONLY='^(bif_\|merge$$)' SEEDS=2 SEED_BASE=92000 REGRESS_BUILDS='^(default\|unit)$$'` |
 
-A clean-clone `bash .ci/run` of the final revision, with the proof's new limit, was not completed
-before this revision was submitted, and `make coverage` had not finished on it. Synthesis, layout, the gate-level runs and the seed sweep have not
+| Check of this revision | Result | Measured by |
+| --- | --- | --- |
+| Coverage in a clean clone, with the registers unit run marked `no-coverage` and the lane unit and `bif_flush_beside_bifurcated` runs failing under Verilator (both now marked `no-coverage`, see Known issues) | 98.6% of lines (4,400 of 4,461) and 98.8% of branches (2,692 of 2,724); the lane steering, the merge and the host R merge at 100%; test plan cover points 49 hit, 11 by passed tests, 1 waived, 0 missed; 843 s of wall clock | `make coverage` |
+
+A clean-clone `bash .ci/run` of the final revision, with the proof's new limit and these marks, was
+not completed before this revision was submitted. Synthesis, layout, the gate-level runs and the seed sweep have not
 been run on this revision, so its figures for those are still to come (see Known issues).
 
 Release 1.1 is release 1.0 with lane degrade and repair. Its figures come from the listed seeds
