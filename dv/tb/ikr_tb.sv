@@ -128,6 +128,8 @@ module ikr_tb;
     ikr_env env;
     ikr_tests tests;
     ikr_tests_bifurcation more_tests;
+    ikr_tests_bif_figures figure_tests;
+    string random_state;
     bit found;
     int unsigned reset_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_up";
@@ -158,6 +160,12 @@ module ikr_tb;
 
     more_tests = new(env);
     more_tests.dispatch(test_name, found);
+    if (!found) begin
+      random_state = process::self().get_randstate();
+      figure_tests = new(env);
+      process::self().set_randstate(random_state);
+      figure_tests.dispatch(test_name, found);
+    end
     if (!found) tests.run(test_name);
     env.report();
     finish(test_name,
