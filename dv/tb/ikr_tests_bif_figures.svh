@@ -351,7 +351,8 @@ class ikr_tests_bif_figures extends ikr_tests_bif;
     case (name)
       "bif_perf_writes_rt8": bif_perf_writes("rt8", 2'b01, 8, '0, 1, 1);
       "bif_perf_writes_rt100": bif_perf_writes("rt100", 2'b01, 100, '0, 1, 1);
-      "bif_perf_writes_rt8_noisy": bif_perf_writes("rt8_noisy", 2'b01, 8, 4'b0010, 1, 1);
+      "bif_perf_writes_rt8_noisy_a": bif_perf_writes("rt8_noisy_a", 2'b01, 8, 4'b0001, 1, 1);
+      "bif_perf_writes_rt8_noisy_b": bif_perf_writes("rt8_noisy_b", 2'b01, 8, 4'b0010, 1, 1);
       "bif_perf_writes_four_rt8": bif_perf_writes("four_rt8", 2'b11, 8, '0, 0, 1);
       "bif_perf_writes_four_rt100": bif_perf_writes("four_rt100", 2'b11, 100, '0, 0, 1);
       "bif_perf_writes_four_rt8_tx": bif_perf_writes("four_rt8", 2'b11, 8, '0, 1, 0);
