@@ -606,6 +606,37 @@ order, WLAST, strobes, no W beat before its AW).
    * - ``bif_tag_fill``, ``bif_lost_nak_x4``
      - 128 tags in use on each link at once (design review B7), and a lost NAK on the x4 core
        recovered by the repeat (B10)
+   * - ``bif_perf_writes_rt8``
+     - Port 0 bifurcated, 512-byte posted writes both ways on both of its links at a wire delay of
+       32 cycles. Each link must carry at least 85% of 32 bytes a cycle in each direction, in both
+       builds.
+   * - ``bif_perf_writes_rt100``
+     - The same at 400 cycles
+   * - ``bif_perf_writes_rt8_noisy_a``
+     - The traffic of ``bif_perf_writes_rt8`` with the use case 1 channel on link A in both
+       directions, default build. Link A must carry 84% and link B 85%.
+   * - ``bif_perf_writes_rt8_noisy_b``
+     - The same with the use case 1 channel on link B, which must carry 84% and link A 85%
+   * - ``bif_perf_writes_four_rt8``
+     - Both ports bifurcated and the same writes on all four links at 32 cycles. Each link must
+       carry 85% link to host, in both builds.
+   * - ``bif_perf_writes_four_rt100``
+     - The same at 400 cycles
+   * - ``bif_perf_writes_four_rt8_tx``
+     - The run of ``bif_perf_writes_four_rt8`` with host to link held to 85% instead. The host's
+       one W channel carries 64 bytes a cycle for all four links (design review, case 10), so each
+       link gets half the x4 rate, and the run is listed as a known issue.
+   * - ``bif_perf_writes_four_rt100_tx``
+     - The same at 400 cycles
+   * - ``bif_perf_latency``
+     - Both ports bifurcated and idle, one host write and one partner write on each link in turn,
+       at each of the eight phases of an x4 flit. The bounds are the x4 row of Link training and
+       recovery, section Latency and width change time (52 and 40 cycles), in both builds.
+
+The ``bif_perf_`` tests measure as the tests of section Measurements do, per link and against
+the x4 raw rate. Each link keeps 32 host writes open, its limit in a bifurcated port, and 96
+partner writes. Transmit payload is counted at the link's partner and receive payload on the DMA
+W beats whose ID names the link's core. Latency is taken on the link's own group of PIPE lanes.
 
 The merge has a unit testbench of its own (``dv/unit/merge``): two random core masters, a port
 slave with random backpressure on every channel and R interleaved between IDs, and core resets
