@@ -16,7 +16,6 @@ class ikr_tests_bif_figures extends ikr_tests_bif;
   ikr_host_request write_mark[LinkTargetCount];
 
   // Cycle stamps of each link's pins, host AW accepts and DMA AW offers
-  bit pins_on;
   bit [BeatWidth-1:0] link_beats[LinkTargetCount][2][$];
   longint unsigned link_first[LinkTargetCount][2];
   bit link_open[LinkTargetCount][2];
@@ -191,7 +190,7 @@ class ikr_tests_bif_figures extends ikr_tests_bif;
       if (!targets[t]) continue;
       if (partner.width() != LinkLanes)
         error($sformatf("%s at x%0d after the window", link_name(t), partner.width()));
-      $display("%s: %0d entries to L0", link_name(t), partner.l0_entries);
+      $display("%s entered L0 %0d times", link_name(t), partner.l0_entries);
     end
 
     writes_on = 0;
