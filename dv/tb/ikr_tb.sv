@@ -116,7 +116,7 @@ module ikr_tb;
     string name;
     // The long run is bounded by its own epoch limit instead
     if (!$value$plusargs("max_cycles=%d", max_cycles))
-      max_cycles = $value$plusargs("test=%s", name) && name inside {"uc1_long", "uc1_long_lanes"}
+      max_cycles = $value$plusargs("test=%s", name) && name inside {"uc1_long", "uc1_long_lanes", "bif_uc1_long"}
           ? 20000000 : 600000;
     wait (cycle >= max_cycles);
     $error("watchdog: %0d cycles passed", max_cycles);
@@ -128,6 +128,7 @@ module ikr_tb;
     ikr_env env;
     ikr_tests tests;
     ikr_tests_bifurcation more_tests;
+    ikr_tests_bif_closure closure_tests;
     bit found;
     int unsigned reset_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_up";
@@ -158,6 +159,10 @@ module ikr_tb;
 
     more_tests = new(env);
     more_tests.dispatch(test_name, found);
+    if (!found) begin
+      closure_tests = new(env);
+      closure_tests.dispatch(test_name, found);
+    end
     if (!found) tests.run(test_name);
     env.report();
     finish(test_name,

@@ -30,5 +30,6 @@ package ikr_tb_pkg;
   `include "ikr_tests_lane_long.svh"
   `include "ikr_tests_bif.svh"
   `include "ikr_tests_bifurcation.svh"
+  `include "ikr_tests_bif_closure.svh"
   `include "ikr_coverage.svh"
 endpackage
