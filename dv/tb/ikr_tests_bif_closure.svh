@@ -105,8 +105,7 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
   function int unsigned link_mrd_owed(int link);
     longint unsigned expected = 0;
     foreach (link_bursts[link][i])
-    if (link_bursts[link][i].transfer.issued != 0)
-      expected += link_bursts[link][i].expected.size();
+    if (link_bursts[link][i].transfer.issued != 0) expected += link_bursts[link][i].expected.size();
     return int'(expected - (link_tags[link].mrd_count[0] - link_mrd_base[link]));
   endfunction
 
@@ -163,11 +162,11 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
     bit [SeqWidth-1:0] next_sequence[2][LinkCount];
     bit sequence_known[2][LinkCount];
     for (int d = 0; d < 2; d++)
-    for (int link = 0; link < LinkCount; link++) begin
-      beat[d][link] = -1;
-      need[d][link] = 0;
-      sequence_known[d][link] = 0;
-    end
+      for (int link = 0; link < LinkCount; link++) begin
+        beat[d][link] = -1;
+        need[d][link] = 0;
+        sequence_known[d][link] = 0;
+      end
     forever begin
       @(posedge env.pipe_vif[0].clk);
       flit_stamp++;
@@ -205,7 +204,7 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
             if (control.flit_type != FlitPayload) continue;
             if (sequence_known[d][link] && control.sequence_number != next_sequence[d][link])
               continue;
-            next_sequence[d][link] = control.sequence_number + 1'b1;
+            next_sequence[d][link]  = control.sequence_number + 1'b1;
             sequence_known[d][link] = 1;
 
             // Both links of port 0 share the address maps, whose link windows never overlap
@@ -227,8 +226,10 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
   // Round trip in x8 flit times of four cycles, split between the directions of each link
   function void set_link_round_trip(int unsigned round_trip);
     for (int link = 0; link < LinkCount; link++) begin
-      env.link_downstream(link).latency_flits = round_trip / 2;
-      env.link_upstream(link).latency_flits   = round_trip - round_trip / 2;
+      ikr_channel down = env.link_downstream(link);
+      ikr_channel up = env.link_upstream(link);
+      down.latency_flits = round_trip / 2;
+      up.latency_flits   = round_trip - round_trip / 2;
     end
   endfunction
 
@@ -266,8 +267,8 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
     if (round_trip > 8)
       for (int link = 0; link < LinkCount; link++) begin
         ikr_partner_knobs knobs = env.link_knobs(link);
-        ikr_link_partner partner = env.link_partner(link);
-        knobs.own_credit[ClassNonPosted].header = 8'd255;
+        ikr_link_partner  partner = env.link_partner(link);
+        knobs.own_credit[ClassNonPosted].header  = 8'd255;
         partner.own_header_limit[ClassNonPosted] = 8'd255;
       end
     bif_start(ok, ModeBifurcated, ModeX8, BoardTwoX4, BoardX8, ControlSmallReads);
@@ -287,7 +288,11 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
     // Tag fill with host writes paused
     for (int link = 0; link < LinkCount; link++) win_write[link] = 0;
     waited = 0;
-    while (link_host_pending(0, 1) + link_host_pending(1, 1) != 0 && waited < FillCycles) begin
+    while (link_host_pending(
+        0, 1
+    ) + link_host_pending(
+        1, 1
+    ) != 0 && waited < FillCycles) begin
       @(posedge env.pipe_vif[0].clk);
       waited++;
     end
@@ -302,8 +307,9 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
 
     // Window
     for (int link = 0; link < LinkCount; link++) begin
-      tx_start[link] = link_sb(link).tx_payload_bytes[0];
-      rx_start[link] = link_sb(link).rx_payload_bytes[0];
+      ikr_scoreboard link_board = link_sb(link);
+      tx_start[link] = link_board.tx_payload_bytes[0];
+      rx_start[link] = link_board.rx_payload_bytes[0];
       link_waiting[link] = 0;
     end
     tags_window = 0;
@@ -312,10 +318,11 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
     tags_measuring = 0;
 
     for (int link = 0; link < LinkCount; link++) begin
+      ikr_scoreboard link_board = link_sb(link);
       check_link_share($sformatf("tx_payload_share_%s_link%0d", name, link),
-                       link_sb(link).tx_payload_bytes[0] - tx_start[link], 85);
+                       link_board.tx_payload_bytes[0] - tx_start[link], 85);
       check_link_share($sformatf("rx_payload_share_%s_link%0d", name, link),
-                       link_sb(link).rx_payload_bytes[0] - rx_start[link], 85);
+                       link_board.rx_payload_bytes[0] - rx_start[link], 85);
       check_link_stall($sformatf("%s_link%0d", name, link), link);
       if (!link_burst_done(link))
         error($sformatf("link %0d read burst not answered in the window", link));
@@ -345,9 +352,11 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
     tags_window = 0;
     tags_measuring = 1;
 
-    for (int burst = 0;
+    for (
+        int burst = 0;
         burst < BurstLimit && (samples[0] < StallSamples || samples[1] < StallSamples);
-        burst++) begin
+        burst++
+    ) begin
       int unsigned waited = 0;
       issue_link_bursts();
       while (!(link_stalled[0] && link_stalled[1]) && waited < FillCycles) begin
@@ -362,7 +371,7 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
       while ((link_stalled[0] || link_stalled[1]) &&
              (samples[0] < StallSamples || samples[1] < StallSamples)) begin
         bit [AddrWidth-1:0] host_address[LinkCount];
-        bit [AddrWidth-1:0] dma_address[LinkCount];
+        bit [AddrWidth-1:0] dma_address [LinkCount];
         for (int link = 0; link < LinkCount; link++) begin
           host_address[link] = mmio_region(link, WriteRegion) + AddrWidth'(64 * sample_index);
           dma_address[link] = dma_region(link, WriteRegion) + AddrWidth'(64 * sample_index);
@@ -373,19 +382,30 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
         sample_index++;
         env.wait_cycles(SampleCycles);
         for (int link = 0; link < LinkCount; link++) begin
-          longint unsigned accept = host_accept.exists(host_address[link]) ?
-              host_accept[host_address[link]] : 0;
-          longint unsigned first = tx_write_start[0].exists(host_address[link]) ?
-              tx_write_start[0][host_address[link]] : 0;
-          longint unsigned last = rx_write_end[0].exists(dma_address[link]) ?
-              rx_write_end[0][dma_address[link]] : 0;
-          longint unsigned issue = dma_issue[0].exists(dma_address[link]) ?
-              dma_issue[0][dma_address[link]] : 0;
+          longint unsigned accept = host_accept.exists(
+              host_address[link]
+          ) ? host_accept[host_address[link]] : 0;
+          longint unsigned first = tx_write_start[0].exists(
+              host_address[link]
+          ) ? tx_write_start[0][host_address[link]] : 0;
+          longint unsigned last = rx_write_end[0].exists(
+              dma_address[link]
+          ) ? rx_write_end[0][dma_address[link]] : 0;
+          longint unsigned issue = dma_issue[0].exists(
+              dma_address[link]
+          ) ? dma_issue[0][dma_address[link]] : 0;
           if (link_stall_broken[link]) continue;
           if (accept == 0 || first == 0 || last == 0 || issue == 0) begin
             error($sformatf(
                   "link %0d sample %0d: a write took more than %0d cycles (accept %0d, first beat %0d, last beat %0d, AW %0d)",
-                  link, sample_index, SampleCycles, accept, first, last, issue));
+                  link,
+                  sample_index,
+                  SampleCycles,
+                  accept,
+                  first,
+                  last,
+                  issue
+                  ));
             continue;
           end
           $display("link %0d stalled sample: TX latency %0d cycles, RX latency %0d cycles", link,
@@ -407,16 +427,27 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
       $display("MEASURE bif_uc3_rx_write_latency_link%0d %0d cycles %0d", link, worst_rx[link],
                RxLatencyTarget);
       if (samples[link] < StallSamples)
-        error($sformatf("link %0d took %0d samples with %0d tags in use, expected %0d", link,
-                        samples[link], LinkTags, StallSamples));
+        error($sformatf(
+              "link %0d took %0d samples with %0d tags in use, expected %0d",
+              link,
+              samples[link],
+              LinkTags,
+              StallSamples
+              ));
       if (worst_tx[link] > tx_bound)
         error($sformatf(
               "link %0d host write took %0d cycles from AXI accept to its first PIPE beat, bound %0d",
-              link, worst_tx[link], tx_bound));
+              link,
+              worst_tx[link],
+              tx_bound
+              ));
       if (worst_rx[link] > RxLatencyTarget)
         error($sformatf(
               "link %0d partner write took %0d cycles from its last PIPE beat to AW, bound %0d",
-              link, worst_rx[link], RxLatencyTarget));
+              link,
+              worst_rx[link],
+              RxLatencyTarget
+              ));
     end
     finish_links(trained_links());
   endtask
@@ -520,8 +551,7 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
     longint unsigned start;
     longint unsigned event_at;
     int sibling = sibling_of(faulty);
-    string figure = $sformatf(
-        "bif_sibling_%s_link%0d", degrade ? "degrade" : "recovery", faulty);
+    string figure = $sformatf("bif_sibling_%s_link%0d", degrade ? "degrade" : "recovery", faulty);
     ikr_partner_knobs knobs = env.link_knobs(faulty);
 
     bif_start(ok);
