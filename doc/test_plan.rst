@@ -606,6 +606,32 @@ order, WLAST, strobes, no W beat before its AW).
    * - ``bif_tag_fill``, ``bif_lost_nak_x4``
      - 128 tags in use on each link at once (design review B7), and a lost NAK on the x4 core
        recovered by the repeat (B10)
+   * - ``bif_uc3_stalled_reads_rt8``, ``_rt100``
+     - Use case 3 on both links of port 0 at the 32- and 400-cycle channels: 512-byte posted
+       writes both ways on both links, partner latency random up to 4 us, and 16 reads of nine
+       128-byte MRd on each link. Each direction of each link carries at least 85% of 32 bytes a
+       cycle while each link holds 128 tags and link B has MRd waiting for a tag.
+   * - ``bif_uc3_latency``
+     - Posted write latency on each link of port 0 while both links hold 128 tags, against the x4
+       bounds (52 cycles to the PIPE, 40 to AW)
+   * - ``bif_sibling_soft_reset_link0``, ``_link1``
+     - A soft reset of one link under the load of the ``bif_err_`` tests. The sibling in each
+       direction and port 1 are measured against 5%, and every open response against 2,000 cycles.
+   * - ``bif_sibling_link_down_link0``, ``bif_sibling_degrade_link0``,
+       ``bif_sibling_recovery_link0``
+     - ``bif_err_link_down``, ``bif_sibling_degrade`` and ``bif_sibling_recovery`` with link A as
+       the failing link and link B measured
+   * - ``bif_uc1_long``, ``bif_uc1_long_short``
+     - ``uc1_long`` on bifurcated port 0 and port 1 at x8. Once every link has carried half the
+       flit goal both ways, port 1 is drained, disabled and bifurcated in the middle of an epoch
+       while port 0 keeps its traffic, and the run goes on until all four links have carried the
+       goal. The goal is 100,000 payload flits (outside CI) or 1,500 (in CI), with epochs of
+       20,000 or 5,000 cycles and the epoch limit of ``uc1_long``.
+
+The x8 core keeps its 256 tags while its port is bifurcated, and a link's 16 host reads make at
+most 144 MRd, so link A never runs out of tags. The use case 3 tests therefore check 128 tags in
+use on each link, as the Targets section asks, and MRd waiting for a tag on link B only. Their
+monitor rebuilds each link's flits from its own four lanes.
 
 The merge has a unit testbench of its own (``dv/unit/merge``): two random core masters, a port
 slave with random backpressure on every channel and R interleaved between IDs, and core resets
