@@ -625,8 +625,9 @@ order, WLAST, strobes, no W beat before its AW).
      - ``uc1_long`` on bifurcated port 0 and port 1 at x8. Once every link has carried half the
        flit goal both ways, port 1 is drained, disabled and bifurcated in the middle of an epoch
        while port 0 keeps its traffic, and the run goes on until all four links have carried the
-       goal. The goal is 100,000 payload flits (outside CI) or 1,500 (in CI), with epochs of
-       20,000 or 5,000 cycles and the epoch limit of ``uc1_long``.
+       goal. The goal is 10,000 payload flits a link and direction as in ``bif_four_links_long``
+       (outside CI) or 1,500 (in CI), with epochs of 20,000 or 5,000 cycles and the epoch limit
+       of ``uc1_long``.
 
 The x8 core keeps its 256 tags while its port is bifurcated, and a link's 16 host reads make at
 most 144 MRd, so link A never runs out of tags. The use case 3 tests therefore check 128 tags in

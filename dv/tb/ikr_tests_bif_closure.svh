@@ -696,7 +696,7 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
       "bif_sibling_link_down_link0": bif_error("link_down", 0, ErrSurpriseLinkDown, 4000);
       "bif_sibling_degrade_link0": bif_sibling_lanes(0, 1);
       "bif_sibling_recovery_link0": bif_sibling_lanes(0, 0);
-      "bif_uc1_long": bif_uc1_long("bif_uc1_long", FlitGoal, EpochCycles);
+      "bif_uc1_long": bif_uc1_long("bif_uc1_long", LongFlitGoal, EpochCycles);
       "bif_uc1_long_short": bif_uc1_long("bif_uc1_long_short", ShortFlitGoal, ShortEpochCycles);
       default: found = 0;
     endcase
