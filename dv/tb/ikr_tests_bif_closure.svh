@@ -36,6 +36,8 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
   localparam int unsigned LinkDmaWriteWindow = 96;
   localparam int unsigned ResetHoldCycles = 1000;
   localparam int unsigned ShortFlitGoal = 1500;
+  localparam int Idle = 0;
+  localparam int Loaded = 1;
 
   // Tag state of port 0's links
   ikr_link_tag_observer link_tags[LinkCount];
@@ -48,6 +50,12 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
   bit link_stall_broken[LinkCount];
   bit tags_measuring;
   longint unsigned tags_window;
+
+  // Write latency samples, idle and loaded
+  int unsigned sample_index;
+  int unsigned samples[2][LinkCount];
+  int unsigned worst_tx[2][LinkCount];
+  int unsigned worst_rx[2][LinkCount];
 
   function new(ikr_env environment);
     super.new(environment);
@@ -330,31 +338,106 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
     finish_links(trained_links());
   endtask
 
-  // Posted writes both ways on each link of port 0 while every tag of both links is in use and
-  // MRd wait for one. A sample counts only when that state held on its link for the whole sample.
+  // One 64-byte host write and one 4-byte partner write on each link of port 0. A sample of the
+  // loaded kind counts only when its link held the loaded state for the whole sample.
+  task sample_links(int kind);
+    bit [AddrWidth-1:0] host_address[LinkCount];
+    bit [AddrWidth-1:0] dma_address [LinkCount];
+    for (int link = 0; link < LinkCount; link++) begin
+      host_address[link] = mmio_region(link, WriteRegion) + AddrWidth'(64 * sample_index);
+      dma_address[link] = dma_region(link, WriteRegion) + AddrWidth'(64 * sample_index);
+      link_stall_broken[link] = !link_stalled[link];
+      void'(link_sb(link).host_write(0, host_address[link], random_bytes(64), link_id(link)));
+      void'(link_sb(link).dma_write(0, dma_address[link], 4, 0));
+    end
+    sample_index++;
+    env.wait_cycles(SampleCycles);
+
+    for (int link = 0; link < LinkCount; link++) begin
+      longint unsigned accept = 0;
+      longint unsigned first = 0;
+      longint unsigned last = 0;
+      longint unsigned issue = 0;
+      if (kind == Loaded && link_stall_broken[link]) continue;
+      if (host_accept.exists(host_address[link])) accept = host_accept[host_address[link]];
+      if (tx_write_start[0].exists(host_address[link]))
+        first = tx_write_start[0][host_address[link]];
+      if (rx_write_end[0].exists(dma_address[link])) last = rx_write_end[0][dma_address[link]];
+      if (dma_issue[0].exists(dma_address[link])) issue = dma_issue[0][dma_address[link]];
+      if (accept == 0 || first == 0 || last == 0 || issue == 0) begin
+        error($sformatf(
+              "link %0d sample %0d: a write took more than %0d cycles (accept %0d, first beat %0d, last beat %0d, AW %0d)",
+              link,
+              sample_index,
+              SampleCycles,
+              accept,
+              first,
+              last,
+              issue
+              ));
+        continue;
+      end
+      $display("link %0d %s sample: TX latency %0d cycles, RX latency %0d cycles", link,
+               kind == Loaded ? "loaded" : "idle", first - accept, issue - last);
+      if (int'(first - accept) > worst_tx[kind][link]) worst_tx[kind][link] = int'(first - accept);
+      if (int'(issue - last) > worst_rx[kind][link]) worst_rx[kind][link] = int'(issue - last);
+      samples[kind][link]++;
+    end
+  endtask
+
+  function void check_link_latency(int kind, int link);
+    string label = kind == Loaded ? "bif_uc3" : "bif_uc3_idle";
+    int unsigned tx_bound = transmit_bound(GroupLanes);
+    $display("MEASURE %s_tx_write_latency_link%0d %0d cycles %0d", label, link,
+             worst_tx[kind][link], tx_bound);
+    $display("MEASURE %s_rx_write_latency_link%0d %0d cycles %0d", label, link,
+             worst_rx[kind][link], RxLatencyTarget);
+    if (samples[kind][link] < StallSamples)
+      error($sformatf(
+            "%s: link %0d took %0d samples, expected %0d",
+            label,
+            link,
+            samples[kind][link],
+            StallSamples
+            ));
+    if (worst_tx[kind][link] > tx_bound)
+      error($sformatf(
+            "%s: link %0d host write took %0d cycles from AXI accept to its first PIPE beat, bound %0d",
+            label,
+            link,
+            worst_tx[kind][link],
+            tx_bound
+            ));
+    if (worst_rx[kind][link] > RxLatencyTarget)
+      error($sformatf(
+            "%s: link %0d partner write took %0d cycles from its last PIPE beat to AW, bound %0d",
+            label,
+            link,
+            worst_rx[kind][link],
+            RxLatencyTarget
+            ));
+  endfunction
+
+  // Posted write latency on both links of port 0, first with the links idle, then while each
+  // holds 128 tags and link B has MRd waiting for a tag
   task bif_uc3_latency();
     bit ok;
-    int unsigned samples[LinkCount];
-    int unsigned worst_tx[LinkCount];
-    int unsigned worst_rx[LinkCount];
-    int unsigned sample_index;
-    int unsigned tx_bound = transmit_bound(GroupLanes);
-
     bif_start(ok, ModeBifurcated, ModeX8, BoardTwoX4, BoardX8, ControlSmallReads);
     if (!ok) return;
     backpressure(1000, 1000, 2);
     link_writes_only();
 
-    // A floor on the partner's latency keeps the full state long enough to sample
+    // A floor on the partner's latency keeps the loaded state long enough to sample
     for (int link = 0; link < LinkCount; link++) set_latency(link, LatencyFloor, PartnerLatencyMax);
     watch_link_tags();
     env.wait_cycles(1000);
+    for (int i = 0; i < StallSamples; i++) sample_links(Idle);
     tags_window = 0;
     tags_measuring = 1;
 
     for (
         int burst = 0;
-        burst < BurstLimit && (samples[0] < StallSamples || samples[1] < StallSamples);
+        burst < BurstLimit && (samples[Loaded][0] < StallSamples || samples[Loaded][1] < StallSamples);
         burst++
     ) begin
       int unsigned waited = 0;
@@ -367,54 +450,9 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
         error($sformatf("burst %0d: links never had %0d tags in use each", burst, LinkTags));
         break;
       end
-
       while ((link_stalled[0] || link_stalled[1]) &&
-             (samples[0] < StallSamples || samples[1] < StallSamples)) begin
-        bit [AddrWidth-1:0] host_address[LinkCount];
-        bit [AddrWidth-1:0] dma_address [LinkCount];
-        for (int link = 0; link < LinkCount; link++) begin
-          host_address[link] = mmio_region(link, WriteRegion) + AddrWidth'(64 * sample_index);
-          dma_address[link] = dma_region(link, WriteRegion) + AddrWidth'(64 * sample_index);
-          link_stall_broken[link] = !link_stalled[link];
-          void'(link_sb(link).host_write(0, host_address[link], random_bytes(64), link_id(link)));
-          void'(link_sb(link).dma_write(0, dma_address[link], 4, 0));
-        end
-        sample_index++;
-        env.wait_cycles(SampleCycles);
-        for (int link = 0; link < LinkCount; link++) begin
-          longint unsigned accept = host_accept.exists(
-              host_address[link]
-          ) ? host_accept[host_address[link]] : 0;
-          longint unsigned first = tx_write_start[0].exists(
-              host_address[link]
-          ) ? tx_write_start[0][host_address[link]] : 0;
-          longint unsigned last = rx_write_end[0].exists(
-              dma_address[link]
-          ) ? rx_write_end[0][dma_address[link]] : 0;
-          longint unsigned issue = dma_issue[0].exists(
-              dma_address[link]
-          ) ? dma_issue[0][dma_address[link]] : 0;
-          if (link_stall_broken[link]) continue;
-          if (accept == 0 || first == 0 || last == 0 || issue == 0) begin
-            error($sformatf(
-                  "link %0d sample %0d: a write took more than %0d cycles (accept %0d, first beat %0d, last beat %0d, AW %0d)",
-                  link,
-                  sample_index,
-                  SampleCycles,
-                  accept,
-                  first,
-                  last,
-                  issue
-                  ));
-            continue;
-          end
-          $display("link %0d stalled sample: TX latency %0d cycles, RX latency %0d cycles", link,
-                   first - accept, issue - last);
-          if (int'(first - accept) > worst_tx[link]) worst_tx[link] = int'(first - accept);
-          if (int'(issue - last) > worst_rx[link]) worst_rx[link] = int'(issue - last);
-          samples[link]++;
-        end
-      end
+             (samples[Loaded][0] < StallSamples || samples[Loaded][1] < StallSamples))
+      sample_links(Loaded);
       wait_link_bursts(20000);
       env.wait_cycles(200);
     end
@@ -422,32 +460,8 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
 
     for (int link = 0; link < LinkCount; link++) begin
       check_link_stall($sformatf("bif_uc3_latency_link%0d", link), link);
-      $display("MEASURE bif_uc3_tx_write_latency_link%0d %0d cycles %0d", link, worst_tx[link],
-               tx_bound);
-      $display("MEASURE bif_uc3_rx_write_latency_link%0d %0d cycles %0d", link, worst_rx[link],
-               RxLatencyTarget);
-      if (samples[link] < StallSamples)
-        error($sformatf(
-              "link %0d took %0d samples with %0d tags in use, expected %0d",
-              link,
-              samples[link],
-              LinkTags,
-              StallSamples
-              ));
-      if (worst_tx[link] > tx_bound)
-        error($sformatf(
-              "link %0d host write took %0d cycles from AXI accept to its first PIPE beat, bound %0d",
-              link,
-              worst_tx[link],
-              tx_bound
-              ));
-      if (worst_rx[link] > RxLatencyTarget)
-        error($sformatf(
-              "link %0d partner write took %0d cycles from its last PIPE beat to AW, bound %0d",
-              link,
-              worst_rx[link],
-              RxLatencyTarget
-              ));
+      check_link_latency(Idle, link);
+      check_link_latency(Loaded, link);
     end
     finish_links(trained_links());
   endtask
