@@ -351,7 +351,9 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
       void'(link_sb(link).dma_write(0, dma_address[link], 4, 0));
     end
     sample_index++;
-    env.wait_cycles(SampleCycles);
+
+    // One cycle over the sample time, so that successive samples meet every phase of the slot
+    env.wait_cycles(SampleCycles + 1);
 
     for (int link = 0; link < LinkCount; link++) begin
       longint unsigned accept = 0;
