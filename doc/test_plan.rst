@@ -634,6 +634,80 @@ most 144 MRd, so link A never runs out of tags. The use case 3 tests therefore c
 use on each link, as the Targets section asks, and MRd waiting for a tag on link B only. Their
 monitor rebuilds each link's flits from its own four lanes.
 
+The use case 3 and sibling tests and ``bif_uc1_long_short`` passed on their listed seeds and on
+seeds 95100 to 95102 in both builds, eight runs each (``make regress
+ONLY='^bif_(uc3_|sibling_(soft_reset|link_down|degrade|recovery)_link|uc1_long_short)' SEEDS=3
+SEED_BASE=95100``).
+Link B's link-to-host share at the 400-cycle channel meets its target with no margin, while link A
+keeps about 3 points. ``bif_uc1_long`` passed on its two listed seeds in 11 epochs (about 232,000
+cycles), with port 1 bifurcated in the fifth. The fewest payload flits of a link and direction were
+10,224 in the default build and 10,120 in the lite build, and the runs took 180 and 207 CPU
+seconds.
+
+.. list-table:: Figures of the use case 3 and sibling tests over eight runs
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Link A
+     - Link B
+     - Target
+   * - Posted payload host to link, 32 and 400 cycles
+     - 89.2%, 88.5%
+     - 89.1%, 88.4%
+     - 85%
+   * - Posted payload link to host, 32 and 400 cycles
+     - 88.0%, 88.1%
+     - 88.0 to 88.1%, 85.0 to 85.1%
+     - 85%
+   * - Tags in use at once
+     - 144
+     - 128
+     - 128
+   * - Write latency to the PIPE, idle and loaded (cycles)
+     - 31, 31
+     - 31, 30
+     - 52
+   * - Write latency to AW, idle and loaded (cycles)
+     - 18, 19 to 23
+     - 19, 19 to 23
+     - 40
+   * - Sibling after a soft reset of the link, to host and to link
+     - 107.7 to 109.7%, 100.0 to 100.1%
+     - 108.8 to 110.6%, 100.0 to 100.1%
+     - 95%
+   * - Port 1 after a soft reset of the link
+     - 99.2 to 100.4%
+     - 99.1 to 100.1%
+     - 95%
+   * - Last open response after a soft reset of the link (cycles)
+     - 145 to 148
+     - 155 to 171
+     - 2,000
+   * - Sibling after a link down of link A, to host and to link
+     - 107.7 to 109.6%, 100.0%
+     -
+     - 95%
+   * - Last open response after a link down of link A (cycles)
+     - 181 to 197
+     -
+     - 2,000
+   * - Sibling through a degrade of link A to x2, to host and to link
+     - 105.3 to 107.9%, 49.7 to 55.8%
+     -
+     - 95%, listed limit
+   * - Sibling through the repair of link A, to host and to link
+     - 100.8 to 103.1%, 77.2 to 90.6%
+     -
+     - 95%, listed limit
+   * - Sibling through a recovery of link A, to host and to link
+     - 99.9 to 102.2%, 93.0 to 100.7%
+     -
+     - 95%, listed limit
+
+The sibling rows are given as a share of the sibling's rate before the event, in the column of the
+link that has the event.
+
 The merge has a unit testbench of its own (``dv/unit/merge``): two random core masters, a port
 slave with random backpressure on every channel and R interleaved between IDs, and core resets
 at every beat position of bursts up to 16 beats, with reads outstanding. It checks that every
