@@ -259,8 +259,8 @@ class ikr_tests_bif_closure extends ikr_tests_bifurcation;
     end
   endfunction
 
-  // 512-byte posted writes both ways on both links of port 0 at once. The window opens with every
-  // tag of both links in use. The MRd leave at about one per MWr while host writes run, too slowly
+  // 512-byte posted writes both ways on both links of port 0 at once. The window opens with 128
+  // tags in use on each link. The MRd leave at about one per MWr while host writes run, too slowly
   // to fill the tags within the partner's latency, so host writes pause for the fill.
   task bif_uc3_stalled_reads(int unsigned round_trip);
     bit ok;
