@@ -637,6 +637,107 @@ The ``bif_perf_`` tests measure as the tests of section Measurements do, per lin
 the x4 raw rate. Each link keeps 32 host writes open, its limit in a bifurcated port, and 96
 partner writes. Transmit payload is counted at the link's partner and receive payload on the DMA
 W beats whose ID names the link's core. Latency is taken on the link's own group of PIPE lanes.
+   * - ``bif_uc3_stalled_reads_rt8``, ``_rt100``
+     - Use case 3 on both links of port 0 at the 32- and 400-cycle channels: 512-byte posted
+       writes both ways on both links, partner latency random up to 4 us, and 16 reads of nine
+       128-byte MRd on each link. Each direction of each link carries at least 85% of 32 bytes a
+       cycle while each link holds 128 tags and link B has MRd waiting for a tag.
+   * - ``bif_uc3_latency``
+     - Posted write latency on each link of port 0 while both links hold 128 tags, against the x4
+       bounds (52 cycles to the PIPE, 40 to AW)
+   * - ``bif_sibling_soft_reset_link0``, ``_link1``
+     - A soft reset of one link under the load of the ``bif_err_`` tests. The sibling in each
+       direction and port 1 are measured against 5%, and every open response against 2,000 cycles.
+   * - ``bif_sibling_link_down_link0``, ``bif_sibling_degrade_link0``,
+       ``bif_sibling_recovery_link0``
+     - ``bif_err_link_down``, ``bif_sibling_degrade`` and ``bif_sibling_recovery`` with link A as
+       the failing link and link B measured
+   * - ``bif_uc1_long``, ``bif_uc1_long_short``
+     - ``uc1_long`` on bifurcated port 0 and port 1 at x8. Once every link has carried half the
+       flit goal both ways, port 1 is drained, disabled and bifurcated in the middle of an epoch
+       while port 0 keeps its traffic, and the run goes on until all four links have carried the
+       goal. The goal is 10,000 payload flits a link and direction as in ``bif_four_links_long``
+       (outside CI) or 1,500 (in CI), with epochs of 20,000 or 5,000 cycles and the epoch limit
+       of ``uc1_long``.
+
+The x8 core keeps its 256 tags while its port is bifurcated, and a link's 16 host reads make at
+most 144 MRd, so link A never runs out of tags. The use case 3 tests therefore check 128 tags in
+use on each link, as the Targets section asks, and MRd waiting for a tag on link B only. Their
+monitor rebuilds each link's flits from its own four lanes.
+
+The use case 3 and sibling tests and ``bif_uc1_long_short`` passed on their listed seeds and on
+seeds 95100 to 95102 in both builds, eight runs each (``make regress
+ONLY='^bif_(uc3_|sibling_(soft_reset|link_down|degrade|recovery)_link|uc1_long_short)' SEEDS=3
+SEED_BASE=95100``).
+Link B's link-to-host share at the 400-cycle channel meets its target with no margin, while link A
+keeps about 3 points. ``bif_uc1_long`` passed on its two listed seeds in 11 epochs (about 232,000
+cycles), with port 1 bifurcated in the fifth. The fewest payload flits of a link and direction were
+10,224 in the default build and 10,120 in the lite build, and the runs took 180 and 207 CPU
+seconds.
+
+.. list-table:: Figures of the use case 3 and sibling tests over eight runs
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Link A
+     - Link B
+     - Target
+   * - Posted payload host to link, 32 and 400 cycles
+     - 89.2%, 88.5%
+     - 89.1%, 88.4%
+     - 85%
+   * - Posted payload link to host, 32 and 400 cycles
+     - 88.0%, 88.1%
+     - 88.0 to 88.1%, 85.0 to 85.1%
+     - 85%
+   * - Tags in use at once
+     - 144
+     - 128
+     - 128
+   * - Write latency to the PIPE, idle and loaded (cycles)
+     - 31, 31
+     - 31, 30
+     - 52
+   * - Write latency to AW, idle and loaded (cycles)
+     - 18, 19 to 23
+     - 19, 19 to 23
+     - 40
+   * - Sibling after a soft reset of the link, to host and to link
+     - 107.7 to 109.7%, 100.0 to 100.1%
+     - 108.8 to 110.6%, 100.0 to 100.1%
+     - 95%
+   * - Port 1 after a soft reset of the link
+     - 99.2 to 100.4%
+     - 99.1 to 100.1%
+     - 95%
+   * - Last open response after a soft reset of the link (cycles)
+     - 145 to 148
+     - 155 to 171
+     - 2,000
+   * - Sibling after a link down of link A, to host and to link
+     - 107.7 to 109.6%, 100.0%
+     -
+     - 95%
+   * - Last open response after a link down of link A (cycles)
+     - 181 to 197
+     -
+     - 2,000
+   * - Sibling through a degrade of link A to x2, to host and to link
+     - 105.3 to 107.9%, 49.7 to 55.8%
+     -
+     - 95%, listed limit
+   * - Sibling through the repair of link A, to host and to link
+     - 100.8 to 103.1%, 77.2 to 90.6%
+     -
+     - 95%, listed limit
+   * - Sibling through a recovery of link A, to host and to link
+     - 99.9 to 102.2%, 93.0 to 100.7%
+     -
+     - 95%, listed limit
+
+The sibling rows are given as a share of the sibling's rate before the event, in the column of the
+link that has the event.
 
 The merge has a unit testbench of its own (``dv/unit/merge``): two random core masters, a port
 slave with random backpressure on every channel and R interleaved between IDs, and core resets

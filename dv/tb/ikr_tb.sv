@@ -116,7 +116,7 @@ module ikr_tb;
     string name;
     // The long run is bounded by its own epoch limit instead
     if (!$value$plusargs("max_cycles=%d", max_cycles))
-      max_cycles = $value$plusargs("test=%s", name) && name inside {"uc1_long", "uc1_long_lanes"}
+      max_cycles = $value$plusargs("test=%s", name) && name inside {"uc1_long", "uc1_long_lanes", "bif_uc1_long"}
           ? 20000000 : 600000;
     wait (cycle >= max_cycles);
     $error("watchdog: %0d cycles passed", max_cycles);
@@ -129,6 +129,7 @@ module ikr_tb;
     ikr_tests tests;
     ikr_tests_bifurcation more_tests;
     ikr_tests_bif_figures figure_tests;
+    ikr_tests_bif_closure closure_tests;
     string random_state;
     bit found;
     int unsigned reset_cycles;
@@ -163,8 +164,10 @@ module ikr_tb;
     if (!found) begin
       random_state = process::self().get_randstate();
       figure_tests = new(env);
+      closure_tests = new(env);
       process::self().set_randstate(random_state);
       figure_tests.dispatch(test_name, found);
+      if (!found) closure_tests.dispatch(test_name, found);
     end
     if (!found) tests.run(test_name);
     env.report();

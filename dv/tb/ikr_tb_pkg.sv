@@ -31,5 +31,6 @@ package ikr_tb_pkg;
   `include "ikr_tests_bif.svh"
   `include "ikr_tests_bifurcation.svh"
   `include "ikr_tests_bif_figures.svh"
+  `include "ikr_tests_bif_closure.svh"
   `include "ikr_coverage.svh"
 endpackage
