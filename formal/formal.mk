@@ -7,6 +7,7 @@ FORMAL_REPLAY_RUNS := $(foreach proof,replay_transmit replay_receive replay_prog
 FORMAL_REPLAY_RUNS += $(foreach task,bmc_selective bmc_lite cover_selective,formal-replay_timer-$(task))
 FORMAL_LANE_RUNS := formal-lane_width-prove formal-lane_width-cover formal-lane_gearbox-bmc formal-lane_gearbox-cover
 FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) formal-credit-prove formal-credit-cover formal-credit-delivery_prove formal-credit-delivery_cover formal-tag-bmc formal-tx_order-bmc $(FORMAL_LANE_RUNS)
+FORMAL_RUNS += formal-dma_merge-prove formal-dma_merge-cover
 
 # Checker runs in the simulator: unit testbenches, and top-level tests with every bound checker
 FORMAL_SIMS := formal-sim-selective formal-sim-lite
