@@ -468,6 +468,290 @@ module ikr_dma_merge
   assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> w_beat <= burst.len);
   no_beat_without_burst :
   assert property (@(posedge clk) disable iff (!rst_n) !burst_valid |-> w_beat == '0);
+
+  // Reference of the merge, oldest item first
+  typedef type (core_req[0].ar) core_ax_t;
+
+  function automatic port_ax_t port_ax_of(logic [CoreWidth-1:0] core, core_ax_t ax);
+    port_ax_t item;
+    item = '0;
+    item.id = PortIdWidth'({core, ax.id});
+    item.addr = ax.addr;
+    item.len = ax.len;
+    item.size = ax.size;
+    item.burst = ax.burst;
+    item.lock = ax.lock;
+    item.cache = ax.cache;
+    item.prot = ax.prot;
+    item.qos = ax.qos;
+    item.region = ax.region;
+    return item;
+  endfunction
+
+  logic [LinkCount-1:0] core_ar_in;
+  logic [LinkCount-1:0] core_aw_in;
+  logic [LinkCount-1:0] core_w_in;
+  logic [CoreWidth-1:0] ar_in_core;
+  logic [CoreWidth-1:0] aw_in_core;
+  logic port_ar_out;
+  logic port_aw_out;
+  logic port_w_out;
+  logic port_r_in;
+  logic port_b_in;
+
+  for (genvar core = 0; core < LinkCount; core++) begin : g_core_in
+    assign core_ar_in[core] = core_req[core].ar_valid && core_resp[core].ar_ready;
+    assign core_aw_in[core] = core_req[core].aw_valid && core_resp[core].aw_ready;
+    assign core_w_in[core]  = core_req[core].w_valid && core_resp[core].w_ready;
+  end
+
+  always_comb begin
+    ar_in_core = '0;
+    aw_in_core = '0;
+    for (int core = 0; core < LinkCount; core++) begin
+      if (core_ar_in[core]) begin
+        ar_in_core = CoreWidth'(core);
+      end
+      if (core_aw_in[core]) begin
+        aw_in_core = CoreWidth'(core);
+      end
+    end
+  end
+
+  assign port_ar_out = port_req.ar_valid && port_resp.ar_ready;
+  assign port_aw_out = port_req.aw_valid && port_resp.aw_ready;
+  assign port_w_out  = port_req.w_valid && port_resp.w_ready;
+  assign port_r_in   = port_resp.r_valid && port_req.r_ready;
+  assign port_b_in   = port_resp.b_valid && port_req.b_ready;
+
+  // Bursts in AW order, the head one taking beats from its core or, in its reset, empty beats
+  port_ax_t [SliceDepth-1:0] expected_ar;
+  port_ax_t [SliceDepth-1:0] expected_aw;
+  port_w_t [SliceDepth-1:0] expected_w;
+  port_r_t [SliceDepth-1:0] expected_r;
+  port_b_t [SliceDepth-1:0] expected_b;
+  burst_t [BurstQueueDepth-1:0] expected_bursts;
+  logic [SliceCountWidth-1:0] expected_ar_count;
+  logic [SliceCountWidth-1:0] expected_aw_count;
+  logic [SliceCountWidth-1:0] expected_w_count;
+  logic [SliceCountWidth-1:0] expected_r_count;
+  logic [SliceCountWidth-1:0] expected_b_count;
+  logic [BurstCountWidth-1:0] expected_burst_count;
+  logic [AxiLenWidth-1:0] expected_beat;
+  logic [AddressedWidth-1:0] expected_addressed;
+  burst_t expected_burst;
+  logic expected_burst_valid;
+  logic expected_drain;
+  logic expected_w_push;
+  port_w_t expected_w_item;
+  logic expected_burst_end;
+  logic [CoreWidth-1:0] expected_r_core;
+  logic [CoreWidth-1:0] expected_b_core;
+  logic expected_r_pop;
+  logic expected_b_pop;
+
+  assign expected_burst = expected_bursts[0];
+  assign expected_burst_valid = (expected_burst_count != '0);
+  assign expected_drain = expected_burst_valid && core_in_reset[expected_burst.core]
+      && (expected_w_count != SliceCountWidth'(SliceDepth));
+  assign expected_w_push = (|core_w_in) || expected_drain;
+  assign expected_burst_end = expected_w_push && expected_w_item.last;
+  assign expected_r_core = expected_r[0].id[CoreBit];
+  assign expected_b_core = expected_b[0].id[CoreBit];
+  assign expected_r_pop = (expected_r_count != '0)
+      && (core_in_reset[expected_r_core] || core_req[expected_r_core].r_ready);
+  assign expected_b_pop = (expected_b_count != '0)
+      && (core_in_reset[expected_b_core] || core_req[expected_b_core].b_ready);
+
+  always_comb begin
+    expected_w_item = '0;
+    if (!expected_drain) begin
+      expected_w_item.data = core_req[expected_burst.core].w.data;
+      expected_w_item.strb = core_req[expected_burst.core].w.strb;
+    end
+    expected_w_item.last = (expected_beat == expected_burst.len);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_ar_count <= '0;
+      expected_aw_count <= '0;
+      expected_w_count <= '0;
+      expected_r_count <= '0;
+      expected_b_count <= '0;
+      expected_burst_count <= '0;
+      expected_beat <= '0;
+      expected_addressed <= '0;
+    end else begin
+      expected_ar_count <= expected_ar_count + SliceCountWidth'(|core_ar_in)
+          - SliceCountWidth'(port_ar_out);
+      expected_aw_count <= expected_aw_count + SliceCountWidth'(|core_aw_in)
+          - SliceCountWidth'(port_aw_out);
+      expected_w_count <= expected_w_count + SliceCountWidth'(expected_w_push)
+          - SliceCountWidth'(port_w_out);
+      expected_r_count <= expected_r_count + SliceCountWidth'(port_r_in)
+          - SliceCountWidth'(expected_r_pop);
+      expected_b_count <= expected_b_count + SliceCountWidth'(port_b_in)
+          - SliceCountWidth'(expected_b_pop);
+      expected_burst_count <= expected_burst_count + BurstCountWidth'(|core_aw_in)
+          - BurstCountWidth'(expected_burst_end);
+      if (expected_w_push) begin
+        expected_beat <= expected_w_item.last ? '0 : expected_beat + 1'b1;
+      end
+      expected_addressed <= expected_addressed + AddressedWidth'(port_aw_out)
+          - AddressedWidth'(port_w_out && port_req.w.last);
+    end
+  end
+
+  // A push in the cycle of a pop lands one place lower, over the shifted item
+  always_ff @(posedge clk) begin
+    if (port_ar_out) begin
+      expected_ar[0] <= expected_ar[1];
+    end
+    if (|core_ar_in) begin
+      expected_ar[expected_ar_count-SliceCountWidth'(port_ar_out)] <=
+          port_ax_of(ar_in_core, core_req[ar_in_core].ar);
+    end
+
+    if (port_aw_out) begin
+      expected_aw[0] <= expected_aw[1];
+    end
+    if (|core_aw_in) begin
+      expected_aw[expected_aw_count-SliceCountWidth'(port_aw_out)] <=
+          port_ax_of(aw_in_core, core_req[aw_in_core].aw);
+    end
+
+    if (expected_burst_end) begin
+      for (int index = 0; index + 1 < BurstQueueDepth; index++) begin
+        expected_bursts[index] <= expected_bursts[index+1];
+      end
+    end
+    if (|core_aw_in) begin
+      expected_bursts[expected_burst_count-BurstCountWidth'(expected_burst_end)] <= '{
+          core: aw_in_core,
+          len: core_req[aw_in_core].aw.len
+      };
+    end
+
+    if (port_w_out) begin
+      expected_w[0] <= expected_w[1];
+    end
+    if (expected_w_push) begin
+      expected_w[expected_w_count-SliceCountWidth'(port_w_out)] <= expected_w_item;
+    end
+
+    if (expected_r_pop) begin
+      expected_r[0] <= expected_r[1];
+    end
+    if (port_r_in) begin
+      expected_r[expected_r_count-SliceCountWidth'(expected_r_pop)] <= port_resp.r;
+    end
+
+    if (expected_b_pop) begin
+      expected_b[0] <= expected_b[1];
+    end
+    if (port_b_in) begin
+      expected_b[expected_b_count-SliceCountWidth'(expected_b_pop)] <= port_resp.b;
+    end
+  end
+
+  one_ar_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(core_ar_in));
+  one_aw_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(core_aw_in));
+  ar_taken_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |core_ar_in |-> expected_ar_count < SliceCountWidth'(SliceDepth));
+  aw_taken_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |core_aw_in |-> expected_aw_count < SliceCountWidth'(SliceDepth)
+      && expected_burst_count < BurstCountWidth'(BurstQueueDepth));
+  ar_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_req.ar_valid == (expected_ar_count != '0)
+      && (!port_req.ar_valid || port_req.ar == expected_ar[0]));
+  aw_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_req.aw_valid == (expected_aw_count != '0)
+      && (!port_req.aw_valid || port_req.aw == expected_aw[0]));
+  w_taken_for_head_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |core_w_in |-> expected_burst_valid && core_w_in == LinkCount'(1) << expected_burst.core
+      && !core_in_reset[expected_burst.core]
+      && expected_w_count < SliceCountWidth'(SliceDepth));
+  w_taken_when_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expected_burst_valid && !core_in_reset[expected_burst.core]
+      && core_req[expected_burst.core].w_valid
+      && expected_w_count < SliceCountWidth'(SliceDepth)
+      |-> core_w_in[expected_burst.core]);
+  w_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_req.w_valid == (expected_w_count != '0 && expected_addressed != '0)
+      && (!port_req.w_valid || port_req.w == expected_w[0]));
+  r_ready_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_req.r_ready == (expected_r_count != SliceCountWidth'(SliceDepth)));
+  b_ready_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_req.b_ready == (expected_b_count != SliceCountWidth'(SliceDepth)));
+
+  for (genvar core = 0; core < LinkCount; core++) begin : g_reference
+    logic r_here;
+    logic b_here;
+    logic [ReadCountWidth:0] reads_open;
+    logic [WriteCountWidth:0] writes_open;
+    logic [OwedWidth-1:0] beats_open;
+    logic open;
+    logic drain_hold_before;
+
+    assign r_here = (expected_r_count != '0) && (expected_r_core == CoreWidth'(core))
+        && !core_in_reset[core];
+    assign b_here = (expected_b_count != '0) && (expected_b_core == CoreWidth'(core))
+        && !core_in_reset[core];
+    assign open = (reads_open != '0) || (writes_open != '0) || (beats_open != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reads_open <= '0;
+        writes_open <= '0;
+        beats_open <= '0;
+        drain_hold_before <= 1'b0;
+      end else begin
+        reads_open <= reads_open + (ReadCountWidth + 1)'(core_ar_in[core])
+            - (ReadCountWidth + 1)'(expected_r_pop && expected_r[0].last
+            && expected_r_core == CoreWidth'(core));
+        writes_open <= writes_open + (WriteCountWidth + 1)'(core_aw_in[core])
+            - (WriteCountWidth + 1)'(expected_b_pop && expected_b_core == CoreWidth'(core));
+        beats_open <= beats_open
+            + (core_aw_in[core] ? OwedWidth'(core_req[core].aw.len) + 1'b1 : '0)
+            - OwedWidth'(expected_w_push && expected_burst.core == CoreWidth'(core));
+        drain_hold_before <= drain_hold[core];
+      end
+    end
+
+    r_returned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        core_resp[core].r_valid == r_here
+        && (!r_here || core_resp[core].r.id == expected_r[0].id[CoreIdWidth-1:0]
+        && core_resp[core].r.data == expected_r[0].data
+        && core_resp[core].r.resp == expected_r[0].resp
+        && core_resp[core].r.last == expected_r[0].last));
+    b_returned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        core_resp[core].b_valid == b_here
+        && (!b_here || core_resp[core].b.id == expected_b[0].id[CoreIdWidth-1:0]
+        && core_resp[core].b.resp == expected_b[0].resp));
+    outstanding_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) core_outstanding[core] == open);
+    drain_hold_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_hold[core] == (core_in_reset[core] && open));
+    reset_released_after_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        core_in_reset[core]
+    ) |-> !drain_hold_before);
+  end
 `endif
 
 endmodule
