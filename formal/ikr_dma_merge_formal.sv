@@ -2,8 +2,13 @@
 module ikr_dma_merge_formal
   import ikr_pkg::*;
 #(
-    parameter int unsigned Reads  = 2,
-    parameter int unsigned Writes = 2
+    parameter  int unsigned Reads  = 2,
+    parameter  int unsigned Writes = 2,
+    // Free bits of an AX (ID, address, LEN and SIZE), and the packed W, R and B
+    localparam int unsigned AxBits = 6,
+    localparam int unsigned WBits  = 3,
+    localparam int unsigned RBits  = 5,
+    localparam int unsigned BBits  = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,16 +18,16 @@ module ikr_dma_merge_formal
     input logic [LinkCount-1:0] core_w_valid,
     input logic [LinkCount-1:0] core_r_ready,
     input logic [LinkCount-1:0] core_b_ready,
-    input logic [LinkCount-1:0][5:0] core_ar_fields,
-    input logic [LinkCount-1:0][5:0] core_aw_fields,
-    input logic [LinkCount-1:0][2:0] core_w_fields,
+    input logic [LinkCount-1:0][AxBits-1:0] core_ar_fields,
+    input logic [LinkCount-1:0][AxBits-1:0] core_aw_fields,
+    input logic [LinkCount-1:0][WBits-1:0] core_w_fields,
     input logic port_ar_ready,
     input logic port_aw_ready,
     input logic port_w_ready,
     input logic port_r_valid,
-    input logic [4:0] port_r_fields,
+    input logic [RBits-1:0] port_r_fields,
     input logic port_b_valid,
-    input logic [3:0] port_b_fields
+    input logic [BBits-1:0] port_b_fields
 );
 
   localparam int unsigned CoreIdWidth = 1;
@@ -150,7 +155,7 @@ module ikr_dma_merge_formal
   localparam ikr_cfg_t Cfg = small_cfg();
 
   // The side fields carry the address bits, so that a field taken from the wrong place shows
-  function automatic core_ax_t core_ax(logic [5:0] fields);
+  function automatic core_ax_t core_ax(logic [AxBits-1:0] fields);
     core_ax_t ax;
     ax.id = fields[5];
     ax.addr = fields[4:3];
@@ -266,13 +271,13 @@ module ikr_dma_merge_formal
   logic [LinkCount-1:0] ar_waiting;
   logic [LinkCount-1:0] aw_waiting;
   logic [LinkCount-1:0] w_waiting;
-  logic [LinkCount-1:0][5:0] ar_fields_before;
-  logic [LinkCount-1:0][5:0] aw_fields_before;
-  logic [LinkCount-1:0][2:0] w_fields_before;
+  logic [LinkCount-1:0][AxBits-1:0] ar_fields_before;
+  logic [LinkCount-1:0][AxBits-1:0] aw_fields_before;
+  logic [LinkCount-1:0][WBits-1:0] w_fields_before;
   logic r_waiting;
   logic b_waiting;
-  logic [4:0] r_fields_before;
-  logic [3:0] b_fields_before;
+  logic [RBits-1:0] r_fields_before;
+  logic [BBits-1:0] b_fields_before;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -598,7 +603,7 @@ module ikr_dma_merge_formal
     assign r_here = (r_count != '0) && (r_core == 1'(core)) && !core_in_reset[core];
     assign b_here = (b_count != '0) && (b_core == 1'(core)) && !core_in_reset[core];
 
-    nothing_taken_in_reset :
+    no_request_in_reset :
     assert property (@(posedge clk) !rst_n || !core_in_reset[core]
         || (!core_resp[core].ar_ready && !core_resp[core].aw_ready && !core_resp[core].w_ready));
     r_returned :
