@@ -689,6 +689,18 @@ module ikr_dma_merge
   assert property (@(posedge clk) disable iff (!rst_n)
       port_req.w_valid == (expected_w_count != '0 && expected_addressed != '0)
       && (!port_req.w_valid || port_req.w == expected_w[0]));
+  port_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      port_resp.r_valid && !port_req.r_ready
+  ) |-> port_resp.r_valid && port_resp.r == $past(
+      port_resp.r
+  ));
+  port_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      port_resp.b_valid && !port_req.b_ready
+  ) |-> port_resp.b_valid && port_resp.b == $past(
+      port_resp.b
+  ));
   r_ready_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       port_req.r_ready == (expected_r_count != SliceCountWidth'(SliceDepth)));
@@ -747,6 +759,24 @@ module ikr_dma_merge
     drain_hold_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
         drain_hold[core] == (core_in_reset[core] && open));
+    core_ar_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !core_in_reset[core] && $past(
+        core_req[core].ar_valid && !core_resp[core].ar_ready && !core_in_reset[core]
+    ) |-> core_req[core].ar_valid && core_req[core].ar == $past(
+        core_req[core].ar
+    ));
+    core_aw_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !core_in_reset[core] && $past(
+        core_req[core].aw_valid && !core_resp[core].aw_ready && !core_in_reset[core]
+    ) |-> core_req[core].aw_valid && core_req[core].aw == $past(
+        core_req[core].aw
+    ));
+    core_w_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !core_in_reset[core] && $past(
+        core_req[core].w_valid && !core_resp[core].w_ready && !core_in_reset[core]
+    ) |-> core_req[core].w_valid && core_req[core].w == $past(
+        core_req[core].w
+    ));
     reset_released_after_drain :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
         core_in_reset[core]
