@@ -119,8 +119,9 @@ def draw(args):
     candidates = {"control": [], "data": []}
     for unit, (test, build, files) in units.items():
         for path in files:
+            changed = changed_lines(args.changed_since, path) if args.changed_since else None
             for number, text in mutable_lines(path):
-                if (path, str(number)) in taken:
+                if (path, str(number)) in taken or (changed is not None and number not in changed):
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 candidates[kind].append(f"{unit}\t{path}\t{number}")
@@ -162,6 +163,17 @@ def draw(args):
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(rows)} rows in {TABLE}")
+
+
+def changed_lines(revision, path):
+    """Numbers of the lines that git diff adds to path since revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], check=True,
+                          capture_output=True, text=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
 
 
 def locate(lines, row):
@@ -375,6 +387,8 @@ def main():
     draw_parser.add_argument("--unit", default="", help="draw from this unit only")
     draw_parser.add_argument("--files", nargs="*", default=[],
                              help="draw from these of the unit's files only")
+    draw_parser.add_argument("--changed-since", default="",
+                             help="draw only from lines that git diff adds since this revision")
     draw_parser.add_argument("--control", type=int, help="control lines to draw, else half of count")
     draw_parser.add_argument("--data", type=int, help="other lines to draw, else the rest of count")
     run_parser = sub.add_parser("run")
