@@ -192,10 +192,11 @@ module ikr_host_bridge_tb;
     end
   end
 
+  // A link's queues take nothing while it is in reset
   always_comb begin
-    host_p_hdr_ready = {LinkTargetCount{rst_n}};
-    host_p_beat_ready = {LinkTargetCount{rst_n}};
-    host_np_ready = {LinkTargetCount{rst_n}};
+    host_p_hdr_ready = {LinkTargetCount{rst_n}} & ~port_in_reset;
+    host_p_beat_ready = {LinkTargetCount{rst_n}} & ~port_in_reset;
+    host_np_ready = {LinkTargetCount{rst_n}} & ~port_in_reset;
   end
 
   // ---------------------------------------------------------------------------
@@ -497,10 +498,15 @@ module ikr_host_bridge_tb;
   endtask
 
   // Reads to the link with its tags held, until AR stalls; returns the reads admitted
+  // The last read may be longer, in 32-byte beats so that it stays within 4 KB
   task automatic fill_reads(input int unsigned link, input int unsigned count,
-                            input int unsigned len);
+                            input int unsigned len, input int unsigned last_len);
     for (int read = 0; read < count; read++) begin
-      send_ar(8'(16 + read), window(link) + 64'h1000 * read, len, 6);
+      if (read + 1 == count && last_len != len) begin
+        send_ar(8'(16 + read), window(link) + 64'h1000 * read, last_len, 5);
+      end else begin
+        send_ar(8'(16 + read), window(link) + 64'h1000 * read, len, 6);
+      end
     end
   endtask
 
@@ -519,7 +525,8 @@ module ikr_host_bridge_tb;
 
   // A read beyond the link's slots or beats waits at AR and times out; one within them does not
   task automatic read_limit_case(input ikr_port_mode_e mode, input int unsigned count,
-                                 input int unsigned len, input int unsigned expected_timeouts);
+                                 input int unsigned len, input int unsigned expected_timeouts,
+                                 input int unsigned last_len);
     int unsigned okay;
     int unsigned failed;
     reset_bridge();
@@ -527,7 +534,7 @@ module ikr_host_bridge_tb;
     host_control.admission_timeout = 16'd300;
     tag_hold[0] <= 1'b1;
     fork
-      fill_reads(0, count, len);
+      fill_reads(0, count, len, last_len);
       begin
         repeat (600) @(posedge clk);
         tag_hold[0] <= 1'b0;
@@ -538,9 +545,10 @@ module ikr_host_bridge_tb;
         timeouts[0] == expected_timeouts && failed == expected_timeouts
           && okay == count - expected_timeouts,
         $sformatf(
-        "%0d reads of %0d beats, mode %0d: %0d timeouts, %0d OKAY, %0d SLVERR",
+        "%0d reads of %0d beats, the last of %0d, mode %0d: %0d timeouts, %0d OKAY, %0d SLVERR",
         count,
         len + 1,
+        last_len + 1,
         mode,
         timeouts[0],
         okay,
@@ -592,6 +600,23 @@ module ikr_host_bridge_tb;
     wait_r(8'd7, resp, second_data);
     check(first_data[31:24] == 8'd0 && second_data[31:24] == 8'd1, $sformatf(
           "same-ID reads answered by links %0d then %0d", first_data[31:24], second_data[31:24]));
+  endtask
+
+  // A write whose link goes into reset before its data is taken ends with SLVERR while the link
+  // is still in reset, and a write to the sibling behind it is not held
+  task automatic reset_drop_case();
+    logic [1:0] resp;
+    reset_bridge();
+    set_mode(ModeBifurcated, ModeX8);
+    send_aw(8'd11, window(1), 0, 6);
+    repeat (20) @(posedge clk);
+    port_available[1] = 1'b0;
+    port_in_reset[1]  = 1'b1;
+    send_w(1);
+    axi_write(8'd12, window(0), 6, resp);
+    check(resp == AxiRespOkay, $sformatf("write beside a link in reset: B %0d", resp));
+    wait_b(8'd11, resp);
+    check(resp == AxiRespSlverr, $sformatf("write to a link gone into reset: B %0d", resp));
   endtask
 
   // R share of each link, in quarters, while three reads stream at once
@@ -686,11 +711,13 @@ module ikr_host_bridge_tb;
     end
 
     // Read slots and beats per link
-    read_limit_case(ModeBifurcated, 17, 0, 1);
-    read_limit_case(ModeX8, 17, 0, 0);
-    read_limit_case(ModeX8, 33, 0, 1);
-    read_limit_case(ModeBifurcated, 5, 63, 1);
-    read_limit_case(ModeX8, 5, 63, 0);
+    read_limit_case(ModeBifurcated, 17, 0, 1, 0);
+    read_limit_case(ModeX8, 17, 0, 0, 0);
+    read_limit_case(ModeX8, 33, 0, 1, 0);
+    read_limit_case(ModeBifurcated, 5, 63, 1, 63);
+    read_limit_case(ModeX8, 5, 63, 0, 63);
+    read_limit_case(ModeBifurcated, 4, 63, 1, 64);
+    read_limit_case(ModeX8, 8, 63, 1, 64);
 
     // Writes per link
     write_limit_case(ModeBifurcated, 0, Cfg.host_writes_per_port / LinkCount);
@@ -698,6 +725,7 @@ module ikr_host_bridge_tb;
     write_limit_case(ModeX8, 0, Cfg.host_writes_per_port);
 
     id_hold_case();
+    reset_drop_case();
 
     // R turns per port, split between a bifurcated port's links
     r_turn_case(ModeBifurcated, '{0, 1, 2}, '{1, 1, 2, 0});
