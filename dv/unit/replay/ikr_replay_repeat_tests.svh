@@ -681,3 +681,72 @@
     end
     finish_test();
   endtask
+
+  // Cycles in which side 1 reports a selective NAK sent while a repeat has just fallen due
+  int report_cycle_repeats;
+
+  always @(posedge clk) begin
+    if (rst_n && nak_sent[1] && g_side[1].u_dut.u_receive.offered_kind == NakSelective
+        && g_side[1].u_dut.u_receive.repeat_pending) begin
+      report_cycle_repeats++;
+    end
+  end
+
+  // Replay chapter, section Receiver: E and a second hole are lost, and the repeat of E falls due
+  // in the cycle after the second hole's selective NAK was sampled. Side 1 reports the NAK in that
+  // cycle, which must still mark it sent. We sweep the distance of the second hole and four repeat
+  // times, one for each cycle of a flit slot, so that some runs land in the report cycle.
+  task automatic test_repeat_in_report_cycle();
+    logic [SeqWidth-1:0] first;
+    logic [SeqWidth-1:0] second;
+    int landed;
+    first  = 8'(RepeatLost);
+    landed = 0;
+    for (int repeat_time = RepeatTime; repeat_time < RepeatTime + 4; repeat_time++) begin
+      for (int gap = 4; gap <= 14; gap++) begin
+        second = first + 8'(gap);
+        repeat_reset($sformatf("repeat_in_report_cycle_%0d_%0d", repeat_time, gap));
+        for (int side = 0; side < Sides; side++) begin
+          control[side].nak_repeat = 8'(repeat_time);
+        end
+        loss_pattern[0][first] = 32'b001;
+        loss_pattern[0][second] = 32'b001;
+        report_cycle_repeats = 0;
+        drain(40000);
+        landed += report_cycle_repeats;
+        if (Cfg.selective_replay) begin
+          if (sampled_count(
+                  1, NakSelective, first
+              ) != 1 || sampled_count(
+                  1, NakSelective, second
+              ) != 1) begin
+            fail($sformatf(
+                 "%0d and %0d selective NAKs of %0d and %0d, expected one each",
+                 sampled_count(
+                     1, NakSelective, first
+                 ),
+                 sampled_count(
+                     1, NakSelective, second
+                 ),
+                 first,
+                 second
+                 ));
+          end
+          if (go_back_naks[1] != 0) begin
+            fail($sformatf("%0d go-back-N NAKs, expected none", go_back_naks[1]));
+          end
+        end
+        repeat_check_lite();
+        if (stall_events[0] != 0) begin
+          fail("ack timer expired");
+        end
+        finish_test();
+      end
+    end
+    if (Cfg.selective_replay && landed == 0) begin
+      test_name   = "repeat_in_report_cycle";
+      test_errors = 0;
+      fail("no run had a repeat fall due in a selective NAK's report cycle");
+      finish_test();
+    end
+  endtask

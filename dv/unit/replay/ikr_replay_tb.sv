@@ -1551,6 +1551,7 @@ module ikr_replay_tb
     test_repeat_after_ack_go_back();
     test_repeat_pending_across_recovery();
     test_repeat_flag_across_recovery();
+    test_repeat_in_report_cycle();
     test_transmit_t2();
     test_transmit_t1();
     test_round_trip();
