@@ -497,8 +497,8 @@ module ikr_host_bridge_tb;
     end
   endtask
 
-  // Reads to the link with its tags held, until AR stalls; returns the reads admitted
-  // The last read may be longer, in 32-byte beats so that it stays within 4 KB
+  // Reads to the link with its tags held, until AR stalls; returns the reads admitted. A longer
+  // last read uses 32-byte beats, so that it stays within 4 KB.
   task automatic fill_reads(input int unsigned link, input int unsigned count,
                             input int unsigned len, input int unsigned last_len);
     for (int read = 0; read < count; read++) begin
