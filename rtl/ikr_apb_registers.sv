@@ -50,6 +50,8 @@ module ikr_apb_registers
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h494B_0100;
   localparam int unsigned ConfigWindowBits = 29;  // 512 MB
   localparam int unsigned ConfigEnableBit = 0;
+  localparam logic [ApbDataWidth-1:0] ConfigBBaseLowBits =
+      ~((ApbDataWidth'(1) << ConfigWindowBits) - 1) | (ApbDataWidth'(1) << ConfigEnableBit);
 
   // The second configuration window has a base only, so no base value can leave it empty. It
   // carries an enable in bit 0 of its base instead, which the slave decode checks, and its base
@@ -247,11 +249,10 @@ module ikr_apb_registers
       end else if (int'(offset) == RegAdmission) begin
         host_q.admission_timeout <= global_merged[15:0];
       end else if (int'(offset) == RegConfigBBaseLow) begin
-        host_q.config_b_base[31:0] <= {
-          global_merged[31:ConfigWindowBits],
-          (ConfigWindowBits - 1)'(0),
-          global_merged[ConfigEnableBit]
-        };
+        // We mask the word instead of joining the base bits, a zero field and ENABLE. Verilator
+        // 5.052 drops the base bits of that concatenation when it lands across a 32-bit word of
+        // host_q, so its runs read 0x0000_0001 after a write of all ones.
+        host_q.config_b_base[31:0] <= global_merged & ConfigBBaseLowBits;
       end else if (int'(offset) == RegConfigBBaseHigh) begin
         host_q.config_b_base[63:32] <= global_merged;
       end
