@@ -627,7 +627,7 @@ module ikr_lane_tb
     for (int s = 0; s < Sides; s++) begin
       if (!rst_n || pipe_tx_data_valid[s] !== 1'b1) continue;
       for (int unsigned lane = 0; lane < LaneCount; lane++) begin
-        bit [63:0] word = pipe_tx_data[s][64*lane+:64];
+        automatic bit [63:0] word = pipe_tx_data[s][64*lane+:64];
         if (!lanes_present[s][lane]) begin
           if (word != '0) begin
             absent_sent[s]++;
@@ -636,7 +636,8 @@ module ikr_lane_tb
           end
         end else if (cap_watch && pipe_tx_start_flit[s] === 1'b1 &&
                      word[7:0] inside {8'hC1, 8'hC2} && word[15:8] == 8'(lane)) begin
-          int unsigned want = present_cap(lanes_present[s], lanes_of(control[s].max_width));
+          automatic int unsigned want =
+              present_cap(lanes_present[s], lanes_of(control[s].max_width));
           caps_checked[s]++;
           if (word[39:32] != 8'(want)) begin
             cap_errors[s]++;
