@@ -2338,6 +2338,15 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     config_rate = 0;
     knobs.withhold_completions = 1;
     first_mrd = env.link_completer(OtherTarget).requests.size();
+
+    // Port 0's partners answer every read after the same 200 cycles, so that both windows carry
+    // the same load and their ratio shows the flush. With latencies of 4 to 400 cycles, two
+    // error-free windows of this load differ by up to 4%, most of the 5% margin.
+    for (int t = 0; t < LinkCount; t++) begin
+      env.link_completer(t).latency_min = 200;
+      env.link_completer(t).latency_max = 200;
+    end
+
     load[OtherTarget] = LoadOff;
     for (int i = 0; i < 32; i++) begin
       reads.push_back(sb.host_read(
