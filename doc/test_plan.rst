@@ -595,7 +595,9 @@ order, WLAST, strobes, no W beat before its AW).
        listed limit and does not fail the test (design review B5).
    * - ``bif_flush_beside_bifurcated``
      - A containment flush of unbifurcated port 1 beside busy bifurcated port 0, within 2,000
-       cycles (design review B6)
+       cycles, and port 0's reads within 5% of their rate before (design review B6). Port 0's
+       partners answer after a fixed 200 cycles, because with random latencies two windows
+       without any error differ by up to 4%.
    * - ``bif_config_four_links``
      - Configuration and MMIO accesses to all four links, DECERR for an absent x4 core and for
        window B without ENABLE, one AXI ID on two links, and an unbifurcated system's decode
