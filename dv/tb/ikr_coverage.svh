@@ -45,6 +45,7 @@ class ikr_coverage extends ikr_partner_observer;
   localparam int unsigned TriggerRepair = 5;
   localparam int unsigned TriggerRetrain = 6;
   localparam int unsigned TriggerMaxWidth = 7;
+  localparam int unsigned TriggerLockStep = 8;
   localparam int unsigned OutcomeLongTest = 3;
   localparam int unsigned OutcomeRestartLt1 = 4;
   localparam int unsigned TxIdle = 0;
@@ -56,10 +57,40 @@ class ikr_coverage extends ikr_partner_observer;
   localparam bit [15:0] PortLaneCommand = 16'h0CC;
   localparam bit [15:0] PortLaneStatus = 16'h0DC;
   localparam int unsigned LostCycles = 4;
+  localparam int unsigned BifTrafficSample = 0;
+  localparam int unsigned BifModeChangeSample = 1;
+  localparam int unsigned BifMismatchSample = 2;
+  localparam int unsigned BifRefusalSample = 3;
+  localparam int unsigned BifDrainSample = 4;
+  localparam int unsigned MismatchX8Board = 0;
+  localparam int unsigned MismatchTwoX4Board = 1;
+  localparam int unsigned MismatchGroupLate = 2;
+  localparam int unsigned MismatchLowLanesLost = 3;
+  localparam int unsigned RefusedLinkActive = 0;
+  localparam int unsigned RefusedOutstanding = 1;
+  localparam int unsigned RefusedBoth = 2;
+  localparam int unsigned NoRefusal = 3;
+  localparam int unsigned DrainWrite = 0;
+  localparam int unsigned DrainRead = 2;
+  localparam bit [15:0] PortModeOffset = 16'h0F0;
+  localparam bit [31:0] ModeCommandBit = 32'h0000_0010;
+  localparam bit [31:0] ModeRefusedBit = 32'h0000_0100;
+  localparam bit [31:0] ControlEnableBit = 32'h0000_0001;
+  localparam bit [31:0] ControlDisableBit = 32'h0000_0004;
+  localparam bit [AddrWidth-1:0] ConfigSize = 64'h2000_0000;
 
   // A cause counts for a lane test that begins at most this many cycles after it
   localparam longint unsigned TriggerWindow = 400;
   localparam longint unsigned ResetWindow = 1000;
+
+  // The lock step limit of the Link training and recovery chapter, and how early its lane test may
+  // show at the PIPE. The first TS1 leaves a few cycles after the design enters the lock step.
+  localparam longint unsigned LockStepCycles = 2048;
+  localparam longint unsigned LockStepEarly = 16;
+
+  // An R beat in the first cycles after a soft reset write may still reach the core
+  localparam longint unsigned ResetReachCycles = 8;
+
   localparam bit [31:0] ControlSoftReset = 32'h0000_0002;
   localparam bit [31:0] CommandRelease = 32'h0000_0001;
 
@@ -103,6 +134,26 @@ class ikr_coverage extends ikr_partner_observer;
   longint unsigned soft_reset_at[PortCount];
   bit [7:0] bad_lanes_read[PortCount];
   int unsigned l0_index[PortCount];
+  longint unsigned flits_since[PortCount];
+  bit lock_step_only[PortCount];
+  bit low_lanes_lost[PortCount];
+
+  // Bifurcation state the PIPE mode, the DMA masters and the APB writes of every link block show
+  ikr_port_mode_e pipe_mode[PortCount];
+  bit bifurcated_traffic[PortCount][LinkCount];
+  int unsigned dma_reads_open[PortCount][LinkCount];
+  int unsigned dma_writes_open[PortCount][LinkCount];
+  int unsigned w_owed[PortCount][LinkCount];
+  int unsigned w_burst_core[PortCount][$];
+  int unsigned w_burst_beats[PortCount][$];
+  bit write_drain_armed[PortCount][LinkCount];
+  bit read_drain_armed[PortCount][LinkCount];
+  longint unsigned core_reset_at[PortCount][LinkCount];
+  bit [31:0] link_control[LinkTargetCount];
+  bit state_read_off[LinkTargetCount];
+  bit traffic_marked[PortCount];
+  bit refused_clear[PortCount];
+  int unsigned refusal_pending[PortCount];
 
   covergroup host_request_cg with function sample (
       int unsigned kind_index,
@@ -294,6 +345,7 @@ class ikr_coverage extends ikr_partner_observer;
       bins replay = {ErrReplay};
       bins recovery = {ErrRecovery};
       bins replay_stall = {ErrReplayStall};
+      bins width_change = {ErrWidthChange};
     }
     port: coverpoint port_index {bins port_0 = {0}; bins port_1 = {1};}
   endgroup
@@ -341,6 +393,7 @@ class ikr_coverage extends ikr_partner_observer;
       bins repair = {TriggerRepair};
       bins retrain = {TriggerRetrain};
       bins max_width = {TriggerMaxWidth};
+      bins lock_step_limit = {TriggerLockStep};
     }
     outcome: coverpoint index iff (sample_kind == LaneOutcomeSample) {
       bins end_x8 = {0};
@@ -348,6 +401,35 @@ class ikr_coverage extends ikr_partner_observer;
       bins end_x2 = {2};
       bins long_test = {OutcomeLongTest};
       bins restart_lt1 = {OutcomeRestartLt1};
+    }
+  endgroup
+
+  covergroup bif_cg with function sample (int unsigned sample_kind, int unsigned index);
+    traffic: coverpoint index iff (sample_kind == BifTrafficSample) {
+      bins port_0_unbifurcated = {0};
+      bins port_0_bifurcated = {1};
+      bins port_1_unbifurcated = {2};
+      bins port_1_bifurcated = {3};
+    }
+    mode_change: coverpoint index iff (sample_kind == BifModeChangeSample) {
+      bins to_bifurcated = {0}; bins to_unbifurcated = {1};
+    }
+    mismatch: coverpoint index iff (sample_kind == BifMismatchSample) {
+      bins bifurcated_x8_board = {MismatchX8Board};
+      bins unbifurcated_two_x4_board = {MismatchTwoX4Board};
+      bins unbifurcated_group_1_late = {MismatchGroupLate};
+      bins unbifurcated_low_lanes_lost = {MismatchLowLanesLost};
+    }
+    refusal: coverpoint index iff (sample_kind == BifRefusalSample) {
+      bins link_not_disabled = {RefusedLinkActive};
+      bins axi_outstanding = {RefusedOutstanding};
+      bins both = {RefusedBoth};
+    }
+    drain: coverpoint index iff (sample_kind == BifDrainSample) {
+      bins write_x8_core = {DrainWrite + LinkA};
+      bins write_x4_core = {DrainWrite + LinkB};
+      bins read_x8_core = {DrainRead + LinkA};
+      bins read_x4_core = {DrainRead + LinkB};
     }
   endgroup
 
@@ -377,6 +459,7 @@ class ikr_coverage extends ikr_partner_observer;
     containment_cg = new();
     reset_cg = new();
     lane_cg = new();
+    bif_cg = new();
 
     define_point("host_request_cg", "kind", {"mwr", "mrd", "cfgrd", "cfgwr"});
     define_point("host_request_cg", "write_size", size_bins);
@@ -440,9 +523,24 @@ class ikr_coverage extends ikr_partner_observer;
                  "test_failed",
                  "repair",
                  "retrain",
-                 "max_width"
+                 "max_width",
+                 "lock_step_limit"
                  });
     define_point("lane_cg", "outcome", {"end_x8", "end_x4", "end_x2", "long_test", "restart_lt1"});
+
+    define_point(
+        "bif_cg", "traffic", {
+        "port_0_unbifurcated", "port_0_bifurcated", "port_1_unbifurcated", "port_1_bifurcated"});
+    define_point("bif_cg", "mode_change", {"to_bifurcated", "to_unbifurcated"});
+    define_point("bif_cg", "mismatch", {
+                 "bifurcated_x8_board",
+                 "unbifurcated_two_x4_board",
+                 "unbifurcated_group_1_late",
+                 "unbifurcated_low_lanes_lost"
+                 });
+    define_point("bif_cg", "refusal", {"link_not_disabled", "axi_outstanding", "both"});
+    define_point("bif_cg", "drain", {
+                 "write_x8_core", "write_x4_core", "read_x8_core", "read_x4_core"});
 
     for (int p = 0; p < PortCount; p++) begin
       wire_state[p] = NoState;
@@ -450,6 +548,9 @@ class ikr_coverage extends ikr_partner_observer;
       msi_base[p] = '1;
       msi_limit[p] = '0;
       l0_index[p] = NoState;
+      pipe_mode[p] = ModeX8;
+      refused_clear[p] = 1;
+      refusal_pending[p] = NoRefusal;
     end
   endfunction
 
@@ -761,6 +862,7 @@ class ikr_coverage extends ikr_partner_observer;
     sample_lane(LaneWidthSample, width_bin(lanes));
     if (lanes == 4) sample_lane(LaneGroupSample, env.partner[port].group());
     if (lanes == 2) sample_lane(LaneGroupSample, 2 + env.partner[port].group());
+    sample_mismatch(port, lanes, env.partner[port].group());
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -779,12 +881,14 @@ class ikr_coverage extends ikr_partner_observer;
     if (control.flit_type == FlitTraining) begin
       ikr_training_control_t training = ikr_training_control_t'(flit[3]);
       flit_type = FlitTrainingBin;
+      if (training.disable_link || flit[0] != TrainingTs1) lock_step_only[port] = 0;
       if (training.disable_link) sample_link(FromWire, int'(port), LinkDisabled);
       else if (!training.from_detect) sample_link(FromWire, int'(port), LinkRecovery);
       else if (flit[0] == TrainingTs1) sample_link(FromWire, int'(port), LinkPolling);
       else sample_link(FromWire, int'(port), LinkConfig);
     end else begin
       flit_type = control.flit_type == FlitPayload ? FlitPayloadBin : FlitNopBin;
+      lock_step_only[port] = 0;
       sample_link(FromWire, int'(port), LinkL0);
       sample_l0(port);
     end
@@ -938,6 +1042,9 @@ class ikr_coverage extends ikr_partner_observer;
       else if (some_lost_seen[p] && now - some_lost_at[p] < TriggerWindow)
         sample_lane(LaneTriggerSample, TriggerLaneLost);
       else if (env.partner[p].lanes.in_test) sample_lane(LaneTriggerSample, TriggerPartnerLt1);
+      else if (lock_step_only[p] && now - flits_since[p] + LockStepEarly >= LockStepCycles &&
+               now - flits_since[p] < LockStepCycles + TriggerWindow)
+        sample_lane(LaneTriggerSample, TriggerLockStep);
       else if (tx_lanes[p] < 8 && repair_possible(p)) sample_lane(LaneTriggerSample, TriggerRepair);
     end
     retrain_pending[p] = 0;
@@ -956,6 +1063,7 @@ class ikr_coverage extends ikr_partner_observer;
       end else rx_lost_cycles[p][lane] = 0;
       lost[lane] = rx_lost_cycles[p][lane] >= LostCycles;
     end
+    if (tx_mode[p] == TxFlits && active == 8'hFF && lost == 8'h0F) low_lanes_lost[p] = 1;
     if ((lost & active) == 0 || tx_mode[p] != TxFlits) begin
       all_lost_seen[p] = 0;
       return;
@@ -1016,6 +1124,8 @@ class ikr_coverage extends ikr_partner_observer;
 
     // The first flit after the blocks shows the width the lane test decided
     if (tx_mode[p] inside {TxLt1, TxLt2}) begin
+      flits_since[p] = now;
+      lock_step_only[p] = 1;
       lanes = 8 - $countones(lt0);
       if (lanes inside {8, 4, 2}) begin
         tx_lanes[p] = lanes;
@@ -1033,10 +1143,240 @@ class ikr_coverage extends ikr_partner_observer;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Bifurcation monitor
+  // ---------------------------------------------------------------------------
+  function void sample_bif(int unsigned sample_kind, int unsigned index);
+    string points[5] = '{"traffic", "mode_change", "mismatch", "refusal", "drain"};
+    bif_cg.sample(sample_kind, index);
+    mark("bif_cg", points[sample_kind], index);
+  endfunction
+
+  // Mismatches of mode and board by the width and group the link A partner trains to
+  function void sample_mismatch(int unsigned port, int unsigned lanes, int unsigned group);
+    ikr_pipe_phy phy = env.phy[port];
+    if (lanes != 4) return;
+    if (pipe_mode[port] == ModeBifurcated) begin
+      if (phy.board == BoardX8 && group == 0) sample_bif(BifMismatchSample, MismatchX8Board);
+      return;
+    end
+    if (phy.board == BoardTwoX4 && group == 0) sample_bif(BifMismatchSample, MismatchTwoX4Board);
+    if (phy.board == BoardX8 && phy.group_offset && group == 0)
+      sample_bif(BifMismatchSample, MismatchGroupLate);
+    if (phy.board == BoardX8 && low_lanes_lost[port] && group == 1) begin
+      sample_bif(BifMismatchSample, MismatchLowLanesLost);
+      low_lanes_lost[port] = 0;
+    end
+  endfunction
+
+  // DMA traffic of both cores counts for a bifurcated port, once per mode
+  function void sample_traffic(int p, int core);
+    if (traffic_marked[p]) return;
+    bifurcated_traffic[p][core] = 1;
+    if (pipe_mode[p] == ModeBifurcated &&
+        !(bifurcated_traffic[p][LinkA] && bifurcated_traffic[p][LinkB]))
+      return;
+    traffic_marked[p] = 1;
+    sample_bif(BifTrafficSample, 2 * p + int'(pipe_mode[p] == ModeBifurcated));
+  endfunction
+
+  static function int target_of_address(bit [AddrWidth-1:0] address);
+    for (int p = 0; p < PortCount; p++) begin
+      if (address >= ikr_env::MmioBase[p] && address < ikr_env::MmioBase[p] + ikr_env::MmioSize)
+        return 2 * p + LinkA;
+      if (address >= ikr_env::MmioBaseB[p] && address < ikr_env::MmioBaseB[p] + ikr_env::MmioSize)
+        return 2 * p + LinkB;
+    end
+    if (address >= ikr_env::ConfigBase && address < ikr_env::ConfigBase + ConfigSize)
+      return 2 * int'(address[28]) + LinkA;
+    if (address >= ikr_env::ConfigBaseB && address < ikr_env::ConfigBaseB + ConfigSize)
+      return 2 * int'(address[28]) + LinkB;
+    return -1;
+  endfunction
+
+  // Host requests of a link taken at AW or AR and not yet answered
+  function int unsigned host_open(int target);
+    int unsigned count = 0;
+    foreach (env.host.b_wait[id]) begin
+      ikr_axi_transfer waiting[$] = env.host.b_wait[id];
+      foreach (waiting[k]) if (target_of_address(waiting[k].address) == target) count++;
+    end
+    foreach (env.host.r_wait[id]) begin
+      ikr_axi_transfer waiting[$] = env.host.r_wait[id];
+      foreach (waiting[k]) if (target_of_address(waiting[k].address) == target) count++;
+    end
+    return count;
+  endfunction
+
+  function bit dma_open(int p, int core);
+    return dma_reads_open[p][core] != 0 || dma_writes_open[p][core] != 0 || w_owed[p][core] != 0;
+  endfunction
+
+  // A link counts as disabled while its core is held in reset, or with ENABLE clear or DISABLE_LINK
+  // set while its transmitter is idle or LINK_STATE has read detect or disabled since that write.
+  // The design sends its disable flits after LINK_STATE has turned, so the transmitter alone would
+  // show a disabled link late.
+  function bit link_disabled(int target);
+    int p = ikr_env::target_port(target);
+    int link = ikr_env::target_link(target);
+    ikr_pipe_tx_t tx = env.pipe_vif[p].port_tx;
+    bit [31:0] control = link_control[target];
+    bit idle = tx.phy_reset_n[link] !== 1'b1 || tx.elec_idle[link] === 1'b1;
+    if ((control & ControlSoftReset) != 0) return 1'b1;
+    if (link == LinkB && pipe_mode[p] == ModeX8) return 1'b1;
+    return (idle || state_read_off[target]) &&
+        ((control & ControlEnableBit) == 0 || (control & ControlDisableBit) != 0);
+  endfunction
+
+  // Which condition of a mode command fails for the port, as the testbench sees it
+  function int unsigned refusal_reason(int p);
+    bit link_fails = 0;
+    bit axi_fails = 0;
+    for (int link = 0; link < LinkCount; link++) begin
+      link_fails |= !link_disabled(2 * p + link);
+      axi_fails |= host_open(2 * p + link) != 0 || dma_open(p, link);
+    end
+    if (link_fails && axi_fails) return RefusedBoth;
+    if (link_fails) return RefusedLinkActive;
+    if (axi_fails) return RefusedOutstanding;
+    return NoRefusal;
+  endfunction
+
+  // A core reset while the merge owes it W beats or reads starts a drain
+  function void core_reset(int p, int core);
+    core_reset_at[p][core] = env.phy[p].cycle;
+    if (w_owed[p][core] != 0) write_drain_armed[p][core] = 1;
+    if (dma_reads_open[p][core] != 0) read_drain_armed[p][core] = 1;
+  endfunction
+
+  // PORT_CONTROL and PORT_MODE of every link block. A command is judged when written and its
+  // refusal taken from the next PORT_MODE read, provided REFUSED was clear before it.
+  function void monitor_bif_apb();
+    virtual ikr_apb_if vif = env.apb.vif;
+    int block;
+    int target;
+    int p;
+    bit [15:0] offset;
+    bit [31:0] value;
+    if (!(vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1)) return;
+    if (vif.pslverr === 1'b1) return;
+    block = int'(vif.paddr[15:8]);
+    if (block < 1 || block > 2 * PortCount) return;
+    target = block <= PortCount ? 2 * (block - 1) + LinkA : 2 * (block - 1 - PortCount) + LinkB;
+    p = ikr_env::target_port(target);
+    offset = {8'd0, vif.paddr[7:0]};
+    value = vif.pwrite ? vif.pwdata : vif.prdata;
+
+    if (!vif.pwrite) begin
+      if (offset == ikr_env::PortLinkStatus)
+        state_read_off[target] = value[2:0] inside {3'(LinkDetect), 3'(LinkDisabled)};
+      if (offset != PortModeOffset) return;
+      if (refusal_pending[p] != NoRefusal && (value & ModeRefusedBit) != 0)
+        sample_bif(BifRefusalSample, refusal_pending[p]);
+      refusal_pending[p] = NoRefusal;
+      if ((value & ModeRefusedBit) != 0) refused_clear[p] = 0;
+      return;
+    end
+
+    if (offset == ikr_env::PortControl) begin
+      if ((value & ControlSoftReset) != 0 && (link_control[target] & ControlSoftReset) == 0)
+        core_reset(p, ikr_env::target_link(target));
+      link_control[target]   = value;
+      state_read_off[target] = 0;
+    end
+    if (offset == PortModeOffset && ikr_env::target_link(target) == LinkA) begin
+      if ((value & ModeRefusedBit) != 0) refused_clear[p] = 1;
+      if ((value & ModeCommandBit) != 0)
+        refusal_pending[p] = refused_clear[p] ? refusal_reason(p) : NoRefusal;
+    end
+  endfunction
+
+  // The PIPE mode output outside rst_n
+  function void monitor_mode(int p);
+    ikr_port_mode_e mode = env.pipe_vif[p].port_tx.mode;
+    if ($isunknown(mode) || mode == pipe_mode[p]) return;
+    pipe_mode[p] = mode;
+    bifurcated_traffic[p] = '{0, 0};
+    traffic_marked[p] = 0;
+    if (!ikr_hold_rst_n) sample_bif(BifModeChangeSample, mode == ModeBifurcated ? 0 : 1);
+  endfunction
+
+  // Counts per core at the port's DMA master, as the merge keeps them. ID bit 8 names the core,
+  // and W follows AW order.
+  function void monitor_dma(int p);
+    ikr_dma_req_t req = env.memory[p].vif.req;
+    ikr_dma_resp_t resp = env.memory[p].vif.resp;
+    longint unsigned now = env.phy[p].cycle;
+    if (req.aw_valid === 1'b1 && resp.aw_ready === 1'b1) begin
+      int core = int'(req.aw.id[DmaIdWidth-1]);
+      dma_writes_open[p][core]++;
+      w_owed[p][core] += int'(req.aw.len) + 1;
+      w_burst_core[p].push_back(core);
+      w_burst_beats[p].push_back(int'(req.aw.len) + 1);
+      sample_traffic(p, core);
+    end
+    if (req.ar_valid === 1'b1 && resp.ar_ready === 1'b1) begin
+      int core = int'(req.ar.id[DmaIdWidth-1]);
+      dma_reads_open[p][core]++;
+      sample_traffic(p, core);
+    end
+    if (req.w_valid === 1'b1 && resp.w_ready === 1'b1 && w_burst_core[p].size() != 0) begin
+      int core = w_burst_core[p][0];
+      if (req.w.strb == '0 && write_drain_armed[p][core])
+        sample_bif(BifDrainSample, DrainWrite + core);
+      if (w_owed[p][core] != 0) w_owed[p][core]--;
+      if (w_owed[p][core] == 0) write_drain_armed[p][core] = 0;
+      w_burst_beats[p][0]--;
+      if (w_burst_beats[p][0] == 0) begin
+        void'(w_burst_core[p].pop_front());
+        void'(w_burst_beats[p].pop_front());
+      end
+    end
+    if (resp.b_valid === 1'b1 && req.b_ready === 1'b1) begin
+      int core = int'(resp.b.id[DmaIdWidth-1]);
+      if (dma_writes_open[p][core] != 0) dma_writes_open[p][core]--;
+    end
+    if (resp.r_valid === 1'b1 && req.r_ready === 1'b1) begin
+      int core = int'(resp.r.id[DmaIdWidth-1]);
+      if (read_drain_armed[p][core] && now - core_reset_at[p][core] >= ResetReachCycles)
+        sample_bif(BifDrainSample, DrainRead + core);
+      if (resp.r.last === 1'b1 && dma_reads_open[p][core] != 0) dma_reads_open[p][core]--;
+      if (dma_reads_open[p][core] == 0) read_drain_armed[p][core] = 0;
+    end
+  endfunction
+
+  // rst_n ends every transaction at the masters, presetn every control field
+  function void forget_bifurcation(bit masters);
+    for (int t = 0; t < LinkTargetCount; t++) begin
+      link_control[t]   = '0;
+      state_read_off[t] = 0;
+    end
+    for (int p = 0; p < PortCount; p++) begin
+      refused_clear[p]   = masters;
+      refusal_pending[p] = NoRefusal;
+      if (!masters) continue;
+      w_burst_core[p].delete();
+      w_burst_beats[p].delete();
+      for (int core = 0; core < LinkCount; core++) begin
+        dma_reads_open[p][core] = 0;
+        dma_writes_open[p][core] = 0;
+        w_owed[p][core] = 0;
+        write_drain_armed[p][core] = 0;
+        read_drain_armed[p][core] = 0;
+      end
+    end
+  endfunction
+
   // Resets the reset tests hold on their own
   function void monitor_resets();
-    if (ikr_hold_rst_n && !hold_rst_n) sample_reset(ResetRstN);
-    if (ikr_hold_presetn && !hold_presetn) sample_reset(ResetPresetn);
+    if (ikr_hold_rst_n && !hold_rst_n) begin
+      sample_reset(ResetRstN);
+      forget_bifurcation(1);
+    end
+    if (ikr_hold_presetn && !hold_presetn) begin
+      sample_reset(ResetPresetn);
+      forget_bifurcation(0);
+    end
     hold_rst_n   = ikr_hold_rst_n;
     hold_presetn = ikr_hold_presetn;
   endfunction
@@ -1047,6 +1387,11 @@ class ikr_coverage extends ikr_partner_observer;
     monitor_apb();
     monitor_pipe();
     monitor_lanes();
+    monitor_bif_apb();
+    for (int p = 0; p < PortCount; p++) begin
+      monitor_mode(p);
+      monitor_dma(p);
+    end
     monitor_resets();
   endfunction
 endclass
