@@ -4,6 +4,12 @@ class ikr_tests_coverage extends ikr_tests_review;
   localparam int unsigned CplStatusBit = 3;
   localparam int unsigned UnsupportedRequestBit = 9;
   localparam int unsigned IdleSettleCycles = 2000;
+  localparam int unsigned ErrSurpriseDownBit = 10;
+  localparam int unsigned LockStepCycles = 2048;
+
+  // The first TS1 leaves the PIPE a few cycles after the design enters the lock step, and its LT1
+  // a few cycles after the limit, so the time between them may miss 2,048 by this much
+  localparam int unsigned LockStepSlack = 16;
 
   function new(ikr_env env);
     super.new(env);
@@ -209,11 +215,99 @@ class ikr_tests_coverage extends ikr_tests_review;
       error("host read after the errors did not complete with OKAY");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Lock step time limit
+  // ---------------------------------------------------------------------------
+  // Lane test blocks with their own lane numbers on every transmit lane in a start cycle
+  function bit sending_blocks(int port);
+    ikr_link_pipe_tx_t tx = env.pipe_vif[port].tx;
+    for (int lane = 0; lane < LaneCount; lane++) begin
+      bit [7:0] kind = tx.data[LaneWidth*lane+:8];
+      bit [7:0] number = tx.data[LaneWidth*lane+8+:8];
+      if (!(kind inside {LaneBlockLt1, LaneBlockLt2}) || number != 8'(lane)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The next start cycle at the port's transmitter that begins blocks, or a flit
+  task wait_transmit_start(int port, bit blocks, int unsigned max_cycles, output bit seen,
+                           output longint unsigned at);
+    seen = 0;
+    for (int unsigned i = 0; i < max_cycles; i++) begin
+      ikr_link_pipe_tx_t tx = env.pipe_vif[port].tx;
+      if (tx.data_valid === 1'b1 && tx.start_flit === 1'b1 && sending_blocks(port) == blocks) begin
+        seen = 1;
+        at   = env.phy[port].cycle;
+        return;
+      end
+      @(posedge env.pipe_vif[port].clk);
+    end
+  endtask
+
+  // Every flit of the partner fails at the design from L0 on, while the lane test blocks pass.
+  // The recovery's lock step then counts no TS1, and after 2,048 cycles the design goes back to
+  // the lane test. The fault ends there, and the same recovery returns to L0 with every request
+  // delivered once.
+  task coverage_lock_step_limit();
+    bit ok;
+    bit seen;
+    bit [31:0] status;
+    bit [31:0] link;
+    int unsigned recoveries_before;
+    int unsigned recoveries_after;
+    longint unsigned lock_entered;
+    longint unsigned test_again;
+    int unsigned lasted;
+    bring_up(ok);
+    if (!ok) return;
+    backpressure();
+    error_count(FaultyPort, ErrRecovery, recoveries_before);
+    start_traffic();
+    env.wait_cycles(4000);
+
+    env.upstream[FaultyPort].uncorrectable_rate = 10000;
+    wait_transmit_start(FaultyPort, 1, 2000, seen, test_again);
+    if (seen) wait_transmit_start(FaultyPort, 0, 20000, seen, lock_entered);
+    if (seen) begin
+      @(posedge env.pipe_vif[FaultyPort].clk);
+      wait_transmit_start(FaultyPort, 1, 2 * LockStepCycles, seen, test_again);
+    end
+    env.upstream[FaultyPort].uncorrectable_rate = 0;
+    if (!seen) error("no lane test, lock step and second lane test seen at port 0");
+    else begin
+      lasted = int'(test_again - lock_entered);
+      $display("lock step from the first TS1 to the next LT1: %0d cycles", lasted);
+      if (lasted + LockStepSlack < LockStepCycles || lasted > LockStepCycles + LockStepSlack)
+        error($sformatf(
+              "the lock step without TS1 lasted %0d cycles, expected %0d", lasted, LockStepCycles));
+    end
+
+    env.wait_link_up(400, ok);
+    if (!ok) error("port 0 did not return to L0 after the fault ended");
+    env.wait_cycles(4000);
+    stop_traffic(ok);
+    error_count(FaultyPort, ErrRecovery, recoveries_after);
+    read_port(FaultyPort, ikr_env::PortErrorStatus, status);
+    read_port(FaultyPort, ikr_env::PortLinkStatus, link);
+    if (recoveries_after - recoveries_before != 1)
+      error($sformatf(
+            "port 0 counted %0d recoveries, expected one with its return to the lane test",
+            recoveries_after - recoveries_before
+            ));
+    if (status[ErrSurpriseDownBit] || (link & StatusContained) != 0)
+      error($sformatf("port 0 ERROR_STATUS %05h, CONTAINED %0d", status[16:0], link[5]));
+    for (int p = 0; p < PortCount; p++)
+      if (env.partner[p].link_downs != 0)
+        error($sformatf("partner %0d took the link down %0d times", p, env.partner[p].link_downs));
+    check_all();
+  endtask
+
   virtual task dispatch(string name, output bit found);
     found = 1;
     case (name)
       "coverage_idle_resets": coverage_idle_resets();
       "coverage_status_errors": coverage_status_errors();
+      "coverage_lock_step_limit": coverage_lock_step_limit();
       default: super.dispatch(name, found);
     endcase
   endtask
