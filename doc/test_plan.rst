@@ -328,6 +328,57 @@ reached by the construction of its test only.
      - Requirements, use case 1; Link training and recovery, lanes and width
      - ``uc1_long_lanes`` (outside CI), ``uc1_lanes_short`` (3,000 flits, in CI)
      - ``lane_cg.width``, ``lane_cg.trigger.repair``
+   * - No run of 8 TS1 within 2,048 cycles of entering the lock step, back to the lane test within
+       the same recovery
+     - Link training and recovery, triggers
+     - ``coverage_lock_step_limit`` (default and lite)
+     - ``lane_cg.trigger.lock_step_limit``
+   * - Width change reported as error 16
+     - Link training and recovery, width change
+     - ``bif_lane_loss``, ``uc1_lanes_short`` (lite)
+     - ``error_cg.error_bit.width_change``
+   * - Each port unbifurcated and bifurcated with DMA traffic, on both links of a bifurcated port
+     - Bifurcation, port mode
+     - ``bif_uc1_short`` (both ports bifurcated), ``bif_mode_change`` (port 0 unbifurcated),
+       ``bif_x8_partner`` (port 1 unbifurcated)
+     - ``bif_cg.traffic``
+   * - Mode change to bifurcated and back to unbifurcated
+     - Bifurcation, port mode
+     - ``bif_mode_change``, ``bif_mode_refused``
+     - ``bif_cg.mode_change.to_bifurcated``, ``bif_cg.mode_change.to_unbifurcated``
+   * - Bifurcated port with one x8 partner
+     - Bifurcation, mismatch between mode and board
+     - ``bif_x8_partner``
+     - ``bif_cg.mismatch.bifurcated_x8_board``
+   * - Unbifurcated port with two x4 partners
+     - Bifurcation, mismatch between mode and board
+     - ``bif_two_x4_unbifurcated``
+     - ``bif_cg.mismatch.unbifurcated_two_x4_board``
+   * - Unbifurcated port with one x8 partner behind a PHY that frames group 1 a cycle late
+     - Bifurcation, mismatch between mode and board
+     - ``bif_x8_group1_offset``
+     - ``bif_cg.mismatch.unbifurcated_group_1_late``
+   * - Unbifurcated port with one x8 partner, lanes 0 to 3 lost at x8
+     - Bifurcation, mismatch between mode and board
+     - ``bif_x8_lanes_low_lost``
+     - ``bif_cg.mismatch.unbifurcated_low_lanes_lost``
+   * - Mode command refused because a link is not disabled, with nothing outstanding and under
+       traffic
+     - Bifurcation, port mode
+     - ``bif_mode_refused``
+     - ``bif_cg.refusal.link_not_disabled``, ``bif_cg.refusal.both``
+   * - Mode command refused with both links disabled and DMA reads outstanding
+     - Bifurcation, port mode
+     - ``bif_mode_refused``
+     - ``bif_cg.refusal.axi_outstanding``
+   * - Drain of W beats owed by a core in reset, zero-strobe beats sent, each core
+     - Bifurcation, drain
+     - ``bif_soft_reset_write_beats``
+     - ``bif_cg.drain.write_x8_core``, ``bif_cg.drain.write_x4_core``
+   * - Drain of reads outstanding for a core in reset, R beats dropped, each core
+     - Bifurcation, drain
+     - ``bif_soft_reset_reads``
+     - ``bif_cg.drain.read_x8_core``, ``bif_cg.drain.read_x4_core``
 
 The lane bins are sampled from what the testbench sees, never from the design's internals. Width
 and group come from the first payload or NOP flit that the partner receives at each new width and
@@ -357,7 +408,17 @@ flit goal. The partners wait twice REPAIR_TIME before a repair of their own, so 
 is the design's and not an answer to the partner's LT1. The short run has a goal of 3,000 flits
 and epochs of 5,000 cycles.
 
-The lock step limit of the Triggers table has no bin, because no listed test aims at it.
+The lock step limit bin counts a lane test that follows flits when the partner model has received
+nothing but TS1 from the design since the lane test before it ended, and the new lane test begins
+2,032 to 2,447 cycles after the first of those flits. We allow 16 cycles below 2,048, and 16 above
+in the test, because the first TS1 leaves the PIPE a few cycles after the design enters the lock
+step and the LT1 a few cycles after the limit. The bin is checked after the causes above, and before
+a repair, which cannot come outside L0. ``coverage_lock_step_limit`` makes every flit of port 0's
+partner uncorrectable at the design from L0 on, while the lane test blocks pass. The recovery's lock
+step then counts no TS1, and once the design has gone back to the lane test the fault ends. The test
+checks the lock step's length from the first TS1 to the next LT1 at the PIPE, and that the same
+recovery returns to L0 with one count of error 14, no surprise link down and every request of the
+scoreboard delivered once.
 
 Bring-up tests
 --------------
@@ -613,7 +674,24 @@ at every beat position of bursts up to 16 beats, with reads outstanding. It chec
 beat is forwarded once to the right core, W in AW order and after its AW, WLAST, zero strobes on
 drained beats, R and B to the right core, and ``drain_hold``. The host bridge has a unit
 testbench too (``dv/unit/host_bridge``) for the four-link decode, per-link limits and R shares.
-No cover point of this test plan names a bifurcation bin yet.
+
+The bifurcation bins (``bif_cg``) are sampled from the top level's ports and the testbench's own
+models. The mode is the PIPE ``mode`` output, and a change of it outside ``rst_n`` is a mode change.
+Traffic is an AR or AW at the port's DMA master, with ID bit 8 naming the core, and a bifurcated
+port counts once both cores have issued one since the mode changed. A mismatch is counted when link
+A's partner model enters L0 at x4, by the port's mode, the PHY model's board and framing knob, and
+for the last row, all four of lanes 0 to 3 lost at the port's receiver while it ran at x8. A mode
+command is judged when its APB write completes. A link counts as disabled while SOFT_RESET is set,
+while it is link B of an unbifurcated port, or with ENABLE clear or DISABLE_LINK set while its
+transmit group is in electrical idle or PHY reset or its LINK_STATE has read detect or disabled
+since that write. The LINK_STATE read is needed because the design sends its disable flits after
+LINK_STATE has turned. A link has something outstanding while the host agent waits for a response to
+a request in its windows, or while its core has an AR, an AW or W beats open at the DMA master. The
+refusal bin of the failing conditions is counted when the next PORT_MODE read shows REFUSED,
+provided REFUSED was clear before the command. A drain begins with a SOFT_RESET write while the core
+has W beats owed or reads open. The write bin counts a W beat of the core with every strobe low, and
+the read bin an R beat of the core at least 8 cycles after the write, since one that arrives sooner
+may still reach the core.
 
 Lane tests
 ----------
@@ -1542,9 +1620,10 @@ state use the default build with Verilator's random initial values, which fill e
 left without a value, the testbench's as well as the design's. Verilator seeds its random
 generator in its own way, so a seed gives different stimulus there than in ``make test``. A run
 that fails, or that reaches the wall-clock limit of ``COVERAGE_TIMEOUT`` (900 s), fails the target.
-Each known issue is skipped and named in the summary. Two tests reach cover points that no other
-test reaches. ``coverage_idle_resets`` applies each reset of the interface chapter with no request
-in flight, then an access in the first cycle after it and traffic under the scoreboard.
+Each known issue is skipped and named in the summary. Three tests reach cover points that no other
+test reaches. ``coverage_lock_step_limit`` is described with the lane bins (section Cover points).
+``coverage_idle_resets`` applies each reset of the interface chapter with no request in flight,
+then an access in the first cycle after it and traffic under the scoreboard.
 ``coverage_status_errors`` has the partner answer a host read with UR, which must end with SLVERR,
 and sends a partner write above the DMA window, which must not reach AXI. Both errors are logged,
 the port is not contained, and a later host read gets OKAY.
