@@ -1607,26 +1607,31 @@ line and branch coverage and the covergroups: the default and lite top levels an
 testbench that has a run to make. It then runs every run of ``dv/tests/list.txt`` that is neither
 listed as a known issue nor marked ``no-coverage``, one run per core, and merges the coverage data
 of the runs that pass. The figures are those of the runs it made. The marks were set by ``make
-coverage-choose`` from the data of ``make coverage COVERAGE_ALL=1``, which runs every listed run.
-It keeps the tests that the cover points without a bin name, then adds runs, cheapest for what
-they add with their build, until every line, branch and bin that the whole list hits is hit by a
-kept run, and every bin that a cover point of the table above names by two kept runs where two
-runs hit it. A second run of any other point would add nothing to the figures, and the two for a
-named bin keep a small change to one test from failing the target. On the release RTL with its
-lane tests, 73 of the 319 runs gave exactly the figures of all 319, and the lite builds of the
-replay and lane testbenches are no longer built. A new run is not
-marked, so it joins the coverage runs until the marks are chosen again. The runs from a random start
-state use the default build with Verilator's random initial values, which fill every variable
-left without a value, the testbench's as well as the design's. Verilator seeds its random
-generator in its own way, so a seed gives different stimulus there than in ``make test``. A run
-that fails, or that reaches the wall-clock limit of ``COVERAGE_TIMEOUT`` (900 s), fails the target.
-Each known issue is skipped and named in the summary. Three tests reach cover points that no other
-test reaches. ``coverage_lock_step_limit`` is described with the lane bins (section Cover points).
-``coverage_idle_resets`` applies each reset of the interface chapter with no request in flight,
-then an access in the first cycle after it and traffic under the scoreboard.
-``coverage_status_errors`` has the partner answer a host read with UR, which must end with SLVERR,
-and sends a partner write above the DMA window, which must not reach AXI. Both errors are logged,
-the port is not contained, and a later host read gets OKAY.
+coverage-choose`` from the data of ``make coverage COVERAGE_ALL=1``, which runs every listed run. It
+keeps the tests that the cover points without a bin name, then adds runs, cheapest for what they add
+with their build, until every line, branch and bin that the whole list hits is hit by a kept run,
+and every bin that a cover point of the table above names by two kept runs where two runs hit it. A
+second run of any other point would add nothing to the figures, and the two for a named bin keep a
+small change to one test from failing the target. On the release RTL with its lane tests, 73 of the
+319 runs gave exactly the figures of all 319, and the lite builds of the replay and lane testbenches
+are no longer built. A new run is not marked, so it joins the coverage runs until the marks are
+chosen again. The bifurcation bins and the bins of the lock step limit and error 16 came after the
+last choice, and the marks were not chosen again for them, because that takes a coverage run of
+every listed run. Each of these bins is hit by a run that is already kept, as the cover point table
+names them. Only one kept run is built to reach each of the four mismatch bins and the three refusal
+bins, where the rule above keeps two, because the lite runs of those tests are marked
+``no-coverage``. Until the marks are chosen again, a change to one of those five tests can fail the
+target. The runs from a random start state use the default build with Verilator's random initial
+values, which fill every variable left without a value, the testbench's as well as the design's.
+Verilator seeds its random generator in its own way, so a seed gives different stimulus there than
+in ``make test``. A run that fails, or that reaches the wall-clock limit of ``COVERAGE_TIMEOUT``
+(900 s), fails the target. Each known issue is skipped and named in the summary. Three tests reach
+cover points that no other test reaches. ``coverage_lock_step_limit`` is described with the lane
+bins (section Cover points). ``coverage_idle_resets`` applies each reset of the interface chapter
+with no request in flight, then an access in the first cycle after it and traffic under the
+scoreboard. ``coverage_status_errors`` has the partner answer a host read with UR, which must end
+with SLVERR, and sends a partner write above the DMA window, which must not reach AXI. Both errors
+are logged, the port is not contained, and a later host read gets OKAY.
 
 The target fails below 90% of the RTL's lines or below 90% of its branches. It also fails on any
 cover point of the table above that was missed. A cover point is hit when every bin it names was
@@ -1692,6 +1697,15 @@ cover point misses its two MSI bins with RO and IDO, which no CI test sends and 
 
 The replay stall bin of ``error_cg`` is missed because no test reads ERROR_COUNT15 after an ack
 timeout.
+
+The bifurcation bins and the bins of the lock step limit and error 16 were measured on a subset,
+with the coverage script on a list of the default build's runs of the tests that their cover
+points name: ``coverage_lock_step_limit``, ``bif_lane_loss``, ``bif_uc1_short``,
+``bif_mode_change``, ``bif_mode_refused``, the four mismatch tests and the two soft reset tests.
+All 11 runs passed, and every bin of ``bif_cg``, ``lane_cg.trigger.lock_step_limit`` and
+``error_cg.error_bit.width_change`` was hit, so each of the 12 new cover points was hit. The other
+cover points were missed, as a subset misses them. A full ``make coverage`` has not been run with
+these bins.
 
 Proofs
 ------
