@@ -1345,7 +1345,7 @@ class ikr_coverage extends ikr_partner_observer;
     end
   endfunction
 
-  // rst_n ends every transaction at the masters, presetn every control field
+  // rst_n ends every transaction at the masters, and presetn resets every control field
   function void forget_bifurcation(bit masters);
     for (int t = 0; t < LinkTargetCount; t++) begin
       link_control[t]   = '0;
