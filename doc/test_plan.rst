@@ -1617,10 +1617,11 @@ small change to one test from failing the target. On the release RTL with its la
 are no longer built. A new run is not marked, so it joins the coverage runs until the marks are
 chosen again. The bifurcation bins and the bins of the lock step limit and error 16 came after the
 last choice, and the marks were not chosen again for them, because that takes a coverage run of
-every listed run. Each of these bins is hit by a run that is already kept, as the cover point table
-names them. Only one kept run is built to reach each of the four mismatch bins and the three refusal
+every listed run. Each of these bins is hit by a run that was already kept, as the cover point table
+names them. The lite run of ``bif_mode_refused`` was kept as well, so that two runs reach the
+refusal bins (7 s under Verilator). Only one kept run is built to reach each of the four mismatch
 bins, where the rule above keeps two, because the lite runs of those tests are marked
-``no-coverage``. Until the marks are chosen again, a change to one of those five tests can fail the
+``no-coverage``. Until the marks are chosen again, a change to one of those four tests can fail the
 target. The runs from a random start state use the default build with Verilator's random initial
 values, which fill every variable left without a value, the testbench's as well as the design's.
 Verilator seeds its random generator in its own way, so a seed gives different stimulus there than
@@ -1703,9 +1704,10 @@ with the coverage script on a list of the default build's runs of the tests that
 points name: ``coverage_lock_step_limit``, ``bif_lane_loss``, ``bif_uc1_short``,
 ``bif_mode_change``, ``bif_mode_refused``, the four mismatch tests and the two soft reset tests.
 All 11 runs passed, and every bin of ``bif_cg``, ``lane_cg.trigger.lock_step_limit`` and
-``error_cg.error_bit.width_change`` was hit, so each of the 12 new cover points was hit. The other
-cover points were missed, as a subset misses them. A full ``make coverage`` has not been run with
-these bins.
+``error_cg.error_bit.width_change`` was hit, so each of the 12 new cover points was hit. The lite
+runs of ``coverage_lock_step_limit`` and ``bif_mode_refused`` passed too, and hit the lock step
+bin and the three refusal bins. The other cover points were missed, as a subset misses them. A
+full ``make coverage`` has not been run with these bins.
 
 Proofs
 ------
