@@ -612,6 +612,11 @@ module ikr_tag_tracker
       probe_slot == fetch_slot + SlotWidth'(probe_ahead));
   slots_within_tags :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending) <= 32'(outstanding));
+  // The return side clears a slot's done flag only at its grant, so a grant never takes a slot
+  // that is still pending
+  grant_follows_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant |-> 32'(pending) < TagCount && grant_slot == fetch_slot + SlotWidth'(pending));
   grant_held_request :
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> tag_request_valid);
   no_grant_when_contained :
