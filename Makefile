@@ -64,7 +64,7 @@ regress: tools-check-regress
 	  --seed-base $(SEED_BASE) --jobs $(JOBS)
 
 mutants: tools-check-test
-	@for tool in eqy slang; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@for tool in eqy sby slang; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 	python3 dv/scripts/mutants.py run --sim "$(SIM_RUN)" --cache-option "$(SIM_CACHE_OPTS)" \
 	  --random-start "$(SIM_RANDOM_START)" --logs $(BUILD)/mutants --ids '$(MUTANT_IDS)' --jobs $(JOBS)
 

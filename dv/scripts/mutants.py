@@ -225,10 +225,17 @@ def run_one(row, args):
             verdict, detail = run_test(row["id"], test, work, row_args, cpu)
             if verdict != "PASSED":
                 return verdict, detail
-        proof = os.path.abspath(os.path.join(args.repo, EQUIV, f"{row['id']}.eqy"))
-        if os.path.exists(proof):
+        proof = find_proof(row, args)
+        if proof:
             # The proof reads gold/rtl and the mutated rtl of this copy
-            check = subprocess.Popen(["eqy", "-f", "-d", "eqy", proof], cwd=work,
+            name = os.path.basename(proof)
+            if proof.endswith(".sby"):
+                # A miter proof names its files relative to itself, so it runs from the copy
+                shutil.copy(proof, work)
+                command = ["sby", "-f", "-d", "sby", name]
+            else:
+                command = ["eqy", "-f", "-d", "eqy", proof]
+            check = subprocess.Popen(command, cwd=work,
                                      stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                                      start_new_session=True)
             try:
@@ -236,10 +243,10 @@ def run_one(row, args):
             except subprocess.TimeoutExpired:
                 os.killpg(check.pid, signal.SIGKILL)
                 check.wait()
-                return "SURVIVED", f"{EQUIV}/{row['id']}.eqy did not finish in {args.timeout} s"
+                return "SURVIVED", f"{EQUIV}/{name} did not finish in {args.timeout} s"
             if check.returncode == 0:
-                return "EQUIVALENT", f"proved by {EQUIV}/{row['id']}.eqy"
-            return "SURVIVED", f"{EQUIV}/{row['id']}.eqy failed, rc {check.returncode}"
+                return "EQUIVALENT", f"proved by {EQUIV}/{name}"
+            return "SURVIVED", f"{EQUIV}/{name} failed, rc {check.returncode}"
         if row["id"] in args.waivers:
             return "WAIVED", args.waivers[row["id"]]
         return "SURVIVED", f"{row['file']}:{index + 1} {row['new']}"
@@ -328,8 +335,16 @@ def run_test(row_id, test, work, args, cpu=None):
     return "PASSED", label
 
 
+def find_proof(row, args):
+    for suffix in (".eqy", ".sby"):
+        proof = os.path.abspath(os.path.join(args.repo, EQUIV, row["id"] + suffix))
+        if os.path.exists(proof):
+            return proof
+    return None
+
+
 def has_proof(row, args):
-    return os.path.exists(os.path.join(args.repo, EQUIV, f"{row['id']}.eqy"))
+    return find_proof(row, args) is not None
 
 
 def read_waivers(path):
