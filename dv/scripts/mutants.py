@@ -239,11 +239,11 @@ def run_one(row, args):
                                      stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                                      start_new_session=True)
             try:
-                check.wait(timeout=args.timeout)
+                check.wait(timeout=args.proof_timeout)
             except subprocess.TimeoutExpired:
                 os.killpg(check.pid, signal.SIGKILL)
                 check.wait()
-                return "SURVIVED", f"{EQUIV}/{name} did not finish in {args.timeout} s"
+                return "SURVIVED", f"{EQUIV}/{name} did not finish in {args.proof_timeout} s"
             if check.returncode == 0:
                 return "EQUIVALENT", f"proved by {EQUIV}/{name}"
             return "SURVIVED", f"{EQUIV}/{name} failed, rc {check.returncode}"
@@ -416,6 +416,8 @@ def main():
     run_parser.add_argument("--ids", default="", help="regular expression on row ids")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
+    # M115's proof took up to nine minutes at a load of 30, so a proof gets twice a test run's limit
+    run_parser.add_argument("--proof-timeout", type=int, default=1200)
     run_parser.add_argument("--random-start", default="",
                             help="simulator options for a random start state, {seed} is replaced")
     run_parser.add_argument("--logs", default="", help="folder for each run's log")
