@@ -19,10 +19,12 @@ TOP_BUILDS = {"default": [], "lite": ["-DIKR_LITE"]}
 
 # The testbench carries width and side-effect warnings that the simulator accepts, so -Wno-fatal
 # keeps them from stopping the build. They stay in each build log with their count, and the RTL
-# itself is held to -Wall by the lint target. Every generated file is compiled on its own,
-# because a few concatenated files took most of an hour to compile on one core each.
+# itself is held to -Wall by the lint target. The generated files are compiled in 24 groups, about
+# 1.6 MB each on the default top level. Compiled one by one, every file reads the whole precompiled
+# header again, which cost a third more processor time, and a few much larger groups once took most
+# of an hour each on one core.
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-                     "--timescale", "1ns/1ps", "--output-groups", "0", "-Wno-fatal"]
+                     "--timescale", "1ns/1ps", "--output-groups", "24", "-Wno-fatal"]
 
 # Verilator's runtime sources compile alike in every build, so the builds share their objects
 OBJCACHE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "objcache.sh")
