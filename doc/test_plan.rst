@@ -1666,9 +1666,9 @@ full size, in the simulator. The sizes, contracts and rules of each proof are in
      - 22 cycles
      - no counterexample
 
-The checkers run in the replay, tag tracker and arbiter unit testbenches and in the top-level
-tests ``host_read`` (seed 5), ``dma_read`` (17), ``dma_write`` (4), ``err_malformed`` (41),
-``err_link_down`` (48) and ``err_cpl_timeout`` (47), all passing. The width checker runs in the
+The checkers run in the replay, tag tracker and arbiter unit testbenches and, in ``make test``, in
+the top-level runs marked ``checkers``: ``host_read`` (seed 5), ``dma_read`` (17), ``dma_write``
+(4), ``err_malformed`` (41), ``err_link_down`` (48) and ``err_cpl_timeout`` (47), all passing. The width checker runs in the
 lane unit testbench and the gearbox checker in its own harness under 200,000 random cycles. The ack timer bound first
 failed when the timer expired in the cycle that a go-back NAK of a later sequence was taken, and
 the transmitter went back from that sequence. It now goes back from A, and the bounded run passes.

@@ -1,4 +1,5 @@
-# Proofs at small sizes, then their checkers in the unit and top-level testbenches
+# Proofs at small sizes, then their checkers in the unit testbenches. The top-level runs with every
+# checker are those of the test list marked checkers, which make test runs.
 
 FORMAL_BUILD ?= $(BUILD)/formal
 
@@ -12,11 +13,9 @@ FORMAL_RUNS := $(FORMAL_REPLAY_RUNS) formal-credit-prove formal-credit-cover for
 FORMAL_SIMS := formal-sim-selective formal-sim-lite
 FORMAL_UNIT_SIMS := formal-unit-tag_tracker formal-unit-arbiter formal-unit-lane
 FORMAL_LANE_SIMS := formal-lane-gearbox
-FORMAL_TOP_TESTS := host_read.5 dma_read.17 dma_write.4 err_malformed.41 err_link_down.48 err_cpl_timeout.47
-FORMAL_TOP_SIMS := $(foreach test,$(FORMAL_TOP_TESTS),formal-top-$(test))
 
 .PHONY: formal formal-all formal-tools $(FORMAL_RUNS) $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) \
-  $(FORMAL_LANE_SIMS) $(FORMAL_TOP_SIMS)
+  $(FORMAL_LANE_SIMS)
 
 # Each checker run holds one core, as in make test, picked by the shell's process id from the
 # cores make may use
@@ -32,8 +31,8 @@ formal:
 	@$(MAKE) --no-print-directory -j$(JOBS) formal-all
 	@echo "formal: all proofs, covers and checker runs passed"
 
-formal-all: $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_RUNS)) $(FORMAL_TOP_SIMS) \
-  $(FORMAL_SIMS) $(FORMAL_UNIT_SIMS) $(FORMAL_LANE_SIMS)
+formal-all: $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_RUNS)) $(FORMAL_SIMS) \
+  $(FORMAL_UNIT_SIMS) $(FORMAL_LANE_SIMS)
 
 formal-tools:
 	@command -v sby > /dev/null || { echo "missing tool: sby"; exit 1; }
@@ -89,21 +88,3 @@ $(FORMAL_LANE_SIMS): formal-lane-%: formal-tools
 	  echo "formal-lane-$* $$(grep -E '^$*:' $(FORMAL_BUILD)/lane-$*.log | tail -n 1)"; \
 	  if [ $$status -ne 0 ] || ! grep -qE '^$*: ' $(FORMAL_BUILD)/lane-$*.log; then \
 	    grep -iE "error|fail" $(FORMAL_BUILD)/lane-$*.log | head -20; exit 1; fi
-
-# A top-level test passes only with its own PASSED line and no failed assertion. The six runs
-# share one compile of the design with its checkers, as the runs of a build do in make test: the
-# first empties the cache and compiles into it, and the others wait for it.
-FORMAL_TOP_CACHE = $(abspath $(FORMAL_BUILD))/top_cache
-$(wordlist 2,$(words $(FORMAL_TOP_SIMS)),$(FORMAL_TOP_SIMS)): | $(firstword $(FORMAL_TOP_SIMS))
-$(firstword $(FORMAL_TOP_SIMS)): formal-top-empty-cache := rm -rf $(FORMAL_TOP_CACHE);
-
-$(FORMAL_TOP_SIMS): formal-top-%: formal-tools
-	@mkdir -p $(FORMAL_BUILD)
-	@$(formal-top-empty-cache) test=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); \
-	  log=$(FORMAL_BUILD)/top-$$test-$$seed.log; \
-	  $(FORMAL_SIM) $(subst {dir},$(FORMAL_TOP_CACHE),$(SIM_CACHE_OPTS)) -f rtl/ikr_default.f \
-	    -f dv/tb/files.f -f formal/ikr_port_checkers.f --top ikr_tb \
-	    --seed $$seed +test=$$test > $$log 2>&1; status=$$?; \
-	  echo "formal-top-$$test-$$seed $$(grep -E '^TEST ' $$log | tail -n 1)"; \
-	  if [ $$status -ne 0 ] || ! grep -qE "^TEST $$test PASSED" $$log; then \
-	    grep -iE "error|fail" $$log | head -20; exit 1; fi

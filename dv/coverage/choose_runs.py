@@ -135,7 +135,8 @@ def main():
                 lines.append(line)
                 continue
             stem = "_".join(fields[:3])
-            lines.append(" ".join(fields[:3]) + ("" if stem in chosen else " no-coverage"))
+            marks = [mark for mark in fields[3:] if mark != "no-coverage"]
+            lines.append(" ".join(fields[:3] + ([] if stem in chosen else ["no-coverage"]) + marks))
     total = sum(run["cost"] for run in runs.values())
     kept = sum(runs[stem]["cost"] for stem in chosen)
     print(f"{len(chosen)} of {len(runs)} runs kept, {kept / 60:.1f} of {total / 60:.1f} minutes of runs")

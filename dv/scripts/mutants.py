@@ -241,12 +241,14 @@ def test_runs(row, args):
 
     Known issues are left out, because their failure says nothing of the mutant. The runs of
     the other builds come last, because each other build costs its own compile of the mutant,
-    which a kill in the row's own build saves.
+    which a kill in the row's own build saves. The proofs' checkers are left out for the same
+    reason.
     """
     listed = run_tests.parse_list(args.list)
     runs = []
     for name in row["test"].split(","):
-        found = [test for test in listed if test["name"] == name and not test["known"]]
+        found = [dict(test, checkers=False) for test in listed
+                 if test["name"] == name and not test["known"]]
         if not found:
             return []
         runs += found

@@ -14,6 +14,10 @@ import time
 
 UNIT_BUILDS = {"unit": [], "unit_lite": ["-GLite=1"]}
 
+# The proofs' checkers, bound at full size, in the top-level runs marked checkers
+CHECKERS = "formal/ikr_port_checkers.f"
+MARKS = ("no-coverage", "checkers")
+
 
 def parse_list(path):
     tests = []
@@ -28,12 +32,15 @@ def parse_list(path):
                 known = known.strip()
                 line = line.strip()
             fields = line.split()
-            if len(fields) not in (3, 4) or fields[3:] not in ([], ["no-coverage"]) \
-                    or not fields[2].isdigit():
-                sys.exit(f"{path}:{number}: expected 'name build seed [no-coverage]', got {raw.strip()!r}")
+            marks = fields[3:]
+            if len(fields) < 3 or not fields[2].isdigit() or len(set(marks)) != len(marks) \
+                    or any(mark not in MARKS for mark in marks) \
+                    or ("checkers" in marks and fields[1] in UNIT_BUILDS):
+                sys.exit(f"{path}:{number}: expected 'name build seed [no-coverage] [checkers]', "
+                         f"checkers on a top-level build only, got {raw.strip()!r}")
             name, build, seed = fields[:3]
             tests.append({"name": name, "build": build, "seed": int(seed), "known": known,
-                          "coverage": len(fields) == 3})
+                          "coverage": "no-coverage" not in marks, "checkers": "checkers" in marks})
     return tests
 
 
@@ -42,8 +49,8 @@ def compile_key(test):
     if test["build"] in UNIT_BUILDS:
         return (test["build"], test["name"])
     if test["build"] == "random":
-        return ("random", test["seed"])
-    return (test["build"],)
+        return ("random", test["seed"], test.get("checkers", False))
+    return (test["build"], test.get("checkers", False))
 
 
 def new_seeds(listed, base, count):
@@ -70,9 +77,9 @@ def command_for(test, args):
         # Default build from a random start state, drawn from the test's seed
         defines = shlex.split(args.random_start.replace("{seed}", str(test["seed"])))
         rtl_build = "default"
-    return sim + defines + ["-f", f"rtl/ikr_{rtl_build}.f", "-f", "dv/tb/files.f",
-                            "--top", "ikr_tb", "--seed", str(test["seed"]),
-                            f"+test={test['name']}"]
+    checkers = ["-f", CHECKERS] if test.get("checkers") else []
+    return sim + defines + ["-f", f"rtl/ikr_{rtl_build}.f", "-f", "dv/tb/files.f"] + checkers + [
+        "--top", "ikr_tb", "--seed", str(test["seed"]), f"+test={test['name']}"]
 
 
 def passed(test, code, output):
