@@ -212,17 +212,18 @@ make ci
 
 This runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (the synthesis tool's
 elaboration check for latches, loops, undriven and multiply driven nets on both builds), `test` (every
-unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds and four runs from a random
-start state, six runs with the proofs' checkers bound), `formal` (the proofs of `formal/README.rst`
+unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds, four runs from a random
+start state and six runs with the proofs' checkers bound), `formal` (the proofs of `formal/README.rst`
 and their checkers in the unit testbenches and the gearbox harness), `mutants` (the 101 one-line RTL
 faults of `dv/mutants/table.tsv`, each run against the test that must catch it) and `coverage` (the
-listed runs not marked `no-coverage`, under Verilator,
-which fail below 90% of the RTL's lines or branches or on a missed cover point of the test plan).
+listed runs not marked `no-coverage`, under Verilator, which fail below 90% of the RTL's lines or
+branches or on a missed cover point of the test plan).
 The stages run one after the other as separate makes, `make ci` stops at the first that fails,
 and its last lines give the wall and processor time (user and system) of each stage.
 `make test` compiles each build once into the simulator's cache
 (`build/tests_cache`, emptied at the start) and runs every test of that build from it, one
-simulator thread a run, while a run from a random start state is compiled on its own. Each run
+simulator thread a run. The runs marked `checkers` share one compile of the default build with the
+checkers, and a run from a random start state is compiled on its own. Each run
 of `make test`, `make mutants` and the formal checker runs is held to one core, because the
 simulator otherwise spreads helper threads over every core and spends about twice the processor
 time for the same run. The per-run times are in `build/tests/results.txt`.
@@ -249,11 +250,14 @@ runs each of them on its own seed before the new ones. A new failing seed still 
 its coverage run adds a point. The coverage runs are chosen by `make coverage-choose` so that every
 line, branch and bin that the full list hits is hit by one of them, and each bin that a cover point
 of the test plan names by two where two runs hit it, because a missed cover point fails the target.
-`make formal` runs its proofs and checker runs `JOBS` at a time. The six top-level runs that carry
-the proofs' checkers are marked `checkers` in the list, and `make test` runs them with the checkers
-bound instead of simulating them a second time in `make formal`. A mutant row runs the runs of its
-own build first, without the checkers, so that a kill there saves the compile of another build.
-Each of these leaves every check, bound and depth as it was.
+The six top-level runs that carry the proofs' checkers (`formal/ikr_port_checkers.f`) are marked
+`checkers` in the list, and `make test` runs them with the checkers bound instead of simulating them
+a second time in `make formal`. A checker that fires fails its run, even when the test itself
+passes. `make formal` runs its proofs and the other checker runs `JOBS` at a time, the longest
+proofs first. A mutant row runs the runs of its own build first, without the checkers, so that a
+kill there saves the compile of another build. Verilator compiles the generated files of a
+coverage build in 24 groups, since a file compiled on its own reads the whole precompiled header
+again. Each of these leaves every check, bound and depth as it was.
 
 Verilator counts statement blocks and the arms of `if`, `case` and conditional operators. Plain
 continuous assignments, module instances and generate constructs are not in the coverage figures,
