@@ -33,6 +33,9 @@ OBJCACHE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "objcache.sh
 # in about 15% less processor time and ran 10 to 15% faster, with the same coverage data.
 MAKE_OPTIONS = ["--MAKEFLAGS", f"OBJCACHE={OBJCACHE}", "--MAKEFLAGS", "OPT_FAST=-O1"]
 
+# A unit testbench runs for seconds, so its model is compiled without optimization
+UNIT_MAKE_OPTIONS = ["--MAKEFLAGS", f"OBJCACHE={OBJCACHE}", "--MAKEFLAGS", "OPT_FAST=-O0"]
+
 
 class ReportError(Exception):
     pass
@@ -52,15 +55,17 @@ def build_key(test):
 def build(key, test, args, jobs):
     obj_dir = os.path.join(args.build, "obj", key)
     log_path = os.path.join(args.build, "logs", f"build_{key}.log")
+    make_options = MAKE_OPTIONS
     if test["build"] in run_tests.UNIT_BUILDS:
         unit = test["name"]
         sources = run_tests.UNIT_BUILDS[test["build"]] + [
             "--top-module", f"ikr_{unit}_tb", "-f", f"dv/unit/{unit}/files.f"]
+        make_options = UNIT_MAKE_OPTIONS
     else:
         sources = TOP_BUILDS[key] + ["--top-module", "ikr_tb", "-f", f"rtl/ikr_{key}.f",
                                      "-f", "dv/tb/files.f"]
     start = time.time()
-    command = ["verilator"] + VERILATOR_OPTIONS + MAKE_OPTIONS + ["-j", str(jobs), "--Mdir", obj_dir,
+    command = ["verilator"] + VERILATOR_OPTIONS + make_options + ["-j", str(jobs), "--Mdir", obj_dir,
                                                                   "-o", "Vtb"] + sources
     objects = os.path.abspath(os.path.join(args.build, "objcache"))
     code, text, cpu_seconds = run_tests.run_measured(command, log_path, None,
