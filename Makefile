@@ -33,15 +33,24 @@ tools-check-%:
 	@for tool in $(TOOLS_$*); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
-lint:
+# The four lint runs are independent, so JOBS of them go at once, each with its output in one piece
+LINT_RUNS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+.PHONY: lint-tools $(LINT_RUNS)
+
+lint: lint-tools
+	@$(MAKE) --no-print-directory --output-sync=target -j$(JOBS) $(LINT_RUNS)
+
+lint-tools:
 	@command -v verilator > /dev/null || { echo "missing tool: verilator"; exit 1; }
 	@command -v slang > /dev/null || { echo "missing tool: slang"; exit 1; }
-	@set -e; for build in $(BUILDS); do \
-	  top=$$( [ $$build = lite ] && echo ikr_top_lite || echo ikr_top ); \
-	  echo "lint $$build"; \
-	  $(VERILATOR_LINT) $$top rtl/lint_waivers.vlt -f rtl/ikr_$$build.f; \
-	  $(SLANG) --top $$top -f rtl/ikr_$$build.f; \
-	done
+
+$(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%: lint-tools
+	@echo "lint $* (Verilator)"
+	@$(VERILATOR_LINT) $(TOP_$*) rtl/lint_waivers.vlt -f rtl/ikr_$*.f
+
+$(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: lint-tools
+	@echo "lint $* (slang)"
+	@$(SLANG) --top $(TOP_$*) -f rtl/ikr_$*.f
 
 elab: tools-check-elab
 	@set -e; mkdir -p $(BUILD)/elab; for build in $(BUILDS); do \
