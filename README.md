@@ -218,6 +218,7 @@ and their checkers in the unit testbenches and the gearbox harness), `mutants` (
 faults of `dv/mutants/table.tsv`, each run against the test that must catch it) and `coverage` (the
 listed runs not marked `no-coverage`, under Verilator, which fail below 90% of the RTL's lines or
 branches or on a missed cover point of the test plan).
+`make lint` runs its four checks `JOBS` at a time.
 The stages run one after the other as separate makes, `make ci` stops at the first that fails,
 and its last lines give the wall and processor time (user and system) of each stage.
 `make test` compiles each build once into the simulator's cache
@@ -257,7 +258,8 @@ passes. `make formal` runs its proofs and the other checker runs `JOBS` at a tim
 proofs first. A mutant row runs the runs of its own build first, without the checkers, so that a
 kill there saves the compile of another build. Verilator compiles the generated files of a
 coverage build in 24 groups, since a file compiled on its own reads the whole precompiled header
-again. Each of these leaves every check, bound and depth as it was.
+again, and a unit testbench's model without optimization, since its runs take seconds. Each of
+these leaves every check, bound and depth as it was.
 
 Verilator counts statement blocks and the arms of `if`, `case` and conditional operators. Plain
 continuous assignments, module instances and generate constructs are not in the coverage figures,
