@@ -19,10 +19,12 @@ TOP_BUILDS = {"default": [], "lite": ["-DIKR_LITE"]}
 
 # The testbench carries width and side-effect warnings that the simulator accepts, so -Wno-fatal
 # keeps them from stopping the build. They stay in each build log with their count, and the RTL
-# itself is held to -Wall by the lint target. Every generated file is compiled on its own,
-# because a few concatenated files took most of an hour to compile on one core each.
+# itself is held to -Wall by the lint target. The generated files are compiled in 24 groups, about
+# 1.6 MB each on the default top level. Compiled one by one, every file reads the whole precompiled
+# header again, which cost a third more processor time, and a few much larger groups once took most
+# of an hour each on one core.
 VERILATOR_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-                     "--timescale", "1ns/1ps", "--output-groups", "0", "-Wno-fatal"]
+                     "--timescale", "1ns/1ps", "--output-groups", "24", "-Wno-fatal"]
 
 # Verilator's runtime sources compile alike in every build, so the builds share their objects
 OBJCACHE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "objcache.sh")
@@ -30,6 +32,9 @@ OBJCACHE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "objcache.sh
 # The model's code is compiled with -O1, not Verilator's -Os. On the default top level it compiled
 # in about 15% less processor time and ran 10 to 15% faster, with the same coverage data.
 MAKE_OPTIONS = ["--MAKEFLAGS", f"OBJCACHE={OBJCACHE}", "--MAKEFLAGS", "OPT_FAST=-O1"]
+
+# A unit testbench runs for seconds, so its model is compiled without optimization
+UNIT_MAKE_OPTIONS = ["--MAKEFLAGS", f"OBJCACHE={OBJCACHE}", "--MAKEFLAGS", "OPT_FAST=-O0"]
 
 
 class ReportError(Exception):
@@ -50,15 +55,17 @@ def build_key(test):
 def build(key, test, args, jobs):
     obj_dir = os.path.join(args.build, "obj", key)
     log_path = os.path.join(args.build, "logs", f"build_{key}.log")
+    make_options = MAKE_OPTIONS
     if test["build"] in run_tests.UNIT_BUILDS:
         unit = test["name"]
         sources = run_tests.UNIT_BUILDS[test["build"]] + [
             "--top-module", f"ikr_{unit}_tb", "-f", f"dv/unit/{unit}/files.f"]
+        make_options = UNIT_MAKE_OPTIONS
     else:
         sources = TOP_BUILDS[key] + ["--top-module", "ikr_tb", "-f", f"rtl/ikr_{key}.f",
                                      "-f", "dv/tb/files.f"]
     start = time.time()
-    command = ["verilator"] + VERILATOR_OPTIONS + MAKE_OPTIONS + ["-j", str(jobs), "--Mdir", obj_dir,
+    command = ["verilator"] + VERILATOR_OPTIONS + make_options + ["-j", str(jobs), "--Mdir", obj_dir,
                                                                   "-o", "Vtb"] + sources
     objects = os.path.abspath(os.path.join(args.build, "objcache"))
     code, text, cpu_seconds = run_tests.run_measured(command, log_path, None,
