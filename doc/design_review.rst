@@ -382,7 +382,11 @@ design as it stands. Where part of a case has no test yet, the row says so.
      - Containment, link down and soft reset drop the link's posted data and free W, so the 5%
        bound holds there in both directions. For a degrade or recovery it holds link to host, and
        host to link is a limit of the fixed interfaces like case 10, measured and listed.
-     - Tests ``bif_sibling_degrade`` and ``bif_sibling_recovery``, sibling rates in both directions
+     - Tests ``bif_sibling_degrade``, ``bif_sibling_recovery`` and their link A twins
+       ``bif_sibling_degrade_link0`` and ``bif_sibling_recovery_link0``, sibling rates in both
+       directions (link to host within 5%, host to link measured), and
+       ``bif_sibling_soft_reset_link0``, ``_link1`` and ``bif_sibling_link_down_link0`` (within 5%
+       both ways)
    * - B6
      - R turns per link would share R five ways, so a containment flush of 512 beats would take
        2,048 cycles.
@@ -395,7 +399,9 @@ design as it stands. Where part of a case has no test yet, the row says so.
        use case 3's fill of 256 tags cannot be reached on one link.
      - Target not reachable as stated
      - A bifurcated link's core has 128 tags, and the fill holds 128 tags on each link at once.
-     - Test ``bif_tag_fill``, the tag fill on both links
+     - Tests ``bif_tag_fill``, the tag fill on both links, and ``bif_uc3_stalled_reads_rt8``,
+       ``_rt100`` and ``bif_uc3_latency``, use case 3's shares and latencies with 128 tags in use
+       on each link
    * - B8
      - Leaving disabled keeps replay and sequence state, so after a mode change the restarted
        partner's flits are taken as duplicates.
@@ -416,4 +422,5 @@ design as it stands. Where part of a case has no test yet, the row says so.
      - The x4 core keeps a 32-flit hold buffer, and round trips at x4 are stated as wire delay in
        cycles (32 and 400).
      - Tests ``bif_uc1_noisy`` (the use case 1 error rate on a bifurcated link at the 32-cycle
-       channel) and ``bif_lost_nak_x4`` (a lost NAK on the x4 core recovered by the repeat)
+       channel), ``bif_perf_writes_rt8_noisy_a`` and ``_b`` (84% with that error rate on either
+       link) and ``bif_lost_nak_x4`` (a lost NAK on the x4 core recovered by the repeat)
