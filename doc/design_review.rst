@@ -335,7 +335,8 @@ design as it stands. Where part of a case has no test yet, the row says so.
        its R and B, and the core's reset ends only after that (Bifurcation, section Drain).
      - Tests ``bif_soft_reset_write_beats`` (a soft reset at every beat position of a DMA write
        burst) and ``bif_soft_reset_reads`` (with reads outstanding), sibling measured; merge unit
-       testbench
+       testbench; the merge proof of ``make formal`` (every beat once to the right core, drained
+       bursts finished before a core leaves reset) and its assertions in every simulation
    * - B2
      - Link B's partner returns one completion header credit every 9 us. Link B's completion
        header FIFO and read records fill, its ``r_ready`` drops, the fabric holds its next R beat at
