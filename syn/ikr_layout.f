@@ -1,2 +1,3 @@
 +define+IKR_RAM_MACROS
++define+IKR_CELL_CLOCK_GATE
 -f rtl/ikr_default.f

@@ -137,8 +137,35 @@ foreach {label pattern} $watched {
 }
 close $channel
 
+# Clock gates
+# The enable of each integrated clock gate is checked against the rising clock at the cell,
+# for setup and for hold, with the clocks still ideal.
+set gate_cells [get_cells -hierarchical -filter "ref_name =~ ICG*" *]
+set gate_setup ""
+set gate_hold ""
+file delete $out/clock_gates.rpt
+foreach cell $gate_cells {
+  set enable_pin [get_pins [get_full_name $cell]/ENA]
+  foreach {delay name} {max gate_setup min gate_hold} {
+    set gate_paths [find_timing_paths -path_delay $delay -to $enable_pin]
+    if {[llength $gate_paths] == 0} {
+      error "ikr_synth_timing: clock gate [get_full_name $cell] has no timed enable"
+    }
+    set slack [get_property [lindex $gate_paths 0] slack]
+    if {[set $name] eq "" || $slack < [set $name]} {
+      set $name $slack
+    }
+    report_checks -path_delay $delay -to $enable_pin >> $out/clock_gates.rpt
+  }
+}
+
 set channel [open $out/timing.rpt w]
 puts $channel "worst_setup_slack [format %.1f $worst_setup]"
 puts $channel "total_negative_slack [format %.1f $negative_total]"
 puts $channel "endpoints [llength $paths]"
+puts $channel "clock_gates [llength $gate_cells]"
+if {[llength $gate_cells] > 0} {
+  puts $channel "clock_gate_setup_slack [format %.1f $gate_setup]"
+  puts $channel "clock_gate_hold_slack [format %.1f $gate_hold]"
+}
 close $channel
