@@ -44,6 +44,10 @@ synth: tools-check-synth synth-files
 	@cat $(BUILD)/synth/ikr_top/summary.rpt $(BUILD)/synth/ikr_top/timing.rpt
 	@grep -q '^worst_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
 	  || { echo "no slack in timing.rpt"; exit 1; }
+	@grep -q '^clock_gates [1-9]' $(BUILD)/synth/ikr_top/timing.rpt \
+	  && grep -q '^clock_gate_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
+	  && grep -q '^clock_gate_hold_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
+	  || { echo "no timed clock gate in timing.rpt"; exit 1; }
 	@cat $(BUILD)/synth/ikr_top/watched.rpt $(BUILD)/synth/ikr_top/units.rpt $(BUILD)/synth/ikr_top/size.rpt
 
 # Place and route of each unit under the stock flow, then equivalence of the routed netlist
@@ -102,6 +106,14 @@ pnr-%: tools-check-pnr synth-files
 	  echo "equivalence_exit $$?" >> $(DIR)/signoff.rpt
 	@echo "wall_s $$(( $$(date +%s) - $$(cat $(DIR)/start) ))" >> $(DIR)/signoff.rpt
 	@python3 syn/ikr_pnr_check.py $(DIR)/signoff.rpt
+
+# Synthesis of one unit as make pnr-NAME does it, without layout, so that the netlists of two
+# revisions can be compared byte for byte
+synth-unit-%: tools-check-synth synth-files
+	@mkdir -p $(BUILD)/synth-unit
+	@echo "synth ikr_$* $(call pnr_params,ikr_$*)"
+	@$(call synthesize,ikr_$*,syn/ikr_layout.f,$(BUILD)/synth-unit/ikr_$*,$(addprefix params=,$(call pnr_params,ikr_$*)))
+	@cat $(BUILD)/synth-unit/ikr_$*/summary.rpt
 
 # Gate-level runs of the netlist of make synth, with the PDK's cell models and without their
 # timing checks; the memories run on the project's own macro models
