@@ -35,8 +35,12 @@ def main():
     print("   :header-rows: 1")
     print()
     print("   * - " + "\n     - ".join(columns))
+    missing = []
     for unit in units_in_order():
         path = os.path.join(folder, unit, "signoff.rpt")
+        if not os.path.exists(path):
+            missing.append(unit)
+            continue
         figures = read_report(path)
         gate = subprocess.run([sys.executable, os.path.join(os.path.dirname(__file__),
                                                             "ikr_pnr_check.py"), path],
@@ -57,6 +61,8 @@ def main():
                f"{round(figures['wall_s'] / 60)} min",
                "passes" if gate.returncode == 0 else "fails"]
         print("   * - " + "\n     - ".join(row))
+    if missing:
+        sys.exit("no report of " + " ".join(missing))
 
 
 main()
