@@ -28,11 +28,24 @@ synth_timing = IKR_TOP=$(1) IKR_NETLIST=$(2)/$(1).v IKR_SDC=syn/ikr.sdc IKR_OUT=
   $(ROUTER) -exit syn/ikr_synth_timing.tcl > $(2)/timing.log 2>&1 \
   || { tail -n 30 $(2)/timing.log; echo "timing of $(1) failed, log in $(2)/timing.log"; exit 1; }
 
-.PHONY: synth synth-files
+.PHONY: synth synth-timing synth-files
 
 synth-files:
 	@for file in $(SYNTH_LIBS) $(SYNTH_LEFS); do \
 	  test -f $$file || { echo "missing PDK file: $$file"; exit 1; }; done
+
+# Timing and reports of the netlist of make synth
+define synth_reports
+@$(call synth_timing,ikr_top,$(BUILD)/synth/ikr_top)
+@cat $(BUILD)/synth/ikr_top/summary.rpt $(BUILD)/synth/ikr_top/timing.rpt
+@grep -q '^worst_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
+  || { echo "no slack in timing.rpt"; exit 1; }
+@grep -q '^clock_gates [1-9]' $(BUILD)/synth/ikr_top/timing.rpt \
+  && grep -q '^clock_gate_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
+  && grep -q '^clock_gate_hold_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
+  || { echo "no timed clock gate in timing.rpt"; exit 1; }
+@cat $(BUILD)/synth/ikr_top/watched.rpt $(BUILD)/synth/ikr_top/units.rpt $(BUILD)/synth/ikr_top/size.rpt
+endef
 
 synth: tools-check-synth synth-files
 	@mkdir -p $(BUILD)/synth
@@ -40,15 +53,13 @@ synth: tools-check-synth synth-files
 	@$(call synthesize,ikr_top,syn/ikr_layout.f,$(BUILD)/synth/ikr_top,units=$(SYNTH_UNITS))
 	@python3 syn/ikr_units.py $(if $(filter 1,$(SYNTH_UNITS)),,--registers-only) \
 	  $(BUILD)/synth/ikr_top/ikr_top.v > $(BUILD)/synth/ikr_top/size.rpt
-	@$(call synth_timing,ikr_top,$(BUILD)/synth/ikr_top)
-	@cat $(BUILD)/synth/ikr_top/summary.rpt $(BUILD)/synth/ikr_top/timing.rpt
-	@grep -q '^worst_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
-	  || { echo "no slack in timing.rpt"; exit 1; }
-	@grep -q '^clock_gates [1-9]' $(BUILD)/synth/ikr_top/timing.rpt \
-	  && grep -q '^clock_gate_setup_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
-	  && grep -q '^clock_gate_hold_slack -\?[0-9]' $(BUILD)/synth/ikr_top/timing.rpt \
-	  || { echo "no timed clock gate in timing.rpt"; exit 1; }
-	@cat $(BUILD)/synth/ikr_top/watched.rpt $(BUILD)/synth/ikr_top/units.rpt $(BUILD)/synth/ikr_top/size.rpt
+	$(synth_reports)
+
+# The timing step of make synth alone, on the netlist that make synth left
+synth-timing: tools-check-synth synth-files
+	@test -f $(BUILD)/synth/ikr_top/ikr_top.v -a -f $(BUILD)/synth/ikr_top/summary.rpt \
+	  -a -f $(BUILD)/synth/ikr_top/size.rpt || { echo "no netlist of make synth"; exit 1; }
+	$(synth_reports)
 
 # Place and route of each unit under the stock flow, then equivalence of the routed netlist
 # make pnr runs every unit of syn/units.mk, PNR_JOBS at a time, and fails if any misses; make
