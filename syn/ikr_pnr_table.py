@@ -48,6 +48,11 @@ def main():
         cells = f"{int(figures['cells']):,}"
         if figures.get("macros", 0):
             cells += f" ({int(figures['macros'])})"
+        if "equivalence_exit" not in figures:
+            row = [f"``make pnr-{unit.removeprefix('ikr_')}``", cells, "", "", "", "not finished",
+                   "", "", "fails"]
+            print("   * - " + "\n     - ".join(row))
+            continue
         design_rules = sum(figures[f"{kind}_violations {corner}"]
                            for kind in ("slew", "capacitance", "fanout")
                            for corner in ("WC", "BC"))
