@@ -51,7 +51,7 @@ def main():
         if "equivalence_exit" not in figures:
             row = [f"``make pnr-{unit.removeprefix('ikr_')}``", cells, "", "", "", "not finished",
                    "", "", "fails"]
-            print("   * - " + "\n     - ".join(row))
+            print("   * - " + "\n     - ".join(row).replace(" \n", "\n").rstrip())
             continue
         design_rules = sum(figures[f"{kind}_violations {corner}"]
                            for kind in ("slew", "capacitance", "fanout")
