@@ -35,8 +35,12 @@ def main():
     print("   :header-rows: 1")
     print()
     print("   * - " + "\n     - ".join(columns))
+    missing = []
     for unit in units_in_order():
         path = os.path.join(folder, unit, "signoff.rpt")
+        if not os.path.exists(path):
+            missing.append(unit)
+            continue
         figures = read_report(path)
         gate = subprocess.run([sys.executable, os.path.join(os.path.dirname(__file__),
                                                             "ikr_pnr_check.py"), path],
@@ -44,6 +48,11 @@ def main():
         cells = f"{int(figures['cells']):,}"
         if figures.get("macros", 0):
             cells += f" ({int(figures['macros'])})"
+        if "equivalence_exit" not in figures:
+            row = [f"``make pnr-{unit.removeprefix('ikr_')}``", cells, "", "", "", "not finished",
+                   "", "", "fails"]
+            print("   * - " + "\n     - ".join(row).replace(" \n", "\n").rstrip())
+            continue
         design_rules = sum(figures[f"{kind}_violations {corner}"]
                            for kind in ("slew", "capacitance", "fanout")
                            for corner in ("WC", "BC"))
@@ -57,6 +66,8 @@ def main():
                f"{round(figures['wall_s'] / 60)} min",
                "passes" if gate.returncode == 0 else "fails"]
         print("   * - " + "\n     - ".join(row))
+    if missing:
+        sys.exit("no report of " + " ".join(missing))
 
 
 main()
