@@ -337,7 +337,7 @@ fixed, passes under both and runs in `make coverage` again.
 | The full synthesis's timing step needs more memory than the machine had free | The timing step of `make synth` was killed for lack of memory, with 4.7 GB in use. `make synth-timing` timed the same netlist again (9 minutes, 7.0 GB at its peak), and the full-design figures come from it. `make synth SYNTH_UNITS=1` was not run, so the size by unit in `syn/README.rst` is release 1.1's. |
 | `make ci` costs more than the 120 CPU-minutes asked of this revision | Every top-level run simulates both ports' x4 cores. Two attempts cut the cost: fewer repeated runs in CI (seeds that add no coverage moved to `make regress`, coverage runs chosen again, proofs in parallel, mutant rows in their own build first) and a clock gate that stops the x4 core while its port is unbifurcated. The best figure is from the clean-clone run of this revision at a load of 25 to 40 from other work: lint, elab and test took 96.7 CPU-minutes and formal 20.9 before it stopped, so with mutants and coverage the total is well above 120. The `bif_` tests add about 28 CPU-minutes to the test stage. |
 | The x4 core's clock gate is a latch and an AND gate in simulation | The wrapper (`rtl/common/ikr_clock_gate.sv`) places the library's integrated clock gate only in the layout build (`IKR_CELL_CLOCK_GATE`), where `make synth-timing` checks its enable (setup +1,564.6 ps, hold +77.9 ps). Simulation, lint and the elaboration check see the latch and AND model, which the elaboration check takes as a black box. No top-level layout exists, so the gated clock's tree has not been built. |
-| Most `bif_` runs are left out of `make coverage` | To hold the cost of CI, only a chosen set of `bif_` runs (marked in `dv/tests/list.txt`) runs under Verilator. They were chosen by hand to reach the lane steering, the merge and the host bridge's link B paths, not by `make coverage-choose`, which needs every run under Verilator once. |
+| Most `bif_` runs are left out of `make coverage` | To hold the cost of CI, only a chosen set of `bif_` runs (marked in `dv/tests/list.txt`) runs under Verilator, and none of the per-link figure, use case 3, sibling and long-run tests. They were chosen by hand to reach the lane steering, the merge, the host bridge's link B paths and the bins of the bifurcation covergroup, not by `make coverage-choose`, which needs every run under Verilator once. Each mismatch bin of mode and board is reached by one kept run only, and a refused mode command for an open host request alone (without DMA reads held) is reached by no test. |
 | A stalled master bridge returns one more write's data credits than in release 1.1 | The master bridge formats a write's first beats into its two-beat W buffer before its AW goes, so that W follows AW at one beat a cycle. With AXI held, those beats have left the receive posted queue and their credits return. `err_credit_overflow_stalled` therefore takes the first extra write that the partner finds past its credit, one of the writes sent past the limit, instead of the first of them. |
 | UR answers share the transmit completion header queue | The master bridge reserves a read's completion records at AR issue, so R and B are always taken, but UR answers have no header entries of their own in the transmit queues, as the design review's case B2 fix asks. Reserving them there would cut outstanding reads below 64. A UR answer never holds up R. |
 | Lane tests of link B are few | The released lane tests assume eight lanes. Link B's lanes are tested by `bif_lane_loss` (x2 on each link's own pair and the repair to x4) and the lane unit testbench's lanes-present cases, not by x4 versions of the width change and repair time tests. |
