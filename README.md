@@ -167,9 +167,9 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Tests of `make test` | 348 passed, 0 failed, the 10 listed known issues failing as listed (one further listed run, `lane_perf_writes_x4_rt8_noisy` on 66001, passed) | all pass | `make test` |
-| RTL line and branch coverage under Verilator, the runs not marked `no-coverage` | COVLINES | 90% | `make coverage` |
-| Test plan cover points, with the bifurcation covergroup (traffic in each mode, mode changes, mismatches, refusals, merge drains) and the lock-step and width change bins | COVPOINTS | all, or waived with a reason | `make coverage` |
-| Mutants (deliberate test bugs), 140 rows | MUTANTS | every row killed, proved or waived (at most two) | `make mutants` |
+| RTL line and branch coverage under Verilator, the runs not marked `no-coverage` | 98.9% (4,511 of 4,560) and 99.1% (2,828 of 2,854) over 97 runs; the lane steering, the DMA master merge and the host R merge at 100%, `ikr_lane_errors.sv` 95.1% and 97.6%, link training 97.9% and 97.4% | 90% | `make coverage` |
+| Test plan cover points, with the bifurcation covergroup (traffic in each mode, mode changes, mismatches, refusals, merge drains) and the lock-step and width change bins | 61 hit by their bins, among them the bifurcation covergroup's, the lock-step time limit and error 16; 11 without a bin whose tests passed; 1 with its two MSI bins waived (their test, `uc1_long`, runs outside CI) | all, or waived with a reason | `make coverage` |
+| Mutants (deliberate test bugs), 140 rows | 129 killed, 8 proved equivalent, 2 waived (M17 and M89), and M146 neither killed, proved nor waived, listed as a known issue | every row killed, proved or waived (at most two) | `make mutants` |
 | DMA master merge: every request and beat forwarded once to the core its ID names, W in AW order, drained bursts finished before a core leaves reset | proved, unbounded (k-induction at depth 2, at 1-bit core IDs and bursts of up to 4 beats), every cover reached; the same properties as assertions in every simulation | | `make formal` |
 | Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
 | Ack timer resend bound | no counterexample in 36 cycles | | `make formal` |
@@ -185,7 +185,7 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | Layout sign-off of the units whose inputs changed: lane steering, DMA master merge, register file, replay engine, master bridge, lane unit and tag tracker, full size, WC and BC corners | every net routed, no router violation, no slew, capacitance or fan-out violation, no negative setup or hold slack, each routed netlist equivalent to its RTL; worst setup +105.1 ps (replay engine, WC) and hold +12.6 ps (replay engine, BC); the lane steering +745.3 ps and the merge +663.5 ps at WC | all pass | `make pnr-NAME` for each |
 | Units whose netlists did not change (link training, credit manager, error unit, receive checker, ordering queues, flit packer and receiver) | synthesize to netlists identical to release 1.1's, whose layouts stand | | `make synth-unit-NAME` |
 | Host slave bridge layout | not finished (see Known issues) | all pass | `make pnr-axi_slave_bridge` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | CIRUN | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | passed in 43.2 minutes of wall clock and 222.4 CPU-minutes (user and system): lint 2.1 and 1.7, elab 0.2 and 0.1, test 18.8 and 110.3, formal 4.1 and 14.0, mutants 8.6 and 42.0, coverage 9.4 and 54.2. The test stage ran beside three regression runs at a time, a load of 15 to 25; the later stages at a load under 8. Only documents changed after it (see Known issues for the miss) | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
 misses its target fails the test. `python3 dv/scripts/measure_table.py build/tests` gives the range
@@ -335,7 +335,7 @@ fixed, passes under both and runs in `make coverage` again.
 | Link B meets use case 3's share at the 400-cycle channel without margin | `bif_uc3_stalled_reads_rt100` gives link B 85.0 to 85.1% link to host, where link A gives 88%, and `bif_perf_writes_rt100` gives link B 86.6%, link A 90%. Link B's core has half the x8 core's receive posted buffer, which only just covers the credit loop of that channel at 32 bytes a cycle. The cause is inferred from the figures and not checked by a diagnostic run. |
 | The host slave bridge has no layout of this release | The bridge grew to 223,148 cells and 12 macros with the four link targets (147,289 in release 1.1). Its layout (`make pnr-axi_slave_bridge`) was stopped in detailed placement after 70 minutes, when the machine ran out of memory beside other work, and was not tried again. Its best figure is the synthesis estimate of the full design, +0.5 ps on the path from the slave's AR decode to the read admission's link beat count. Release 1.1's layout of the bridge does not stand for this RTL. |
 | The full synthesis's timing step needs more memory than the machine had free | The timing step of `make synth` was killed for lack of memory, with 4.7 GB in use. `make synth-timing` timed the same netlist again (9 minutes, 7.0 GB at its peak), and the full-design figures come from it. `make synth SYNTH_UNITS=1` was not run, so the size by unit in `syn/README.rst` is release 1.1's. |
-| `make ci` costs more than the 120 CPU-minutes asked of this revision | Every top-level run simulates both ports' x4 cores. Two attempts cut the cost: fewer repeated runs in CI (seeds that add no coverage moved to `make regress`, coverage runs chosen again, proofs in parallel, mutant rows in their own build first) and a clock gate that stops the x4 core while its port is unbifurcated. The best figure is from the clean-clone run of this revision at a load of 25 to 40 from other work: lint, elab and test took 96.7 CPU-minutes and formal 20.9 before it stopped, so with mutants and coverage the total is well above 120. The `bif_` tests add about 28 CPU-minutes to the test stage. |
+| `make ci` costs more than 180 CPU-minutes and 30 minutes | The clean-clone run of this release took 222.4 CPU-minutes and 43.2 minutes of wall clock on 8 cores, its test stage beside other runs. Every top-level run simulates both ports' x4 cores, and this release added 32 figure, use case 3, sibling and long-run tests (about 22 CPU-minutes), 39 mutant rows and the bifurcation cover runs. Three attempts cut the cost: fewer repeated runs in CI (seeds that add no coverage moved to `make regress`, coverage runs chosen again, proofs in parallel, mutant rows in their own build first), a clock gate that stops the x4 core while its port is unbifurcated, and grouped and unoptimized coverage builds, checker runs inside `make test` and lint in parallel. A further cut would have to come from the x4 core's cost in unbifurcated runs or from fewer runs in CI. |
 | The x4 core's clock gate is a latch and an AND gate in simulation | The wrapper (`rtl/common/ikr_clock_gate.sv`) places the library's integrated clock gate only in the layout build (`IKR_CELL_CLOCK_GATE`), where `make synth-timing` checks its enable (setup +1,564.6 ps, hold +77.9 ps). Simulation, lint and the elaboration check see the latch and AND model, which the elaboration check takes as a black box. No top-level layout exists, so the gated clock's tree has not been built. |
 | Most `bif_` runs are left out of `make coverage` | To hold the cost of CI, only a chosen set of `bif_` runs (marked in `dv/tests/list.txt`) runs under Verilator, and none of the per-link figure, use case 3, sibling and long-run tests. They were chosen by hand to reach the lane steering, the merge, the host bridge's link B paths and the bins of the bifurcation covergroup, not by `make coverage-choose`, which needs every run under Verilator once. Each mismatch bin of mode and board is reached by one kept run only, and a refused mode command for an open host request alone (without DMA reads held) is reached by no test. |
 | A stalled master bridge returns one more write's data credits than in release 1.1 | The master bridge formats a write's first beats into its two-beat W buffer before its AW goes, so that W follows AW at one beat a cycle. With AXI held, those beats have left the receive posted queue and their credits return. `err_credit_overflow_stalled` therefore takes the first extra write that the partner finds past its credit, one of the writes sent past the limit, instead of the first of them. |
