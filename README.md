@@ -216,7 +216,8 @@ elaboration check for latches, loops, undriven and multiply driven nets on both 
 unit and top-level test in `dv/tests/list.txt`, fixed seeds, both builds, four runs from a random
 start state and six runs with the proofs' checkers bound), `formal` (the proofs of `formal/README.rst`
 and their checkers in the unit testbenches and the gearbox harness), `mutants` (the 140 one-line RTL
-faults of `dv/mutants/table.tsv`, each run against the test that must catch it) and `coverage` (the
+faults of `dv/mutants/table.tsv`, each run against the test that must catch it, where a survivor
+listed in `dv/mutants/known_issues.txt` is reported as KNOWN and does not fail) and `coverage` (the
 listed runs not marked `no-coverage`, under Verilator, which fail below 90% of the RTL's lines or
 branches or on a missed cover point of the test plan).
 `make lint` runs its four checks `JOBS` at a time.
@@ -249,9 +250,10 @@ other run hits. The other seeds of a test, most of them failures that a seed swe
 were fixed since, are in `dv/tests/regress.txt` with the reason they came in, and `make regress`
 runs each of them on its own seed before the new ones. A new failing seed still goes into
 `dv/tests/list.txt` as a known issue, and moves to `dv/tests/regress.txt` once its fix lands unless
-its coverage run adds a point. The coverage runs are chosen by `make coverage-choose` so that every
+its coverage run adds a point. The coverage runs were chosen by `make coverage-choose` so that every
 line, branch and bin that the full list hits is hit by one of them, and each bin that a cover point
 of the test plan names by two where two runs hit it, because a missed cover point fails the target.
+The `bif_` runs among them were chosen by hand (see Known issues).
 The six top-level runs that carry the proofs' checkers (`formal/ikr_port_checkers.f`) are marked
 `checkers` in the list, and `make test` runs them with the checkers bound instead of simulating them
 a second time in `make formal`. A checker that fires fails its run, even when the test itself
