@@ -361,7 +361,7 @@ fixed, passes under both and runs in `make coverage` again.
 | The replay transmit model leaves parts out | It keeps no flit in flight and leaves out recovery and the ack timer's count. Its variant with late acks and NAKs (689 s before the repeat, so not in `make model`) was not run again with the repeat (Replay chapter, section Model checking). |
 | The lane test model leaves parts out | It has 4 lanes, counts of 2, 2 and 4 for 8, 8 and 16, one block in flight and one fault a run, and leaves out TS1 and TS2, LT0 and repair, lanes marked bad and every length of time. The fix of its first case (refreeze only by the stable count) is not checked by the model, whose cover of two widths stays reachable without time; the lane unit testbench tests it. |
 | Flit data can look like an LT1 block | A good LT1 on an active lane starts a lane test in L0, and at x8 a lane carries 32 bytes of a flit in the same four cycles. Host data that forms a block with a valid CRC-32 and the lane's own number on one lane would start a recovery. Random data does so about once in 2^48 blocks a lane. A recovery loses nothing, so this costs only throughput. |
-| One x4 payload share with errors misses on one seed | `lane_perf_writes_x4_rt8_noisy` on seed 66001 gives 83.8% host to link on port 1 against 84%. That window had 1.3% uncorrectable flits and three lost resends, each a go-back from a full hold buffer, which costs the same in flit slots at every width, and port 1's stalled write held port 0's writes on the shared W channel. The x8 one-port test shows the same tail (84.0% at its lowest in the release 1.0 tests). The seed is listed as a known issue; 16 other seeds pass at 86.4% or more. |
+| One x4 payload share with errors missed on one seed | `lane_perf_writes_x4_rt8_noisy` on seed 66001 gave 83.8% host to link on port 1 against 84% in release 1.1. That window had 1.3% uncorrectable flits and three lost resends, each a go-back from a full hold buffer, and port 1's stalled write held port 0's writes on the shared W channel. The run stays listed as a known issue, but in this release, whose steering and merge registers move every stream by a cycle or two, it passed. The tail is real, so the listing stays. |
 | The gearbox proof is bounded | The transmit-to-receive gearbox loop has no counterexample in 22 cycles from reset, which reaches every width and group and a flit after a width change, but neither pdr nor deeper bounded runs finished. The harness keeps flit bytes 0 to 7 from starting like a lane test block, leaves out frames that the receiver takes for blocks, and bounds the gearbox latency at 8 cycles, a figure of its own because the specification gives none. Its simulation twin runs 200,000 random cycles. |
 | Width change times are measured from the first LT1 for repairs and marks | A repair or a lane mark happens inside the design, so the change tests start its time at the first LT1 on the port's pins or the partner's entry to its lane test. A slow step between the due point and that LT1 is caught only by the figure from the heal, which has about a microsecond of margin. The change and repair time tests run in the default build only. |
 | The units-kept synthesis misses the clock in the replay engine | With every unit kept (`make synth SYNTH_UNITS=1`, run on release 1.1 before its host bridge clean-up and not run on this release), the path from the replay engine's oldest pointer to the replay buffer's read address misses by 687 ps. The flat synthesis (+565.5 ps on that path in the same revision) and the replay engine's own layout (+105.1 ps at WC in this release) meet it, and the sign-off figures come from those. It is the path to watch when the replay RTL changes. |
