@@ -295,12 +295,16 @@ bifurcation RTL before the closure changes, whose only RTL changes since are the
 below (proved equal) and new assertions. It was stopped after 2 hours 10 minutes of wall clock on
 a machine shared with the closure work, once the merge and host bridge testbenches had run on all
 20 seeds and every `bif_` test of both builds on seeds 93000 to 93006 and most of them on 93007.
-Every random test of both builds on 20 seeds was not run (see Known issues).
+Every random test of both builds on 20 seeds was not run (see Known issues). Instead, `make
+regress SEEDS=2 SEED_BASE=98000 JOBS=8` ran every random test of both builds, 360 tests, on two new
+seeds on the release revision, after the 88 listed runs of `dv/tests/regress.txt` (all passed
+again), in 36 minutes of wall clock.
 
 | Family | Runs | Passed | Failed |
 | --- | --- | --- | --- |
 | Merge and host bridge unit testbenches, 20 seeds | 60 | 60 | 0 |
 | `bif_` tests of both builds, seeds 93000 to 93007 | 502 | 502 | 0 |
+| Every random test of both builds, seeds 98000 and 98001 | 720 | 704 | 16, each a run of a test listed as a known issue, missing its figure as listed (`perf_writes_rt8_tx`, `perf_writes_rt100_tx`, `perf_writes_rt8_noisy_tx`, the three `rt100_noisy` tests and the two four-link `_tx` tests) |
 
 `make regress SEEDS=0 JOBS=3` ran every listed run of `dv/tests/regress.txt` on the release
 revision, among them `uc1_long` and `uc1_long_lanes` at 100,000 flits, `bif_four_links_long` and
@@ -332,7 +336,7 @@ fixed, passes under both and runs in `make coverage` again.
 
 | Item | Reason |
 | --- | --- |
-| The seed sweep of this release covers the bifurcation tests only | `make regress SEEDS=20` of every random test of both builds was not run. With both x4 cores in every top-level run, a run costs about 35 CPU-seconds on this machine, and the full sweep would take about 30 CPU-hours. The sweep that ran (Seed regression) took every `bif_` test of both builds and the merge and host bridge testbenches, and the listed runs of `dv/tests/regress.txt` ran on the release revision. The other released tests ran on their listed seeds only. |
+| The seed sweep of this release is short of 20 seeds | `make regress SEEDS=20` of every random test of both builds was not run. With both x4 cores in every top-level run, a run costs about 35 CPU-seconds on a loaded machine, and the full sweep would take about 30 CPU-hours. The sweeps that ran (Seed regression) took every `bif_` test of both builds on 8 seeds, the merge and host bridge testbenches on 20, and every random test of both builds on 2, and the listed runs of `dv/tests/regress.txt` ran on the release revision. |
 | `bif_uc1_long` carries 10,000 payload flits a link, not `uc1_long`'s 100,000 | At 100,000 flits a link the run takes about 2.2 million cycles and 1,700 CPU-seconds, past the 900 s limit of a `make regress` run, so its listed runs use the goal of `bif_four_links_long`. A run of 100,000 flits a link in each build, started by hand, was stopped after about 1.2 million cycles with no error, once every link of port 0 had carried 100,000 and port 1's links, bifurcated in the middle, about 41,000 and 40,000. |
 | Link B meets use case 3's share at the 400-cycle channel without margin | `bif_uc3_stalled_reads_rt100` gives link B 85.0 to 85.1% link to host, where link A gives 88%, and `bif_perf_writes_rt100` gives link B 86.6%, link A 90%. Link B's core has half the x8 core's receive posted buffer, which only just covers the credit loop of that channel at 32 bytes a cycle. The cause is inferred from the figures and not checked by a diagnostic run. |
 | The host slave bridge has no layout of this release | The bridge grew to 223,148 cells and 12 macros with the four link targets (147,289 in release 1.1). Its layout (`make pnr-axi_slave_bridge`) was stopped in detailed placement after 70 minutes, when the machine ran out of memory beside other work, and was not tried again. Its best figure is the synthesis estimate of the full design, +0.5 ps on the path from the slave's AR decode to the read admission's link beat count. Release 1.1's layout of the bridge does not stand for this RTL. |
