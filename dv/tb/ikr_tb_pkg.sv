@@ -32,5 +32,8 @@ package ikr_tb_pkg;
   `include "ikr_tests_bifurcation.svh"
   `include "ikr_tests_bif_figures.svh"
   `include "ikr_tests_bif_closure.svh"
+  `include "ikr_tests_host_checks.svh"
+  `include "ikr_tests_link_checks.svh"
+  `include "ikr_tests_reset_checks.svh"
   `include "ikr_coverage.svh"
 endpackage

@@ -1,0 +1,17 @@
+// Host bridge, completion and link B interrupt checks
+
+// verilator lint_off UNUSEDSIGNAL
+class ikr_tests_host_checks extends ikr_tests_bifurcation;
+  function new(ikr_env environment);
+    super.new(environment);
+  endfunction
+
+  // Only this class's tests, because the caller has already offered the name to the others
+  virtual task dispatch(string name, output bit found);
+    found = 1;
+    case (name)
+      default: found = 0;
+    endcase
+  endtask
+endclass
+// verilator lint_on UNUSEDSIGNAL
