@@ -352,8 +352,8 @@ selecting the port as in the first window) decode to DECERR while that port is u
 both are empty at reset, so software of an unbifurcated system decodes exactly as before.
 Configuration window A still reaches link A of the port that bit 28 selects.
 
-An AXI ID outstanding at one link waits at AR or AW before it goes to another link, the sibling
-included. The R channel gives its turns per port, as in release 1.1, and splits a bifurcated
+An AXI ID outstanding at one link is accepted on AW or AR and waits at admission until every
+response of that ID from the other link has been returned, the sibling included. The R channel gives its turns per port, as in release 1.1, and splits a bifurcated
 port's turn between its two links, so a containment flush of 512 beats still shares R three ways
 and meets 2,000 cycles. B order and read return are per link.
 

@@ -86,7 +86,7 @@ severity vector (ERROR_SEVERITY, and ERROR_SEVERITY1 for error 16), and the inde
    * - 8
      - Admission timeout
      - slave bridge
-     - a host read waits ADMISSION_TIMEOUT cycles at the head of AR for a read slot of the port
+     - a host read waits ADMISSION_TIMEOUT cycles at admission for a read slot of the port
      - uncorrectable
      - no
      - SLVERR to that read
@@ -184,8 +184,9 @@ Interrupt
 ---------
 
 A port's ``irq`` is a level that is high while any bit of ERROR_STATUS is set and not masked. It
-goes high two cycles after the error's pulse. It goes low two cycles after the access phase of the
-APB write that clears the last such bit or masks it.
+goes high two cycles after the error's pulse. It goes low at the clock edge after the one that
+completes the APB write that clears the last such bit or masks it, in the second cycle after its
+access phase.
 
 Containment
 -----------

@@ -178,7 +178,8 @@ where one of the following holds.
 The maximum payload size is ``128 << MAX_PAYLOAD`` bytes, and values above 2 are taken as 2
 (512 bytes). Because the size divides 4 KB, no MWr crosses a 4 KB boundary. For a one-DW TLP the
 last DW byte enables are 0000. The header carries kind MemWrite, the DW-aligned start address,
-length in DW, ``REQUESTER_ID`` of the link, tag 0, and RO, IDO and NS at zero.
+length in DW, ``REQUESTER_ID`` of the link when the header is formed (so zero for a write whose
+header is formed after a ``presetn``), tag 0, and RO, IDO and NS at zero.
 
 Examples with MAX_PAYLOAD 2:
 
@@ -284,7 +285,10 @@ limited to ``host_reads`` (64).
      - 4
      - 4
 
-A read counts from its admission until its last R beat has been accepted.
+A read counts from its admission until its last R beat has been accepted. With 32 reads of an
+unbifurcated port outstanding and more offered, the 33rd read is taken on AR and waits at
+admission, and AR takes two more, which wait in decode, before it holds. For a link of a
+bifurcated port the figures are 16 and the 17th.
 
 A write counts from its AW handshake until its B handshake (BVALID and BREADY both high). With
 BREADY held low, exactly 64 writes to an unbifurcated port are accepted on AW and the 65th waits
@@ -310,14 +314,14 @@ admission and holds AW behind it.
 An admitted read waits for its tags and for room in its link's non-posted queue in a read queue
 of its own link. That queue holds every read slot and error entry of the link, so a read never
 waits at the head of AR for the MRds of a read ahead of it. A read to one link therefore never
-holds a read to another link. A read to a link waits at the head of AR only for the limits above,
-the admission timeout below and an ID outstanding at another target.
+holds a read to another link. A read to a link waits at admission only for the limits above, the
+admission timeout below and an ID outstanding at another target.
 
 Admission timeout
 ~~~~~~~~~~~~~~~~~
 
-A read for an available link that finds no free read slot waits at the head of AR. Every cycle it
-waits is counted. When the count reaches ``ADMISSION_TIMEOUT`` the bridge pulses
+A read for an available link that finds no free read slot waits at admission. Every cycle it waits
+is counted. When the count reaches ``ADMISSION_TIMEOUT`` the bridge pulses
 ``host_admission_timeout`` for the link and takes the read off AR as an error entry in the link's
 read order, behind the reads the link already holds. The error unit contains the link by default,
 the tag tracker flushes the link's reads, and the waiting read is answered with SLVERR on every
@@ -382,8 +386,8 @@ Response order
        are waiting too.
    * - Same ID at another target
      - An AW or AR whose ID has writes (or reads) outstanding at another target (one of the four
-       links or the bridge's error responder) waits at the head of its channel until those have
-       all been answered.
+       links or the bridge's error responder) is accepted on AW or AR and waits at admission until
+       every response of that ID from the other target has been returned.
 
 The hold keeps one ID at one target at a time, so no response depends on another link, the
 sibling link of the same port included. A host that gives each link its own IDs never sees the

@@ -37,8 +37,8 @@ with 8-bit IDs, 64-bit addresses and 512-bit data. The DMA defaults are ``ikr_dm
    * - ``rst_n``
      - in
      - 1
-     - Asynchronous active-low reset of both ports and the host bridge, released synchronously
-       inside.
+     - Asynchronous active-low reset of both ports and the host bridge, asserted at any time, and
+       released synchronously to ``clk`` within the input delay of the constraints.
    * - ``presetn``
      - in
      - 1
@@ -289,20 +289,21 @@ links, the two links may be the two links of one port or links of different port
    * - Case
      - Outcome
    * - The same AXI ID used for host requests to two links
-     - The second request is held at AW or AR until every response of that ID from the other link
-       has been returned, so one ID is at one link at a time.
+     - The second request is accepted on AW or AR and waits at admission until every response of
+       that ID from the other link has been returned, so one ID is at one link at a time.
    * - A configuration write followed by an MMIO write on one ID, one link
      - The MWr is queued and sent at once, ahead of the CfgWr's completion. Its B waits behind the
        CfgWr's B.
    * - Host writes to two links
      - AW is taken in the host's order. W beats are taken in AW order on the one W channel, so a
-       link whose posted queue is full holds W for every link until it frees space. A link that is
+       link whose posted queue is full, or a disabled link with a write admitted but not sent,
+       holds W for every link until it frees space or SOFT_RESET answers the write. A link that is
        contained (as a surprise link down leaves it by default) or in reset takes its beats and
        drops them, with SLVERR on B. The order in which the two
        links' MWrs reach their partners is free.
    * - Host reads to two links
-     - A read waits at the head of AR only for its own link's limits, the admission timeout and an
-       ID outstanding at another link, never for another link's MRds. The order in which the two
+     - A read waits at admission only for its own link's limits, the admission timeout and an ID
+       outstanding at another link, never for another link's MRds. The order in which the two
        links' MRds reach their partners is free.
    * - Host reads to one link
      - R data returns in issue order within a link, whatever the IDs.

@@ -193,7 +193,7 @@ Global block
      - ADMISSION_TIMEOUT
      - RW
      - 3200
-     - Cycles a host read may wait at the head of AR for a port's read slot
+     - Cycles a host read may wait at admission for a port's read slot
    * - 0x040, 0x044
      - MMIO0_B_BASE_LO, _HI
      - 63:0
@@ -307,7 +307,10 @@ Control registers
      - DISABLE_LINK
      - RW
      - 0
-     - Take the link to disabled
+     - Take the link to disabled. Host requests that the link admitted but had not sent wait until
+       SOFT_RESET answers them with SLVERR, and a write among them holds W for every link until
+       then, so software stops host traffic to the link and waits for its responses before it
+       sets the bit.
    * -
      -
      - 3
