@@ -1,8 +1,10 @@
 // W intake and MWr formation.
 // Each W beat of a posted write is masked to its byte lanes, written into the beat ring and then
-// scanned for TLP boundaries: a DW without strobes, a partial DW that is not a TLP's first, a
-// maximum payload boundary or the end of the write. A header is formed once its TLP's last DW is
-// known, so it always describes the strobes exactly; the payload is read from the ring later.
+// scanned for TLP boundaries. A TLP ends before a DW without strobes, at a maximum payload
+// boundary and at the end of the write. A DW whose enabled bytes are not one run up to byte 3
+// ends its TLP, and one whose enabled bytes are not one run from byte 0 starts a new TLP, so the
+// bytes of a TLP longer than one DW are contiguous. A header is formed once its TLP's last DW is
+// known; the payload is read from the ring later.
 module ikr_host_write_split
   import ikr_pkg::*;
   import ikr_host_pkg::*;
@@ -201,6 +203,8 @@ module ikr_host_write_split
   logic step;
   logic [DwordCount-1:0] nonzero;
   logic [DwordCount-1:0] partial;
+  logic [DwordCount-1:0] top_filled;
+  logic [DwordCount-1:0] bottom_filled;
   logic close_previous;
   logic start_found;
   logic [DwordIndexWidth-1:0] start;
@@ -220,8 +224,11 @@ module ikr_host_write_split
     for (int dword = 0; dword < DwordCount; dword++) begin
       nonzero[dword] = scan_beat.byte_enable[dword] != 4'b0000;
       partial[dword] = nonzero[dword] && scan_beat.byte_enable[dword] != 4'b1111;
+      top_filled[dword] = scan_beat.byte_enable[dword] inside {4'b1111, 4'b1110, 4'b1100, 4'b1000};
+      bottom_filled[dword] = scan_beat.byte_enable[dword]
+          inside {4'b0001, 4'b0011, 4'b0111, 4'b1111};
     end
-    close_previous = open && !nonzero[0];
+    close_previous = open && !bottom_filled[0];
 
     // First DW with data at or after the scan position
     start_found = 1'b0;
@@ -236,9 +243,9 @@ module ikr_host_write_split
 
     // First DW that must end the TLP
     for (int dword = 0; dword < DwordCount; dword++) begin
-      ends[dword] = partial[dword] && (open || DwordIndexWidth'(dword) != start);
+      ends[dword] = !top_filled[dword];
       if (dword < LastDword) begin
-        ends[dword] = ends[dword] || !nonzero[dword+1];
+        ends[dword] = ends[dword] || !bottom_filled[dword+1];
       end
     end
     candidates = ends & ({DwordCount{1'b1}} << begin_at);
@@ -373,6 +380,11 @@ module ikr_host_write_split
       step && emit && !close_previous && {1'b0, end_at} > {1'b0, begin_at} + 1'b1
       |-> (partial & ~({DwordCount{1'b1}} << end_at) & ({DwordCount{1'b1}} << begin_at)
       & ~(DwordCount'(1) << begin_at)) == '0);
+  long_mwr_enables_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && emit && emit_length > LengthWidth'(2)
+      |-> header.first_be inside {4'b1111, 4'b1110, 4'b1100, 4'b1000}
+      && header.last_be inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
 `endif
 
 endmodule
