@@ -154,9 +154,12 @@ MMIO writes
 
 The bridge forms MWr TLPs only once the strobes they cover are known, and sends each header ahead
 of its payload on ``host_p_hdr``. The payload goes out on ``host_p_beat`` packed from byte 0 of the
-TLP's first DW. A TLP covers a run of DWs of one burst in which the middle DWs have all four byte
-enables set. The first and last DW may carry any non-zero byte enable pattern. A new MWr starts
-where one of the following holds.
+TLP's first DW. A TLP covers a run of DWs of one burst, and when it is longer than one DW its
+enabled bytes are contiguous. Its middle DWs then have all four byte enables set, its first DW byte
+enables are 1111, 1110, 1100 or 1000, and its last DW byte enables are 0001, 0011, 0111 or 1111.
+A DW that fits neither end (0110, for example) goes out as an MWr of one DW. Every MWr therefore
+meets the byte enable rules of the TLP headers chapter. A new MWr starts where one of the following
+holds.
 
 .. list-table::
    :header-rows: 1
@@ -166,8 +169,10 @@ where one of the following holds.
      - Effect
    * - A DW with no strobe set
      - ends the TLP before it. No TLP covers it, and a range of such DWs sends nothing.
-   * - A DW with some but not all strobes set, not the TLP's first DW
+   * - A DW with strobes set whose byte enables are not 1111, 1110, 1100 or 1000
      - becomes the TLP's last DW
+   * - A DW with strobes set whose byte enables are not 0001, 0011, 0111 or 1111
+     - ends the TLP before it and becomes the first DW of the next TLP
    * - An address that is a multiple of the maximum payload size
      - ends the TLP before it
    * - The end of a beat whose lanes end below byte 63 (narrow beats)
@@ -196,6 +201,10 @@ Examples with MAX_PAYLOAD 2:
      - one, 1 DW at 0x2004, first DW byte enables 1111
    * - one beat at 0x2000, strobes of bytes 0 to 5 and 8 to 15
      - 2 DW at 0x2000 (byte enables 1111, 0011), then 2 DW at 0x2008
+   * - one beat at 0x3000, strobes 0x0000_0000_0000_02F8 (bytes 3 to 7 and 9)
+     - 2 DW at 0x3000 (byte enables 1000, 1111), then 1 DW at 0x3008 (0010)
+   * - one beat at 0x4000, strobes 0x0000_0000_0000_0FF3 (bytes 0, 1 and 4 to 11)
+     - 1 DW at 0x4000 (0011), then 2 DW at 0x4004 (1111, 1111)
    * - 16 beats of 4 bytes (SIZE 2) at 0x3000
      - 16 one-DW TLPs
 
