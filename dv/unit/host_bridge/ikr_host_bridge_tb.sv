@@ -1,4 +1,5 @@
-// Host AXI4 slave test: four-link decode, limits per link and the same-ID hold across links
+// Host AXI4 slave test: four-link decode, limits per link, the same-ID hold across links and MWr
+// splitting of sparse strobes
 `timescale 1ns / 100ps
 module ikr_host_bridge_tb;
   import ikr_pkg::*;
@@ -110,6 +111,8 @@ module ikr_host_bridge_tb;
   int unsigned return_serial[LinkTargetCount];
   ikr_tlp_hdr_t np_log[LinkTargetCount][$];
   ikr_tlp_hdr_t p_log[LinkTargetCount][$];
+  logic [7:0] p_bytes[LinkTargetCount][$];
+  logic [7:0] written_model[longint unsigned];
   int unsigned timeouts[LinkTargetCount];
   r_seen_t r_log[$];
   b_seen_t b_log[$];
@@ -170,6 +173,11 @@ module ikr_host_bridge_tb;
         if (host_np_valid[link] && host_np_ready[link]) np_log[link].push_back(host_np_hdr[link]);
         if (host_p_hdr_valid[link] && host_p_hdr_ready[link])
           p_log[link].push_back(host_p_hdr[link]);
+        if (host_p_beat_valid[link] && host_p_beat_ready[link]) begin
+          for (int k = 0; k < int'(host_p_beat[link].bytes); k++) begin
+            p_bytes[link].push_back(host_p_beat[link].data[8*k+:8]);
+          end
+        end
         if (host_admission_timeout[link]) timeouts[link]++;
 
         host_return_valid[link] <= grants[link].size() != 0;
@@ -374,7 +382,9 @@ module ikr_host_bridge_tb;
     for (int link = 0; link < LinkTargetCount; link++) begin
       np_log[link].delete();
       p_log[link].delete();
+      p_bytes[link].delete();
     end
+    written_model.delete();
     host_control = '0;
     for (int link = 0; link < LinkTargetCount; link++) begin
       host_control.mmio_base[link]  = window(link);
@@ -652,6 +662,232 @@ module ikr_host_bridge_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Posted write splitting
+  // ---------------------------------------------------------------------------
+  // Byte lanes of one beat of an INCR burst, as AXI4 defines them
+  function automatic void beat_lanes(input longint unsigned addr, input int unsigned size,
+                                     input int unsigned beat, output longint unsigned chunk,
+                                     output logic [BeatBytes-1:0] lanes);
+    longint unsigned bytes = 64'(1) << size;
+    longint unsigned first = (beat == 0) ? addr : (addr & ~(bytes - 1)) + bytes * beat;
+    longint unsigned last = (first & ~(bytes - 1)) + bytes - 1;
+    chunk = first & ~64'(BeatBytes - 1);
+    lanes = '0;
+    for (longint unsigned byte_address = first; byte_address <= last; byte_address++) begin
+      lanes[byte_address%BeatBytes] = 1'b1;
+    end
+  endfunction
+
+  // Queues one write to link 0 with random data and records every byte it must change. The W
+  // beats are queued lag cycles after the AW.
+  task automatic post_write(input logic [AxiIdWidth-1:0] id, input longint unsigned addr,
+                            input int unsigned len, input int unsigned size,
+                            input logic [BeatBytes-1:0] strobes[$], input int unsigned lag);
+    aw_queue.push_back(request(id, addr, len, size));
+    repeat (lag) @(posedge clk);
+    for (int beat = 0; beat <= len; beat++) begin
+      longint unsigned chunk;
+      logic [BeatBytes-1:0] lanes;
+      logic [BeatBytes-1:0] strobe;
+      logic [BeatWidth-1:0] data;
+      beat_lanes(addr, size, beat, chunk, lanes);
+      strobe = strobes[beat] & lanes;
+      for (int word = 0; word < BeatWidth / 32; word++) data[32*word+:32] = $urandom();
+      for (int lane = 0; lane < BeatBytes; lane++) begin
+        if (strobe[lane]) written_model[chunk+64'(lane)] = data[8*lane+:8];
+      end
+      w_queue.push_back('{data: data, strb: strobe, last: beat == len});
+    end
+  endtask
+
+  // Byte enable rules of the TLP headers chapter
+  function automatic bit enables_legal(input int unsigned length, input logic [3:0] first_be,
+                                       input logic [3:0] last_be);
+    if (length == 1) return last_be == 4'b0000;
+    if (length == 2) return first_be != 4'b0000 && last_be != 4'b0000;
+    return first_be inside {4'b1111, 4'b1110, 4'b1100, 4'b1000}
+        && last_be inside {4'b0001, 4'b0011, 4'b0111, 4'b1111};
+  endfunction
+
+  // Every MWr on link 0 since its log was cleared, against the byte enable rules, the maximum
+  // payload and the bytes the writes must change, which are written exactly once and in order
+  task automatic check_split(input string label);
+    int unsigned payload_limit = 128 << port_control[0].max_payload;
+    logic [7:0] written[longint unsigned];
+    longint unsigned previous = 0;
+    bit started = 1'b0;
+    int unsigned missing = 0;
+    for (int index = 0; index < p_log[0].size(); index++) begin
+      ikr_tlp_hdr_t header = p_log[0][index];
+      longint unsigned first = header.address;
+      int unsigned length = int'(header.length);
+      int unsigned wrong = 0;
+      string where = $sformatf(
+          "%s: MWr %0d at %h, length %0d, byte enables %b %b",
+          label,
+          index,
+          first,
+          length,
+          header.first_be,
+          header.last_be
+      );
+      check(header.kind == KindMemWrite && header.requester_id == port_control[0].requester_id,
+            $sformatf("%s: kind or requester ID", where));
+      check(enables_legal(length, header.first_be, header.last_be), $sformatf(
+            "%s: byte enables break the rules", where));
+      check(
+          length != 0 && first % 4 == 0 && 4 * length <= payload_limit
+              && first / payload_limit == (first + 4 * length - 1) / payload_limit,
+          $sformatf("%s: crosses a %0d-byte payload boundary", where, payload_limit));
+      check(p_bytes[0].size() >= 4 * length, $sformatf("%s: payload missing", where));
+      for (int dword = 0; dword < length; dword++) begin
+        logic [3:0] enables;
+        if (dword == 0) enables = header.first_be;
+        else if (dword + 1 == length) enables = header.last_be;
+        else enables = 4'b1111;
+        check(enables != 4'b0000, $sformatf("%s: DW %0d has no byte enabled", where, dword));
+        for (int k = 0; k < 4; k++) begin
+          longint unsigned byte_address = first + 64'(4 * dword + k);
+          logic [7:0] data = (p_bytes[0].size() != 0) ? p_bytes[0].pop_front() : 8'hxx;
+          if (!enables[k]) continue;
+          if (!written_model.exists(byte_address) || written.exists(byte_address)) wrong++;
+          else if (started && byte_address <= previous) wrong++;
+          else if (data !== written_model[byte_address]) wrong++;
+          written[byte_address] = data;
+          previous = byte_address;
+          started = 1'b1;
+        end
+      end
+      check(
+          wrong == 0, $sformatf(
+          "%s: %0d bytes not strobed, written twice, out of order or with wrong data", where, wrong
+          ));
+    end
+    foreach (written_model[byte_address]) begin
+      if (!written.exists(byte_address)) missing++;
+    end
+    check(missing == 0, $sformatf("%s: %0d strobed bytes not written", label, missing));
+  endtask
+
+  function automatic logic [3:0] random_enables();
+    int unsigned draw = $urandom_range(99);
+    if (draw < 45) return 4'b1111;
+    if (draw < 60) return 4'b0000;
+    return 4'($urandom_range(14, 1));
+  endfunction
+
+  // Two writes whose first or last DW cannot end a longer TLP, with the MWrs the host bridge
+  // chapter gives for them
+  task automatic strobe_split_case();
+    logic [1:0] resp;
+    logic [BeatBytes-1:0] strobes[$];
+    ikr_tlp_hdr_t expected[4];
+    reset_bridge();
+    set_mode(ModeX8, ModeX8);
+    strobes = {64'h0000_0000_0000_02F8};
+    post_write(8'd40, window(0) + 64'h3000, 0, 6, strobes, 1);
+    wait_b(8'd40, resp);
+    check(resp == AxiRespOkay, $sformatf("sparse write at 0x3000: B %0d", resp));
+    strobes = {64'h0000_0000_0000_0FF3};
+    post_write(8'd40, window(0) + 64'h4000, 0, 6, strobes, 1);
+    wait_b(8'd40, resp);
+    check(resp == AxiRespOkay, $sformatf("sparse write at 0x4000: B %0d", resp));
+
+    expected[0] = '{
+        address: window(0) + 64'h3000,
+        length: 2,
+        first_be: 4'b1000,
+        last_be: 4'b1111,
+        default: '0
+    };
+    expected[1] = '{
+        address: window(0) + 64'h3008,
+        length: 1,
+        first_be: 4'b0010,
+        last_be: 4'b0000,
+        default: '0
+    };
+    expected[2] = '{
+        address: window(0) + 64'h4000,
+        length: 1,
+        first_be: 4'b0011,
+        last_be: 4'b0000,
+        default: '0
+    };
+    expected[3] = '{
+        address: window(0) + 64'h4004,
+        length: 2,
+        first_be: 4'b1111,
+        last_be: 4'b1111,
+        default: '0
+    };
+    check(p_log[0].size() == 4, $sformatf("sparse writes: %0d MWr, expected 4", p_log[0].size()));
+    for (int index = 0; index < 4 && index < p_log[0].size(); index++) begin
+      ikr_tlp_hdr_t header = p_log[0][index];
+      check(
+          header.address == expected[index].address && header.length == expected[index].length
+              && header.first_be == expected[index].first_be
+              && header.last_be == expected[index].last_be,
+          $sformatf(
+          "sparse writes: MWr %0d at %h, length %0d, byte enables %b %b, expected %h, %0d, %b %b",
+          index,
+          header.address,
+          header.length,
+          header.first_be,
+          header.last_be,
+          expected[index].address,
+          expected[index].length,
+          expected[index].first_be,
+          expected[index].last_be
+          ));
+    end
+    check_split("sparse writes");
+  endtask
+
+  // Random strobes over whole, unaligned, multi-beat and narrow bursts, one 4 KB page each
+  task automatic strobe_random_case(input int unsigned max_payload, input int unsigned count);
+    logic [1:0] resp;
+    reset_bridge();
+    set_mode(ModeX8, ModeX8);
+    port_control[0].max_payload = 3'(max_payload);
+    for (int write = 0; write < count; write++) begin
+      longint unsigned page = window(0) + 64'h1000 * (write + 1);
+      longint unsigned addr;
+      int unsigned len;
+      int unsigned size;
+      int unsigned shape = $urandom_range(9);
+      bit bytewise = $urandom_range(4) == 0;
+      logic [BeatBytes-1:0] strobes[$];
+      if (shape < 5) begin
+        len  = 0;
+        size = 6;
+        addr = page + 64'(BeatBytes * $urandom_range(63));
+      end else if (shape < 8) begin
+        len  = $urandom_range(7, 1);
+        size = 6;
+        addr = page + 64'($urandom_range(BeatBytes - 1));
+      end else begin
+        len  = $urandom_range(15);
+        size = $urandom_range(5);
+        addr = page + 64'($urandom_range(4096 - 512));
+      end
+      for (int beat = 0; beat <= len; beat++) begin
+        logic [BeatBytes-1:0] strobe;
+        for (int dword = 0; dword < BeatDwords; dword++) begin
+          strobe[4*dword+:4] = bytewise ? 4'($urandom()) : random_enables();
+        end
+        strobes.push_back(strobe);
+      end
+      post_write(8'd41, addr, len, size, strobes, 0);
+    end
+    for (int write = 0; write < count; write++) begin
+      wait_b(8'd41, resp);
+      check(resp == AxiRespOkay, $sformatf("random sparse write %0d: B %0d", write, resp));
+    end
+    check_split($sformatf("random sparse writes, MAX_PAYLOAD %0d", max_payload));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   // A handshake that never comes ends the run
@@ -730,6 +966,12 @@ module ikr_host_bridge_tb;
     // R turns per port, split between a bifurcated port's links
     r_turn_case(ModeBifurcated, '{0, 1, 2}, '{1, 1, 2, 0});
     r_turn_case(ModeX8, '{0, 2, 0}, '{2, 0, 2, 0});
+
+    // Sparse strobes against the byte enable rules
+    strobe_split_case();
+    strobe_random_case(2, 120);
+    strobe_random_case(1, 60);
+    strobe_random_case(0, 60);
 
     repeat (10) @(posedge clk);
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
