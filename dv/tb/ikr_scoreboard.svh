@@ -131,8 +131,9 @@ class ikr_scoreboard;
       bit [3:0] enables;
       for (int k = 0; k < 4; k++) enables[k] = byte_strobe(transfer, dword + longint'(k));
 
-      // Ends before this DW
-      if (tlp != null && (enables == 4'h0 || dword % longint'(payload_limit) == 0)) begin
+      // Ends before this DW, which must start at byte 0 to join the TLP
+      if (tlp != null && (!(enables inside {4'h1, 4'h3, 4'h7, 4'hF}) ||
+                          dword % longint'(payload_limit) == 0)) begin
         tlps.push_back(tlp);
         tlp = null;
       end
@@ -152,8 +153,8 @@ class ikr_scoreboard;
         tlp.payload.push_back(enables[k] ? transfer.data[index] : 8'h00);
       end
 
-      // A partial DW after the first ends the TLP
-      if (tlp.length > 1 && enables != 4'hF) begin
+      // A DW whose bytes do not run up to byte 3 ends the TLP
+      if (!(enables inside {4'hF, 4'hE, 4'hC, 4'h8})) begin
         tlps.push_back(tlp);
         tlp = null;
       end
