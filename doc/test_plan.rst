@@ -808,6 +808,10 @@ at every beat position of bursts up to 16 beats, with reads outstanding. It chec
 beat is forwarded once to the right core, W in AW order and after its AW, WLAST, zero strobes on
 drained beats, R and B to the right core, and ``drain_hold``. The host bridge has a unit
 testbench too (``dv/unit/host_bridge``) for the four-link decode, per-link limits and R shares.
+It also sends the two one-beat examples at 0x3000 and 0x4000 of the MMIO writes section and 240
+writes with random strobes (120 at MAX_PAYLOAD 2, 60 each at 1 and 0), whole, unaligned,
+multi-beat and narrow. Every MWr must meet the byte enable rules, and the bytes the MWrs enable
+must be exactly the strobed bytes, each written once, in address order and with its W data.
 
 The bifurcation bins (``bif_cg``) are sampled from the top level's ports and the testbench's own
 models. The mode is the PIPE ``mode`` output, and a change of it outside ``rst_n`` is a mode change.
