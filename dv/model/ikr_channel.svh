@@ -134,6 +134,15 @@ class ikr_channel;
     burst_flits_max = 4;
   endfunction
 
+  // Use case 1 losses without FEC: one flit in 100 uncorrectable, nothing correctable and no
+  // bursts. A build without FEC loses every flit set_noisy damages, about 6 in 100.
+  function void set_lossy();
+    correctable_rate = 0;
+    uncorrectable_rate = 100;
+    burst_rate = 0;
+    burst_left = 0;
+  endfunction
+
   function void set_clean();
     correctable_rate = 0;
     uncorrectable_rate = 0;

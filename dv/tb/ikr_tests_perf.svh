@@ -24,6 +24,10 @@ class ikr_tests_perf extends ikr_tests_errors;
   // Flit slots by cause over each measurement window
   ikr_slot_monitor slot_monitor;
 
+  // Channel counts at the start of each port's window, to partner and to port
+  int unsigned window_flits[PortCount][2];
+  int unsigned window_losses[PortCount][2];
+
   function new(ikr_env environment);
     super.new(environment);
   endfunction
@@ -208,6 +212,42 @@ class ikr_tests_perf extends ikr_tests_errors;
       error($sformatf("%s is %.1f%% of the raw link rate, target %0d%%", figure, share, target));
   endfunction
 
+  // Use case 1 error rate on every channel. Without FEC the noisy channel's correctable errors
+  // are lost too, about 6 flits in 100, so the lite build gets losses alone at 1 in 100.
+  function void set_use_case_1_errors();
+    for (int p = 0; p < PortCount; p++) begin
+      if (env.cfg.fec_enable) begin
+        env.downstream[p].set_noisy();
+        env.upstream[p].set_noisy();
+      end else begin
+        env.downstream[p].set_lossy();
+        env.upstream[p].set_lossy();
+      end
+    end
+  endfunction
+
+  function void mark_losses(int p);
+    window_flits[p][0]  = env.downstream[p].flits;
+    window_flits[p][1]  = env.upstream[p].flits;
+    window_losses[p][0] = env.downstream[p].uncorrectable_flits;
+    window_losses[p][1] = env.upstream[p].uncorrectable_flits;
+  endfunction
+
+  // Uncorrectable share of each direction's flits since mark_losses, with no target
+  function void report_losses(string figure, int p);
+    ikr_channel channels[2];
+    string direction[2] = '{"to_partner", "to_port"};
+    channels[0] = env.downstream[p];
+    channels[1] = env.upstream[p];
+    foreach (channels[d]) begin
+      int unsigned flits = channels[d].flits - window_flits[p][d];
+      int unsigned lost = channels[d].uncorrectable_flits - window_losses[p][d];
+      $display("port %0d %s: %0d of %0d flits uncorrectable", p, direction[d], lost, flits);
+      $display("MEASURE uncorrectable_%s_%s_port%0d %.2f percent", direction[d], figure, p,
+               flits != 0 ? 100.0 * real'(lost) / real'(flits) : 0.0);
+    end
+  endfunction
+
   // Round trip in flits, split over the two directions of the channel
   function void set_round_trip(int unsigned round_trip);
     for (int p = 0; p < PortCount; p++) begin
@@ -243,11 +283,7 @@ class ikr_tests_perf extends ikr_tests_errors;
     bring_up(ok);
     if (!ok) return;
     backpressure(1000, 1000, 8);
-    if (noisy)
-      for (int p = 0; p < PortCount; p++) begin
-        env.downstream[p].set_noisy();
-        env.upstream[p].set_noisy();
-      end
+    if (noisy) set_use_case_1_errors();
     posted_writes_only();
     for (int p = 0; p < PortCount; p++) begin
       host_write_window[p] = 48;
@@ -257,17 +293,20 @@ class ikr_tests_perf extends ikr_tests_errors;
     env.wait_cycles(WarmupCycles);
     for (int p = 0; p < PortCount; p++) begin
       start[p] = transmit ? sb.tx_payload_bytes[p] : sb.rx_payload_bytes[p];
+      mark_losses(p);
       slot_monitor.open_window(p, MeasureCycles, $sformatf(
                                "%s_payload_share_%s_port%0d", transmit ? "tx" : "rx", name, p));
     end
     env.wait_cycles(MeasureCycles);
-    for (int p = 0; p < PortCount; p++)
+    for (int p = 0; p < PortCount; p++) begin
       if (transmit)
         check_share($sformatf("tx_payload_share_%s_port%0d", name, p),
                     sb.tx_payload_bytes[p] - start[p], target);
       else
         check_share($sformatf("rx_payload_share_%s_port%0d", name, p),
                     sb.rx_payload_bytes[p] - start[p], target);
+      if (noisy) report_losses($sformatf("%s%s", name, transmit ? "_tx" : ""), p);
+    end
     stop_traffic(ok, 400000);
     wait_posted_delivered();
     slot_monitor.wait_reports();
@@ -290,11 +329,7 @@ class ikr_tests_perf extends ikr_tests_errors;
     bring_up(ok);
     if (!ok) return;
     backpressure(1000, 1000, 8);
-    if (noisy)
-      for (int p = 0; p < PortCount; p++) begin
-        env.downstream[p].set_noisy();
-        env.upstream[p].set_noisy();
-      end
+    if (noisy) set_use_case_1_errors();
     posted_writes_only();
     start_traffic();
     for (int p = 0; p < PortCount; p++) begin
@@ -305,11 +340,13 @@ class ikr_tests_perf extends ikr_tests_errors;
       flits = env.downstream[p].flits;
       lost_flits = env.downstream[p].uncorrectable_flits;
       payload_flits = env.partner[p].payload_flits_received;
+      mark_losses(p);
       slot_monitor.open_window(p, MeasureCycles, $sformatf(
                                "tx_payload_share_one_port_%s_port%0d", name, p));
       count_w_beats(MeasureCycles, w_taken, w_refused);
       check_share($sformatf("tx_payload_share_one_port_%s_port%0d", name, p),
                   sb.tx_payload_bytes[p] - start, target);
+      if (noisy) report_losses($sformatf("one_port_%s", name), p);
 
       // Where the shortfall goes: flits without new payload, or room left in payload flits
       flits = env.downstream[p].flits - flits;
