@@ -70,6 +70,7 @@ class ikr_channel;
   int unsigned burst_rate = 0;  // a run of uncorrectable flits
   int unsigned burst_flits_max = 4;
   bit stuck_off = 1'b0;  // drop every flit, as a cut cable
+  bit lose_link_flits = 1'b0;  // every payload and NOP flit uncorrectable, training flits intact
   int unsigned lock_cycles = 16;
   ikr_lane_mask_t lanes_present = '1;  // a lane without a wire acts as electrical idle
 
@@ -107,6 +108,7 @@ class ikr_channel;
   bit losing;
   bit [SeqWidth-1:0] lose_sequence;
   int unsigned deliberate_losses;
+  int unsigned link_flits_lost;
   longint unsigned deliberate_loss_cycles[$];
   bit [SeqWidth-1:0] newest;  // newest payload sequence the sender has put on the wire
   bit newest_valid;
@@ -185,6 +187,11 @@ class ikr_channel;
     return 1;
   endfunction
 
+  function bit link_flit(const ref ikr_flit_t flit);
+    ikr_link_control_t control = ikr_flit_codec::get_control(flit);
+    return control.flit_type inside {FlitPayload, FlitNop};
+  endfunction
+
   // Corrupt until the FEC and CRC cannot save the flit
   function void corrupt_whole(ref ikr_flit_t flit);
     ikr_flit_t copy;
@@ -243,6 +250,10 @@ class ikr_channel;
       uncorrectable_flits++;
       deliberate_losses++;
       deliberate_loss_cycles.push_back(now);
+    end else if (lose_link_flits && link_flit(flit)) begin
+      corrupt_whole(entry.flit);
+      uncorrectable_flits++;
+      link_flits_lost++;
     end else inject(entry.flit);
     if (keep_records)
       records.push_back('{control: ikr_flit_codec::get_control(flit),

@@ -86,6 +86,7 @@ class ikr_link_partner;
   longint unsigned quiet_until;
   int unsigned failed_run;  // consecutive failed flits in L0
   int unsigned link_downs;
+  int unsigned restarts;
 
   // Transmit side
   ikr_tlp tx_queue[ClassCount][$];
@@ -899,6 +900,11 @@ class ikr_link_partner;
   endfunction
 
   function void timers(longint unsigned now);
+    if (knobs.restart_at != 0 && now >= knobs.restart_at) begin
+      knobs.restart_at = 0;
+      restarts++;
+      link_lost();
+    end
     if (state == PartnerDetect) begin
       if (design_transmitting && now >= quiet_until) train_from_detect();
       return;

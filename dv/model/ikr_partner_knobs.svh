@@ -26,6 +26,9 @@ class ikr_partner_knobs;
   bit freeze_acks = 1'b0;  // keep sending the same ack
   bit send_training_in_l0 = 1'b0;  // force the design into recovery
   bit start_lane_test = 1'b0;  // enter recovery with a lane test at the next L0 cycle
+  // Restart from detect at this cycle with the lanes kept active, so that sequence and replay
+  // state start again without a link loss the design can see, 0 off
+  longint unsigned restart_at = 0;
 
   // Lanes, as the lane registers of the design; times in cycles of 2.5 ns
   int unsigned max_width = 8;  // lane count offered in the next lane test
