@@ -321,6 +321,17 @@ module ikr_tag_state_pipeline
   assign busy_count = 2'(read_valid) + 2'(write_valid);
 
 `ifndef SYNTHESIS
+  // A completion may run to the end of the DW that holds the last byte still owed, so the last
+  // one of a read that ends inside a DW carries up to three bytes past the remainder. A length
+  // field of 0 stands for 1,024 DWs.
+  logic [RemainingWidth-1:0] completion_bytes;
+  logic [RemainingWidth-1:0] owed_bytes;
+
+  assign completion_bytes = (header.length == '0) ? RemainingWidth'(4 << LengthWidth)
+      : RemainingWidth'({header.length, 2'b00});
+  assign owed_bytes = (current_entry.remaining + RemainingWidth'(header.lower_address[1:0])
+      + RemainingWidth'(3)) & ~RemainingWidth'(3);
+
   grant_of_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid && read_op.op == OpGrant |-> !current_waiting);
@@ -340,7 +351,7 @@ module ikr_tag_state_pipeline
   completion_fits_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid && read_op.op == OpCompletion && next_descriptor.write
-      |-> current_entry.remaining >= covered);
+      |-> completion_bytes <= owed_bytes);
 `endif
 
 endmodule
