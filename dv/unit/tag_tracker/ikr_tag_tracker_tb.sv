@@ -20,6 +20,7 @@ module ikr_tag_tracker_tb;
     ikr_wait_kind_e kind;
     int unsigned    length;
     int unsigned    address;
+    int unsigned    byte_count;
     logic [7:0]     data[];
     expect_e        outcome;
     bit             ro;
@@ -197,17 +198,17 @@ module ikr_tag_tracker_tb;
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
-  function automatic int unsigned byte_count_of(request_t request);
-    return (request.kind == WaitCfgWrite) ? 4 : 4 * request.length;
-  endfunction
-
+  // A byte count of 0 asks for whole DWs
   task automatic issue(input ikr_wait_kind_e kind, input int unsigned length,
                        input int unsigned address, input expect_e outcome, output int index,
-                       input bit ro = 1'b0, input bit ido = 1'b0);
+                       input bit ro = 1'b0, input bit ido = 1'b0,
+                       input int unsigned byte_count = 0);
     request_t request;
     request.kind = kind;
     request.length = (kind == WaitCfgWrite) ? 0 : length;
     request.address = address;
+    request.byte_count = (kind == WaitCfgWrite) ? 4 : (byte_count != 0) ? byte_count
+        : 4 * request.length;
     request.outcome = outcome;
     request.ro = ro;
     request.ido = ido;
@@ -218,7 +219,7 @@ module ikr_tag_tracker_tb;
     tag_request_valid = 1'b1;
     tag_request.kind = kind;
     tag_request.length = LengthWidth'(request.length);
-    tag_request.byte_count = ByteCountWidth'(byte_count_of(request));
+    tag_request.byte_count = ByteCountWidth'(request.byte_count);
     tag_request.lower_address = 7'(address);
     tag_request.ro = ro;
     tag_request.ido = ido;
@@ -231,10 +232,13 @@ module ikr_tag_tracker_tb;
     grant_order.push_back(index);
   endtask
 
-  // Pieces of a read, each ending on a 64-byte boundary except the last
+  // Pieces of a read, each ending on a 64-byte boundary except the last. Offsets count from the
+  // DW that holds the first byte, and only the first piece carries the byte address.
   function automatic void split(input int index, output completion_t parts[$],
                                 input int unsigned max_parts = 4);
     request_t request = requests[index];
+    int unsigned base = request.address & ~32'd3;
+    int unsigned lead = request.address & 32'd3;
     int unsigned start = 0;
     int unsigned total = 4 * request.length;
     parts = {};
@@ -252,12 +256,12 @@ module ikr_tag_tracker_tb;
     end
     while (start < total) begin
       completion_t part;
-      int unsigned address = request.address + start;
+      int unsigned address = base + start;
       int unsigned boundary = ((address / 64) + 1) * 64;
       int unsigned finish = total;
-      int unsigned boundaries = (request.address + total - 1) / 64 - address / 64;
+      int unsigned boundaries = (base + total - 1) / 64 - address / 64;
       if (boundaries > 0 && parts.size() + 1 < max_parts && $urandom_range(0, 2) != 0) begin
-        finish = boundary + 64 * $urandom_range(0, boundaries - 1) - request.address;
+        finish = boundary + 64 * $urandom_range(0, boundaries - 1) - base;
       end
       part.header = '0;
       part.header.kind = KindCplData;
@@ -265,8 +269,9 @@ module ikr_tag_tracker_tb;
       part.header.completer_id = PartnerId;
       part.header.tag = TagWidth'(request.tag);
       part.header.length = LengthWidth'((finish - start) / 4);
-      part.header.byte_count = ByteCountWidth'(total - start);
-      part.header.lower_address = 7'(address);
+      part.header.byte_count = ByteCountWidth'((start == 0) ? request.byte_count
+          : request.byte_count + lead - start);
+      part.header.lower_address = 7'((start == 0) ? request.address : address);
       part.header.ro = request.ro;
       part.header.ido = request.ido;
       part.stamp = '0;
@@ -497,6 +502,41 @@ module ikr_tag_tracker_tb;
       end
       wait_returned();
     end
+  endtask
+
+  // Reads that start or end inside a DW. The last completion carries the whole final DW, up to
+  // three bytes past the byte count, which is legal (TLP headers, rule M9).
+  task automatic test_partial_dword_reads();
+    int index;
+    completion_t parts[$];
+    int unsigned before_unexpected = count_unexpected;
+    int unsigned before_length = count_length;
+    int unsigned fixed_offsets[$] = '{0, 0, 3, 0, 1, 2, 3, 0, 1, 2};
+    int unsigned fixed_sizes[$] = '{1, 2, 2, 5, 3, 2, 1, 4, 1, 7};
+    foreach (fixed_offsets[i]) begin
+      int unsigned address = 32'h60000 + fixed_offsets[i];
+      issue(WaitMemRead, (fixed_offsets[i] + fixed_sizes[i] + 3) / 4, address, ExpectData, index,
+            1'b0, 1'b0, fixed_sizes[i]);
+      split(index, parts, 1);
+      send_all(parts);
+    end
+    wait_returned();
+    for (int n = 0; n < 120; n++) begin
+      int unsigned address = $urandom_range(0, 4095);
+      int unsigned size = $urandom_range(1, 509);
+      issue(WaitMemRead, ((address % 4) + size + 3) / 4, address, ExpectData, index, 1'b0, 1'b0,
+            size);
+      split(index, parts, 6);
+      send_all(parts);
+      if (n % 20 == 19) wait_returned();
+    end
+    wait_returned();
+    wait_cycles(10);
+    check(count_unexpected == before_unexpected && count_length == before_length, $sformatf(
+          "partial DW reads raised %0d unexpected and %0d length errors",
+          count_unexpected - before_unexpected,
+          count_length - before_length
+          ));
   endtask
 
   task automatic test_unexpected_and_duplicate();
@@ -910,6 +950,8 @@ module ikr_tag_tracker_tb;
     test_multi_completion_random(6);
     ready_percent = 100;
     beat_valid_percent = 100;
+    $display("test_partial_dword_reads");
+    test_partial_dword_reads();
     $display("test_unexpected_and_duplicate");
     test_unexpected_and_duplicate();
     $display("test_status_and_kind");
