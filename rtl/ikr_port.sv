@@ -1,8 +1,10 @@
 // One link core: transaction layer, flit layer and link control of one link.
 // The datapath units share one port reset, which the global reset, the software soft reset, the
 // containment release and the top's hold all assert. The error unit stays on the global reset so
-// that status, counters and the header log survive a release. A port has two of these, the x8 core
-// and the x4 core, whose configuration leaves lanes 4 to 7 out.
+// that status, counters and the header log survive a release, and it runs on error_clk, which the
+// top never gates, so that software can clear, mask and read it while the core's own clock is
+// stopped. A port has two of these, the x8 core and the x4 core, whose configuration leaves lanes
+// 4 to 7 out.
 module ikr_port
   import ikr_pkg::*;
 #(
@@ -11,6 +13,7 @@ module ikr_port
     parameter type axi_resp_t = ikr_axi_resp_t
 ) (
     input logic clk,
+    input logic error_clk,
     input logic rst_n,
     input logic reset_hold,
     input ikr_lane_mask_t lanes_present,
@@ -701,7 +704,7 @@ module ikr_port
       .Cfg        (Cfg),
       .ReportCount(ReportCount)
   ) u_error_unit (
-      .clk             (clk),
+      .clk             (error_clk),
       .rst_n           (rst_n),
       .control         (control),
       .tick_us         (tick_us),
@@ -744,5 +747,23 @@ module ikr_port
   assign port_contained = contained;
   assign port_available = port_rst_n && link_trained && link_in_service && !contained
       && control.enable && !control.disable_link;
+
+`ifndef SYNTHESIS
+  // The error unit keeps sampling while the core's clock is stopped, which the top does only with
+  // the core in reset, so no unit of the core may hold a report up in reset
+  logic [ErrorCount-1:0] core_events;
+
+  always_comb begin
+    core_events = '0;
+    for (int source = 0; source < ReportCount; source++) begin
+      if (source != ReportHost) begin
+        core_events = core_events | reports[source].events;
+      end
+    end
+  end
+
+  no_report_in_reset :
+  assert property (@(posedge error_clk) disable iff (!rst_n) !port_rst_n |-> core_events == '0);
+`endif
 
 endmodule

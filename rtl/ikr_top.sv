@@ -162,6 +162,8 @@ module ikr_top
     // drained. The core's reset asserts on a clock edge, so the clock runs until it has, and the
     // mode command's reset pulse starts it again before the reset can end. It also runs during
     // rst_n, so that the core's first edges, like every other unit's, come while it is in reset.
+    // The core's error unit stays on clk, because link B's error block is written and its irq
+    // must follow in either mode.
     assign x4_clock_enable = !rst_n || (port_mode[port] == ModeBifurcated) || mode_reset
         || !port_in_reset[TargetB] || drain_hold[LinkB];
 
@@ -176,6 +178,7 @@ module ikr_top
         .Cfg(Cfg)
     ) u_port (
         .clk                   (clk),
+        .error_clk             (clk),
         .rst_n                 (rst_n),
         .reset_hold            (reset_hold[LinkA]),
         .lanes_present         (wide_lanes_present),
@@ -215,6 +218,7 @@ module ikr_top
         .Cfg(X4Cfg)
     ) u_x4_core (
         .clk                   (x4_clock),
+        .error_clk             (clk),
         .rst_n                 (rst_n),
         .reset_hold            (reset_hold[LinkB]),
         .lanes_present         (X4Cfg.lanes_present),
