@@ -267,12 +267,14 @@ slave, section Admission timeout).
 Link blocks
 -----------
 
-Port p's link A block starts at 0x100 × (p + 1) and its link B block at 0x300 + 0x100 × p.
-Offsets 0x0F4 to 0x0FC are holes. Every control field of a link B block has the same reset value
-as in a link A block, and the two blocks of a port are written independently. A link B block
-controls and shows the x4 core. While the port is not bifurcated that core is held in reset, so
-its control fields are stored but have no effect, and its status registers read as a core in
-reset.
+Port p's link A block starts at 0x100 × (p + 1) and its link B block at 0x300 + 0x100 × p. Offsets
+0x0F4 to 0x0FC are holes. Every control field of a link B block has the same reset value as in a
+link A block, and the two blocks of a port are written independently. A link B block controls and
+shows the x4 core. While the port is not bifurcated that core is held in reset, so its control
+fields are stored but have no effect on the link, and its status registers read as a core in reset.
+The core's error unit keeps running in either mode, as it does through any port reset, so a write to
+link B's ERROR_STATUS, ERROR_MASK or HEADER_LOG_CLEAR acts on its status, header log and ``irq`` as
+it does while the port is bifurcated.
 
 Control registers
 ~~~~~~~~~~~~~~~~~
