@@ -481,11 +481,7 @@ class ikr_tests_uc3 extends ikr_tests_meet;
     bring_up(ok, ControlSmallReads);
     if (!ok) return;
     backpressure(1000, 1000, 8);
-    if (noisy)
-      for (int p = 0; p < PortCount; p++) begin
-        env.downstream[p].set_noisy();
-        env.upstream[p].set_noisy();
-      end
+    if (noisy) set_use_case_1_errors();
     posted_writes_only();
     watch_tags();
     for (int p = 0; p < PortCount; p++) begin
