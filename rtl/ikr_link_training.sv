@@ -1,8 +1,8 @@
 // Link state machine of one port. It brings the PHY out of reset, runs the lane test that picks
 // the width, trains the link with TS1 and TS2 training flits, takes the partner's initial credits
 // in config and lets the packer send payload in L0. Recovery starts with its own lane test and
-// keeps the replay and sequence state, so a partner that restarts from detect after we have seen
-// it in L0, a lane test that finds no usable group or a recovery that overruns is surprise link
+// keeps the replay and sequence state, so a partner that restarts from detect once it may have
+// reached L0, a lane test that finds no usable group or a recovery that overruns is surprise link
 // down.
 module ikr_link_training
   import ikr_pkg::*;
@@ -122,6 +122,8 @@ module ikr_link_training
   logic rx_counted;
   logic run_break;
   logic partner_up_q;
+  logic partner_left_q;
+  logic partner_flit_lost_q;
 
   assign flit_start = flit_valid && !flit_half;
   assign flit_bad = flit_start && !flit_good;
@@ -135,8 +137,8 @@ module ikr_link_training
   // Partner seen in L0 since detect
   //
   // The partner's flits arrive in the order sent, so its first payload or NOP flit follows the
-  // last training flit of its first config step. Only after that flit does from_detect mean a
-  // restart. Before it, from_detect flits are the tail of that config step (which can overlap an
+  // last training flit of its first config step. After that flit every from_detect means a
+  // restart. Before it, from_detect TS2 can be the tail of that config step (which can overlap an
   // early recovery) and are counted like any other training flit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,7 +150,33 @@ module ikr_link_training
     end
   end
 
-  assign rx_restarted = partner_up_q && training_set_rx.control.from_detect;
+  // Partner past its first config step
+  //
+  // The tail of that step is TS2, so once we are in L0 a TS1 or a lane test of the partner means
+  // it has left the step on its own. A failed flit in L0 with no TS2 after it may be a lost payload
+  // or NOP flit, and then a TS1 with from_detect is a restart too, even in a recovery that we
+  // started. A restarted partner is back at sequence 0 and must not get our resends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partner_left_q <= 1'b0;
+      partner_flit_lost_q <= 1'b0;
+    end else if (state_q == StateQuiet) begin
+      partner_left_q <= 1'b0;
+      partner_flit_lost_q <= 1'b0;
+    end else if (state_q == StateL0) begin
+      if (lt1_seen || (training_valid && rx_ts1)) begin
+        partner_left_q <= 1'b1;
+      end
+      if (flit_bad) begin
+        partner_flit_lost_q <= 1'b1;
+      end else if (training_valid && rx_ts2) begin
+        partner_flit_lost_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rx_restarted = training_set_rx.control.from_detect && (partner_up_q || partner_left_q
+      || (rx_ts1 && (partner_flit_lost_q || state_q == StateL0)));
   assign rx_partner_lost = rx_restarted || training_set_rx.control.disable_link
       || training_set_rx.control.hot_reset;
 
@@ -378,7 +406,7 @@ module ikr_link_training
   // In L0 only a TS1 acts, because a TS2 is the tail of the partner's own config or recovery
   assign rx_acts = training_valid && (rx_ts1 || state_q != StateL0);
 
-  // A TS2 with from_detect after the partner was in L0 is a restart whose TS1 were lost
+  // A TS2 with from_detect after the partner left its config step is a restart whose TS1 were lost
   assign rx_partner_gone = (rx_acts && rx_partner_lost) || (training_valid && rx_restarted);
 
   assign surprise_down = !go_disable && link_active
@@ -732,9 +760,30 @@ module ikr_link_training
   ));
   a_early_from_detect_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !partner_up_q && training_valid && link_active && training_set_rx.control.from_detect
-      && !training_set_rx.control.disable_link && !training_set_rx.control.hot_reset
+      !partner_up_q && !partner_left_q && training_valid && link_active
+      && (rx_ts2 || (rx_ts1 && in_recovery && !partner_flit_lost_q))
+      && training_set_rx.control.from_detect && !training_set_rx.control.disable_link
+      && !training_set_rx.control.hot_reset
       |-> !surprise_down || lanes_all_lost || recovery_overrun || lane_test_failed);
+  a_restart_ts1_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateL0 && training_valid && rx_ts1 && training_set_rx.control.from_detect
+      && !go_disable |-> surprise_down);
+  a_restart_ts1_after_lost_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_recovery && (partner_flit_lost_q || partner_left_q) && training_valid && rx_ts1
+      && training_set_rx.control.from_detect && !go_disable |-> surprise_down);
+  a_partner_left_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateQuiet |=> !partner_left_q && !partner_flit_lost_q);
+  a_partner_left_from_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      partner_left_q
+  ) || $rose(
+      partner_flit_lost_q
+  ) |-> $past(
+      state_q == StateL0
+  ));
 
   // Width change
   a_width_change_in_l0 :
