@@ -612,14 +612,14 @@ module ikr_link_tb;
           "first config from_detect TS2 counted in recovery");
     check(credit_valid_pulses == 1, "one credit pulse through the tail limit recovery");
 
-    // partner restart before its first NOP reached us: a recovery, no surprise link down
+    // partner stuck in config goes back to polling on our lane test: counted, no link down
     restart();
-    p_sent_target = 40;
-    wait_state(LinkL0, 4000, "L0 ahead of the partner");
-    check(pstate == PConfig, "partner still in config");
+    partner_lose_ts2 = 1;
+    wait_state(LinkL0, 4000, "L0 with the partner short of its run, polling again");
+    wait_state(LinkRecovery, 1000, "recovery after the TS2 tail limit, polling again");
+    partner_lose_ts2 = 0;
     partner_restart(PPolling);
-    wait_state(LinkRecovery, 200, "recovery from the restarted partner's TS1");
-    wait_state(LinkL0, 3000, "L0 after the early restart");
+    wait_state(LinkL0, 3000, "L0 after the partner polled again");
     cycles = 0;
     while (pstate != PL0 && cycles < 3000) begin
       @(negedge clk);
@@ -627,8 +627,50 @@ module ikr_link_tb;
     end
     repeat (200) @(negedge clk);
     check(link_up && pstate == PL0 && surprise_events == 0 && recovery_events == 1,
+          "partner polling again after our tail limit recovery");
+
+    // partner restart in L0 before its first NOP reached us: its TS1 in L0
+    restart();
+    p_sent_target = 40;
+    wait_state(LinkL0, 4000, "L0 ahead of the partner");
+    check(pstate == PConfig, "partner still in config");
+    partner_restart(PPolling);
+    wait_surprise(200);
+    check(surprise_events == 1 && recovery_events == 0,
           "restart before the partner was seen in L0");
     p_sent_target = 16;
+
+    // partner in L0 whose payload and NOP flits all fail, then restarts: no recovery
+    restart();
+    control.recovery_run = 0;
+    cycles = 0;
+    while (pstate != PL0 && cycles < 4000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    corrupt_count = 12;
+    wait_state(LinkL0, 400, "L0 with the partner's flits failing");
+    while (corrupt_count > 0) @(negedge clk);
+    check(link_up && recovery_events == 0, "failed partner flits with RECOVERY_RUN 0");
+    partner_restart(PPolling);
+    wait_surprise(200);
+    check(surprise_events == 1 && recovery_events == 0 && recovery_exits == 0,
+          "restart after failed flits in L0");
+    control.recovery_run = 4;
+
+    // the same in a recovery we started on those failed flits
+    restart();
+    cycles = 0;
+    while (pstate != PL0 && cycles < 4000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    corrupt_count = 6;
+    wait_state(LinkRecovery, 200, "run recovery on the partner's failed flits");
+    partner_restart(PPolling);
+    wait_surprise(400);
+    check(surprise_events == 1 && recovery_events == 1 && recovery_exits == 0,
+          "restart in our recovery after failed flits");
 
     // partner restart after L0: its polling TS1
     restart();
