@@ -167,10 +167,10 @@ ERROR_COUNT14 and not in ERROR_STATUS.
 
 * RECOVERY_RUN consecutive flits fail CRC. A good flit of any type ends the run. RECOVERY_RUN of 0
   turns this trigger off.
-* A good TS1 arrives with disable and hot reset clear, which means the partner has entered
-  recovery. Its from_detect bit must be clear too once the partner has been seen in L0 (see
-  Surprise link down). A partner that starts its recovery sends LT1, not TS1, so this trigger is
-  normally met by the LT1 rule of section Lane test first.
+* A good TS1 arrives with disable, hot reset and from_detect clear, which means the partner has
+  entered recovery. A TS1 with from_detect in L0 is a restart (see Surprise link down). A partner
+  that starts its recovery sends LT1, not TS1, so this trigger is normally met by the LT1 rule of
+  section Lane test first.
 
 The run trigger has to tell a lost lock from a transient burst. A transient burst on this link
 spoils 2 to 4 flits in a row, and selective replay repairs it for about one slot a flit, while a
@@ -205,9 +205,11 @@ where a fresh run of training flits is exchanged.
   round trip (400 cycles in the round-trip budget) of TS2 after the port's L0 entry. A good TS2
   that arrives later than 16 flit times and 448 cycles after the L0 entry (512 cycles at x8, 576
   at x4 and 704 at x2), before any payload or NOP flit, shows that the partner is stuck in its
-  config step, and the port enters recovery as if a TS1 had arrived. Its TS1 then break the partner's run, and the partner's TS2
-  complete the port's lock step. After a training from detect these TS2 still carry
-  from_detect. They count as usual, because the port has not yet seen the partner in L0.
+  config step, and the port enters recovery as if a TS1 had arrived. Its LT1 take the partner
+  from its config step back to polling (section Lane test), and the partner's TS1 and TS2 then
+  complete the port's lock and config steps. After a training from detect these carry
+  from_detect. They count as usual, because the TS2 that started the recovery shows the partner
+  still in its first config step (see Surprise link down).
 * In the config step of recovery, a good payload or NOP flit that arrives before the run of 8 TS2
   has been reached means that the partner has returned to L0 without the port. The port goes back
   to the lock step and sends TS1, which take the partner into recovery again.
@@ -221,8 +223,9 @@ rule is a new recovery and is reported as one.
 Example: the port trains from detect, receives its 8 TS2 and sends its 16, so it enters L0. Two of
 its TS2 were lost on the way, so the partner never saw 8 in a row and stays in its config step,
 sending TS2 with from_detect. No payload or NOP flit has come from the partner, so with the first
-of these TS2 after 512 cycles in L0 the port enters recovery, and the same TS2 complete its lock step and then its config
-step. Meanwhile the port's recovery TS2 give the partner its run, and it enters L0 for the first
+of these TS2 after 512 cycles in L0 the port enters recovery. Its LT1 take the partner back to
+polling, and the partner's TS1 and TS2 complete the port's lock step and then its config step.
+Meanwhile the port's recovery TS1 and TS2 give the partner its runs, and it enters L0 for the first
 time. If the partner gets there before the port has seen 8 TS2 in a row, its first NOP takes the
 port back to the lock step, and the next TS1 takes the partner into a full recovery.
 
@@ -234,33 +237,53 @@ these in L0 or recovery:
 
 * every active lane shows electrical idle, or loses lock (``valid`` low), for 4 consecutive cycles
   (when only some do, the link enters recovery and degrades, see section Triggers),
-* a good training flit arrives with from_detect set after the partner has been seen in L0, which
-  means the partner has restarted from detect and lost its sequence state,
+* a good training flit arrives with from_detect set from a partner that has left its first config
+  step, which means the partner has restarted from detect and lost its sequence state,
 * a good training flit (in L0 a TS1) arrives with disable or hot reset set, which means the
   partner is taking the link down,
 * recovery has not returned to L0 within RECOVERY_TIMEOUT cycles of entering it (4,096 more
   with a long lane test),
 * the lane test of a recovery finds no usable group.
 
-The partner is seen in L0 from the first good payload or NOP flit that the port receives in L0
-or recovery, until the link goes back to detect. A register holds this. The partner's flits
-arrive in the order they were sent, so its first payload or NOP flit follows the last training
-flit of its first config step. Before that flit, from_detect carries no news, because the
-training flit can be the tail of the partner's first config step. That tail arrives for up to a
-round trip after the port has entered L0 and can overlap an early recovery (after a burst of
-failing flits, say) or the first rule of Ending the handshake. Training flits therefore count as
-usual until then: a TS1 starts recovery and TS2 count toward the runs. Afterwards a restarted
-partner is seen by its polling TS1, or by its config TS2 if all of those TS1 were lost.
+The tail of the partner's first config step is TS2 with from_detect. It arrives for up to a round
+trip after the port has entered L0 and can overlap an early recovery (after a burst of failing
+flits, say) or the first rule of Ending the handshake, so these TS2 count toward the runs as usual.
+The partner's flits arrive in the order they were sent, so whatever follows that tail shows that the
+partner has left the step. The port keeps this in registers, which are cleared when the link goes
+back to detect, and takes any of these as a partner that has left:
 
-A partner that restarts before the port has received any payload or NOP flit from it is not a
-link down. Its TS1 start a recovery (or, in L0, its TS2 reach the first rule of Ending the
-handshake), and the link returns to L0. This loses nothing on the port's side. The port has
-taken no ack and accepted no flit from the partner, so its A and E still have their starting
-values, which is where the restarted partner's are too. After the recovery the port resends
-everything from A, and the partner takes these flits as new ones. A partner stuck in its first
-config step had received none of them, because flits are only taken in L0. Only a partner that
-reached L0 and then lost every flit it sent there can receive a request a second time, once
-before and once after its own reset.
+* a good payload or NOP flit in L0 or recovery, which also marks the partner as seen in L0,
+* a good LT1 or TS1 in L0. The port sends no LT1 in L0, so the partner started this lane test or
+  training itself.
+
+From then on, and for that TS1 itself, every training flit with from_detect is a restart. In
+recovery a TS1 with from_detect is a restart as well once a flit has failed in L0 with no good TS2
+received after it. Such a failed flit can be a payload or NOP flit of a partner that has reached
+L0, and that partner may have taken requests before its restart. A restarted partner is back at
+sequence 0, so the port must not resend to it from A, and the link goes down instead. It is seen by
+its polling TS1, or by its config TS2 when all of those TS1 were lost and its LT1 reached the port
+in L0.
+
+A partner that polls again is not always a restart. A partner still in its first config step goes
+back to polling when a lane test of the port reaches it, and its TS1 and TS2 with from_detect then
+complete the port's recovery. This holds in a recovery that the port started while no flit had
+failed in L0 since the partner's last good TS2, for example through the first rule of Ending the
+handshake. That partner has taken no flit, because flits are only taken in L0, so the resend from A
+gives it every request exactly once. The port takes a partner the same way if the partner entered
+L0 only after the port had left it, none of its flits got through, and it restarted before the
+port's LT1 reached it. Such a partner can receive a request a second time.
+
+A partner that restarts on its own while the port is in L0, before any of its payload or NOP flits
+got through, is a surprise link down even if it never reached L0, because the port cannot tell it
+from a partner whose flits in L0 were all lost.
+
+Example: the port and the partner train to L0, and from the partner's entry to L0 every payload and
+NOP flit it sends fails on the wire, while RECOVERY_RUN is 0. The port sends a posted write, the
+partner takes it, and the partner's acks never arrive. The partner then restarts from detect. Its
+LT1 reach the port in L0 and start a recovery, and its first polling TS1 carries from_detect, so
+the port reports surprise link down instead of resending the write. With RECOVERY_RUN at 8 the
+failed flits start the port's own recovery first, and the same TS1 is a restart because those
+flits failed in L0.
 
 Surprise link down is uncorrectable by default, so the port is contained and the link goes on to
 disabled. With the error masked or made non-fatal the link retrains from detect and keeps its

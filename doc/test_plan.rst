@@ -1177,7 +1177,7 @@ replay and lane testbenches run in both builds.
    * - ``link``
      - Link state machine against a partner and PHY written from the link chapter: training,
        recovery after four bad flits and not after fewer, partner recovery, RECOVERY_RUN of zero,
-       lane loss and surprise link down.
+       lane loss, surprise link down and partner restarts before and after its flits got through.
    * - ``replay``
      - Two replay engines back to back through a lossy channel: clean and noisy runs, NAKs, the
        NAK and ack timeouts, hold buffer overflow, recovery, reset in mid-traffic, stale control,
