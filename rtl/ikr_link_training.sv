@@ -176,7 +176,7 @@ module ikr_link_training
   end
 
   assign rx_restarted = training_set_rx.control.from_detect && (partner_up_q || partner_left_q
-      || (rx_ts1 && (partner_flit_lost_q || state_q == StateL0)));
+      || (rx_ts1 && partner_flit_lost_q));
   assign rx_partner_lost = rx_restarted || training_set_rx.control.disable_link
       || training_set_rx.control.hot_reset;
 
@@ -406,8 +406,10 @@ module ikr_link_training
   // In L0 only a TS1 acts, because a TS2 is the tail of the partner's own config or recovery
   assign rx_acts = training_valid && (rx_ts1 || state_q != StateL0);
 
-  // A TS2 with from_detect after the partner left its config step is a restart whose TS1 were lost
-  assign rx_partner_gone = (rx_acts && rx_partner_lost) || (training_valid && rx_restarted);
+  // A TS1 with from_detect in L0 can only follow the partner's first config step. A TS2 with
+  // from_detect after the partner left that step is a restart whose TS1 were lost.
+  assign rx_partner_gone = (rx_acts && (rx_partner_lost || (state_q == StateL0
+      && training_set_rx.control.from_detect))) || (training_valid && rx_restarted);
 
   assign surprise_down = !go_disable && link_active
       && (lanes_all_lost || rx_partner_gone || recovery_overrun
