@@ -19,7 +19,8 @@ module ikr_flit_encoder
 
     output logic [BeatWidth-1:0] tx_beat,
     output logic                 tx_beat_valid,
-    output logic                 tx_beat_start
+    output logic                 tx_beat_start,
+    output logic                 busy
 );
 
   localparam int unsigned LastBeat = FlitBeats - 1;
@@ -205,6 +206,9 @@ module ikr_flit_encoder
     end
   end
 
+  // Beats in any stage
+  assign busy = part_valid || fold_valid || tx_beat_valid;
+
 `ifndef SYNTHESIS
   logic [1:0] last_index;
 
@@ -221,6 +225,10 @@ module ikr_flit_encoder
       beat_valid |-> beat_index == last_index + 2'd1);
   start_with_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_start == (beat_index == '0));
+  empty_stays_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy && !beat_valid |=> !busy);
+  beat_makes_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |=> busy [* 3]);
 `endif
 
 endmodule

@@ -41,6 +41,8 @@ module ikr_flit_packer
     input logic training_enable,
     input ikr_training_set_t training_set,
     output logic training_sent,
+    output logic training_started,
+    output logic transmit_busy,
     input logic beat_strobe,
     input logic strobe_first,
     output logic [BeatWidth-1:0] tx_beat,
@@ -283,6 +285,7 @@ module ikr_flit_packer
       nak_sent              <= 1'b0;
       update_sent           <= 1'b0;
       training_sent         <= 1'b0;
+      training_started      <= 1'b0;
     end else begin
       select_valid          <= beat_moves;
       select_start          <= beat_moves && slot_first;
@@ -294,6 +297,7 @@ module ikr_flit_packer
       nak_sent              <= send_nak && slot_last;
       update_sent           <= send_update && slot_last;
       training_sent         <= (current_kind == SlotTraining) && slot_last;
+      training_started      <= (current_kind == SlotTraining) && slot_first;
     end
   end
 
@@ -312,6 +316,8 @@ module ikr_flit_packer
   // ---------------------------------------------------------------------------
   // CRC and FEC
   // ---------------------------------------------------------------------------
+  logic encoder_busy;
+
   ikr_flit_encoder #(
       .Cfg(Cfg)
   ) u_encoder (
@@ -323,8 +329,13 @@ module ikr_flit_packer
       .beat_data    (select_data),
       .tx_beat      (tx_beat),
       .tx_beat_valid(tx_beat_valid),
-      .tx_beat_start(tx_beat_start)
+      .tx_beat_start(tx_beat_start),
+      .busy         (encoder_busy)
   );
+
+  // A flit slot that has begun, or beats on their way to the lane unit
+  assign transmit_busy = ((slot_kind != SlotIdle) && (slot_beat != '0)) || select_valid
+      || encoder_busy;
 
 `ifndef SYNTHESIS
   logic [1:0] sent_beats;
@@ -354,6 +365,18 @@ module ikr_flit_packer
       tx_beat_valid |-> tx_beat_start == (sent_beats == '0));
   replay_copy_before_next_slot :
   assert property (@(posedge clk) disable iff (!rst_n) slot_first |-> !write_active);
+  training_start_sampled :
+  assert property (@(posedge clk) disable iff (!rst_n) training_started |-> $past(
+      transmit_enable && training_enable
+  ));
+  busy_while_moving :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_moves |=> transmit_busy);
+  idle_stays_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !transmit_busy && !beat_moves |=> !transmit_busy);
+  idle_sends_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !transmit_busy && !beat_moves |=> !tx_beat_valid);
   region_taken_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) region_done |-> region_valid);
   // The arbiter withdraws an untaken header when the link leaves L0 or the port is contained,

@@ -29,7 +29,8 @@ module ikr_lane_tx
 
     output logic [BeatWidth-1:0] pipe_tx_data,
     output logic                 pipe_tx_data_valid,
-    output logic                 pipe_tx_start_flit
+    output logic                 pipe_tx_start_flit,
+    output logic                 transmit_busy
 );
 
   localparam block_cycle_t LastCycle = block_cycle_t'(LaneBlockCycles - 1);
@@ -245,6 +246,9 @@ module ikr_lane_tx
     end
   end
 
+  // A beat or block on its way to the output register
+  assign transmit_busy = tx_beat_valid || flit_now || block_now;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_tx_data       <= '0;
@@ -304,6 +308,8 @@ module ikr_lane_tx
   no_flit_among_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
       mode inside {ModeGap, ModeBlocks} |-> hold_left == '0 && !tx_beat_valid);
+  idle_output_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) !transmit_busy |=> !pipe_tx_data_valid);
   start_is_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_tx_start_flit |-> pipe_tx_data_valid);
   block_four_cycles :

@@ -50,6 +50,7 @@ module ikr_lane_unit
     output logic [BeatWidth-1:0] pipe_tx_data,
     output logic pipe_tx_data_valid,
     output logic pipe_tx_start_flit,
+    output logic transmit_busy,
     input logic [BeatWidth-1:0] pipe_rx_data,
     input logic pipe_rx_data_valid,
     input logic pipe_rx_start_flit,
@@ -109,7 +110,8 @@ module ikr_lane_unit
       .tx_beat_start     (tx_beat_start),
       .pipe_tx_data      (pipe_tx_data),
       .pipe_tx_data_valid(pipe_tx_data_valid),
-      .pipe_tx_start_flit(pipe_tx_start_flit)
+      .pipe_tx_start_flit(pipe_tx_start_flit),
+      .transmit_busy     (transmit_busy)
   );
 
   ikr_lane_rx #(
