@@ -25,6 +25,8 @@ module ikr_link_training
     output logic training_enable,
     output ikr_training_set_t training_set_tx,
     input logic training_sent,
+    input logic training_started,
+    input logic transmit_idle,
     input logic training_valid,
     input ikr_training_set_t training_set_rx,
     input logic flit_valid,
@@ -358,6 +360,7 @@ module ikr_link_training
   logic rx_acts;
   logic training_lanes_changed;
   logic training_timeout;
+  logic draining_q;
 
   assign go_disable = contained || control.disable_link;
   assign transmitting = state_q inside {StatePolling, StateConfig, StateL0, StateRecoveryLock,
@@ -476,7 +479,7 @@ module ikr_link_training
           end
         end
         StateDisabled: begin
-          if (!go_disable) begin
+          if (!go_disable && !draining_q) begin
             state_next = StateQuiet;
           end
         end
@@ -582,8 +585,30 @@ module ikr_link_training
   // ---------------------------------------------------------------------------
   // The packer fills every slot while transmit_enable is high, with training flits while
   // training_enable is high too. In a lane test the lane unit sends its blocks instead.
-  assign transmit_enable = transmitting || (state_q == StateDisableSend);
-  assign training_enable = transmit_enable && (state_q != StateL0);
+  //
+  // The packer finishes every flit it has begun, so we lower transmit_enable once the last disable
+  // flit has begun. A start reported in the first cycle of the step belongs to the state before.
+  logic disable_slot_q;
+  logic [SentWidth-1:0] disable_begun_q;
+  logic disable_begun_all;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disable_slot_q  <= 1'b0;
+      disable_begun_q <= '0;
+    end else begin
+      disable_slot_q <= (state_q == StateDisableSend);
+      if (state_q != StateDisableSend) begin
+        disable_begun_q <= '0;
+      end else if (training_started && disable_slot_q && !disable_begun_all) begin
+        disable_begun_q <= disable_begun_q + 1'b1;
+      end
+    end
+  end
+
+  assign disable_begun_all = (disable_begun_q == SentWidth'(DisableFlits));
+  assign transmit_enable   = transmitting || (state_q == StateDisableSend && !disable_begun_all);
+  assign training_enable   = transmit_enable && (state_q != StateL0);
 
   always_comb begin
     training_set_tx = '0;
@@ -598,10 +623,39 @@ module ikr_link_training
     training_set_tx.completion = advertised_completion;
   end
 
+  // PHY controls
+  //
+  // Flits and lane blocks still in the packer and the lane unit at the entry to disabled must
+  // reach PIPE before electrical idle, so it waits for transmit_idle, and power-off follows one
+  // cycle later. Lane steering registers data and controls in one stage, which keeps this order at
+  // the pins.
+  logic transmitter_on;
+  logic elec_idle_q;
+
+  assign transmitter_on = transmitting || lane_testing || (state_q == StateDisableSend);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elec_idle_q <= 1'b1;
+    end else begin
+      elec_idle_q <= pipe_elec_idle;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q <= 1'b0;
+    end else if (state_change) begin
+      draining_q <= (state_next == StateDisabled) && transmitter_on;
+    end else if (transmit_idle) begin
+      draining_q <= 1'b0;
+    end
+  end
+
   assign pipe_phy_reset_n = (state_q != StateQuiet);
-  assign pipe_power_down = (state_q inside {StateQuiet, StatePhyReady, StateDisabled}) ?
-      PipePowerOff : PipePowerOn;
-  assign pipe_elec_idle = !(transmit_enable || lane_testing);
+  assign pipe_power_down = ((state_q inside {StateQuiet, StatePhyReady})
+      || (state_q == StateDisabled && !draining_q && elec_idle_q)) ? PipePowerOff : PipePowerOn;
+  assign pipe_elec_idle = !(transmitter_on || draining_q);
 
   always_comb begin
     unique case (state_q)
@@ -686,7 +740,8 @@ module ikr_link_training
       contained |-> ##[0:2] (state_q inside {StateDisableSend, StateDisabled}));
   a_idle_when_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !transmit_enable && !lane_test_active |-> pipe_elec_idle);
+      !transmit_enable && !lane_test_active && state_q != StateDisableSend && !draining_q
+      |-> pipe_elec_idle);
 
   // Lane test
   a_no_flits_in_lane_test :
@@ -735,6 +790,39 @@ module ikr_link_training
       !partner_up_q && training_valid && link_active && training_set_rx.control.from_detect
       && !training_set_rx.control.disable_link && !training_set_rx.control.hot_reset
       |-> !surprise_down || lanes_all_lost || recovery_overrun || lane_test_failed);
+
+  // Disable flits, then electrical idle, then power-off
+  int disable_flits_begun;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disable_flits_begun <= 0;
+    end else if (!(state_q inside {StateDisableSend, StateDisabled})) begin
+      disable_flits_begun <= 0;
+    end else if (training_started && disable_slot_q) begin
+      disable_flits_begun <= disable_flits_begun + 1;
+    end
+  end
+
+  a_disable_flits_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) disable_flits_begun <= DisableFlits);
+  a_phy_on_while_sending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateDisableSend |-> !pipe_elec_idle && pipe_power_down == PipePowerOn);
+  a_idle_after_last_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == StateDisabled && $rose(
+      pipe_elec_idle
+  ) |-> $past(
+      transmit_idle
+  ));
+  a_off_after_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateDisabled && pipe_power_down == PipePowerOff |-> pipe_elec_idle && $past(
+      pipe_elec_idle
+  ));
+  // Two flit times at x2 cover a flit begun in the last cycle of the step and the stages after it
+  a_drain_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(draining_q) |-> ##[1:32] !draining_q);
 
   // Width change
   a_width_change_in_l0 :

@@ -157,8 +157,12 @@ module ikr_port
   logic training_enable;
   ikr_training_set_t training_set_tx;
   logic training_sent;
+  logic training_started;
   logic training_valid;
   ikr_training_set_t training_set_rx;
+  logic packer_busy;
+  logic lane_busy;
+  logic transmit_idle;
 
   // receiver to replay engine
   logic flit_valid;
@@ -520,6 +524,8 @@ module ikr_port
       .training_enable      (training_enable),
       .training_set         (training_set_tx),
       .training_sent        (training_sent),
+      .training_started     (training_started),
+      .transmit_busy        (packer_busy),
       .beat_strobe          (beat_strobe),
       .strobe_first         (strobe_first),
       .tx_beat              (tx_beat),
@@ -641,12 +647,15 @@ module ikr_port
       .pipe_tx_data      (pipe_tx.data),
       .pipe_tx_data_valid(pipe_tx.data_valid),
       .pipe_tx_start_flit(pipe_tx.start_flit),
+      .transmit_busy     (lane_busy),
       .pipe_rx_data      (pipe_rx.data),
       .pipe_rx_data_valid(pipe_rx.data_valid),
       .pipe_rx_start_flit(pipe_rx.start_flit),
       .pipe_rx_valid     (pipe_rx.valid),
       .pipe_rx_elec_idle (pipe_rx.elec_idle)
   );
+
+  assign transmit_idle = !packer_busy && !lane_busy;
 
   ikr_link_training #(
       .Cfg(Cfg)
@@ -667,6 +676,8 @@ module ikr_port
       .training_enable      (training_enable),
       .training_set_tx      (training_set_tx),
       .training_sent        (training_sent),
+      .training_started     (training_started),
+      .transmit_idle        (transmit_idle),
       .training_valid       (training_valid),
       .training_set_rx      (training_set_rx),
       .flit_valid           (flit_valid),
