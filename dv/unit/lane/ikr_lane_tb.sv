@@ -101,6 +101,7 @@ module ikr_lane_tb
   logic             [BeatWidth-1:0]              pipe_tx_data      [Sides];
   logic                                          pipe_tx_data_valid[Sides];
   logic                                          pipe_tx_start_flit[Sides];
+  logic                                          transmit_busy     [Sides];
   logic             [BeatWidth-1:0]              pipe_rx_data      [Sides];
   logic                                          pipe_rx_data_valid[Sides];
   logic                                          pipe_rx_start_flit[Sides];
@@ -145,6 +146,7 @@ module ikr_lane_tb
         .pipe_tx_data(pipe_tx_data[s]),
         .pipe_tx_data_valid(pipe_tx_data_valid[s]),
         .pipe_tx_start_flit(pipe_tx_start_flit[s]),
+        .transmit_busy(transmit_busy[s]),
         .pipe_rx_data(pipe_rx_data[s]),
         .pipe_rx_data_valid(pipe_rx_data_valid[s]),
         .pipe_rx_start_flit(pipe_rx_start_flit[s]),
@@ -646,6 +648,32 @@ module ikr_lane_tb
                      word[7:0], word[39:32], want);
           end
         end
+      end
+    end
+  end
+
+  // Every cycle that leaves on PIPE, flit or block, is announced by transmit_busy the cycle before,
+  // and a beat handed over keeps the unit busy
+  int unsigned busy_misses[Sides];
+  int unsigned busy_checked[Sides];
+  logic busy_before[Sides];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < Sides; s++) begin
+      busy_before[s] <= rst_n && transmit_busy[s];
+      if (!rst_n) continue;
+      if (pipe_tx_data_valid[s] === 1'b1) begin
+        busy_checked[s]++;
+        if (busy_before[s] !== 1'b1) begin
+          busy_misses[s]++;
+          if (busy_misses[s] <= 4)
+            $error("side %0d sent a PIPE cycle at cycle %0d without transmit_busy before it", s,
+                   cycle);
+        end
+      end
+      if (tx_beat_valid[s] === 1'b1 && transmit_busy[s] !== 1'b1) begin
+        busy_misses[s]++;
+        if (busy_misses[s] <= 4) $error("side %0d took a beat while idle at cycle %0d", s, cycle);
       end
     end
   end
@@ -2012,6 +2040,10 @@ module ikr_lane_tb
     test_model_c2(200, 1);
     test_model_c3();
     test_lanes_present();
+    for (int s = 0; s < Sides; s++)
+      check(busy_misses[s] == 0 && busy_checked[s] != 0,
+            $sformatf("side %0d: %0d PIPE cycles of %0d without transmit_busy", s,
+                      busy_misses[s], busy_checked[s]));
     for (int s = 0; s < Sides; s++)
       check(drain_blocks[s] == 0,
             $sformatf("side %0d sent %0d lane test blocks on unused lanes beside the flit that drains at the start of a lane test, not LT0",

@@ -13,6 +13,8 @@ module ikr_link_tb;
   logic transmit_enable, training_enable;
   ikr_training_set_t training_set_tx;
   logic training_sent;
+  logic training_started;
+  logic transmit_idle;
   logic training_valid;
   ikr_training_set_t training_set_rx;
   logic flit_valid, flit_half, flit_good;
@@ -140,8 +142,11 @@ module ikr_link_tb;
   end
 
   // ---------------------------------------------------------------------------
-  // Packer model and partner, one flit slot every four cycles
+  // Packer model and partner, one flit slot every flit time (4, 8 or 16 cycles)
   // ---------------------------------------------------------------------------
+  // The packer reports a training flit's start the cycle after its first beat and its end the
+  // cycle after its last beat, and finishes every flit it has begun. Its four beats come one flit
+  // time apart divided by four.
   typedef enum {
     PDetect,
     PPolling,
@@ -152,6 +157,9 @@ module ikr_link_tb;
   } partner_e;
   partner_e pstate;
   int slot;
+  int slot_cycles;
+  int slot_length;
+  bit slot_active, slot_training, slot_disable;
   int p_run, p_sent_ts2, p_waited;
   bit p_ts2_seen, p_run_done;
   logic [7:0] p_link;
@@ -246,10 +254,20 @@ module ikr_link_tb;
     endcase
   endtask
 
+  // A slot keeps the flit time of its start
+  assign slot_length = (slot == 0) ? ((choice.width == WidthNone) ? 4 : ikr_flit_cycles(
+      choice.width
+  )) : slot_cycles;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot <= 0;
+      slot_cycles <= 4;
       training_sent <= 0;
+      training_started <= 0;
+      slot_active <= 0;
+      slot_training <= 0;
+      slot_disable <= 0;
       flit_valid <= 0;
       flit_half <= 0;
       flit_good <= 0;
@@ -257,8 +275,10 @@ module ikr_link_tb;
       training_valid <= 0;
       training_set_rx <= '0;
     end else begin
-      slot <= (slot + 1) % 4;
-      training_sent <= 0;
+      slot <= (slot + 1) % slot_length;
+      slot_cycles <= slot_length;
+      training_sent <= slot == 3 * slot_length / 4 && slot_active && slot_training;
+      training_started <= 0;
       flit_valid <= 0;
       training_valid <= 0;
 
@@ -267,8 +287,11 @@ module ikr_link_tb;
         tx_is_training = training_enable;
         tx_is_nop = transmit_enable && !training_enable;
         tx_capture = training_set_tx;
+        slot_active   <= transmit_enable;
+        slot_training <= training_enable;
+        slot_disable  <= training_enable && training_set_tx.control.disable_link;
         if (training_enable) begin
-          training_sent <= 1;
+          training_started <= 1;
           if (training_set_tx.control.disable_link) dut_disable_flits++;
           if ((link_state == LinkRecovery) && training_set_tx.control.from_detect)
             dut_ts_from_detect_bad++;
@@ -325,6 +348,77 @@ module ikr_link_tb;
       pstate = PRecLock;
       p_run = 0;
       partner_force_recovery = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transmit pipeline from the packer to PIPE, pipe_depth cycles a beat
+  // ---------------------------------------------------------------------------
+  int pipe_depth = 7;
+  logic beat_now, beat_first, beat_disable;
+  logic [31:0] line_valid, line_first, line_disable;
+  logic line_out, line_out_first, line_out_disable;
+  bit disabling;
+  logic elec_idle_before;
+  int pipe_disable_flits;
+  ikr_link_state_e state_seen;
+
+  assign beat_now = (slot == 0) ? transmit_enable : slot_active;
+  assign beat_first = (slot == 0);
+  assign beat_disable = (slot == 0) ? training_enable && training_set_tx.control.disable_link
+      : slot_disable;
+  assign line_out = line_valid[pipe_depth-1];
+  assign line_out_first = line_first[pipe_depth-1];
+  assign line_out_disable = line_disable[pipe_depth-1];
+
+  // Busy while a begun slot has beats to come or a beat has not yet reached the PIPE cycle
+  always_comb begin
+    logic [31:0] ahead;
+    ahead = line_valid & ((32'd1 << (pipe_depth - 1)) - 1);
+    transmit_idle = !((slot != 0) && slot_active) && (ahead == '0);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid   <= '0;
+      line_first   <= '0;
+      line_disable <= '0;
+    end else begin
+      line_valid   <= {line_valid[30:0], beat_now};
+      line_first   <= {line_first[30:0], beat_now && beat_first};
+      line_disable <= {line_disable[30:0], beat_now && beat_disable};
+    end
+  end
+
+  // From the entry to disabled out of an active state: every disable flit leaves PIPE with the PHY
+  // on, and electrical idle and power-off come only after the last one, with nothing after it
+  always @(posedge clk) begin
+    elec_idle_before <= pipe_elec_idle;
+    if (!rst_n) begin
+      disabling  <= 0;
+      state_seen <= LinkDetect;
+    end else begin
+      state_seen <= link_state;
+      if (link_state == LinkDisabled && state_seen inside {LinkPolling, LinkConfig, LinkL0,
+                                                           LinkRecovery}) begin
+        disabling <= 1;
+        pipe_disable_flits <= 0;
+      end else if (link_state != LinkDisabled) begin
+        disabling <= 0;
+      end
+      if (disabling && line_out) begin
+        if (line_out_first && line_out_disable) pipe_disable_flits <= pipe_disable_flits + 1;
+        if (pipe_elec_idle || pipe_power_down != PipePowerOn || !pipe_phy_reset_n) begin
+          $error("flit cycle on PIPE with electrical idle %0b, power down %0d, PHY reset_n %0b",
+                 pipe_elec_idle, pipe_power_down, pipe_phy_reset_n);
+          errors++;
+        end
+      end
+      if (disabling && pipe_power_down == PipePowerOff && !(pipe_elec_idle && elec_idle_before))
+      begin
+        $error("power-off before a cycle of electrical idle");
+        errors++;
+      end
     end
   end
 
@@ -457,6 +551,8 @@ module ikr_link_tb;
 
   initial begin
     int cycles;
+    int depths[];
+    ikr_width_e widths[];
     control = '0;
     control.enable = 1;
     control.link_number = 8'h5A;
@@ -679,19 +775,27 @@ module ikr_link_tb;
     end
     check(surprise_events == 1 && recovery_events == 0, "from_detect in L0");
 
-    // containment from L0 sends sixteen disable flits, then idle and power off
-    restart();
-    train("training 5");
-    contained = 1;
-    wait_state(LinkDisabled, 10, "contained to disabled");
-    check(
-        transmit_enable && training_enable && training_set_tx.control.disable_link
-          && !training_set_tx.control.from_detect,
-        "disable flits");
-    repeat (100) @(negedge clk);
-    check(dut_disable_flits == 16, $sformatf("disable flits %0d", dut_disable_flits));
-    check(pipe_elec_idle && pipe_power_down == PipePowerOff && !transmit_enable, "disabled idle");
-    check(link_trained && !link_up, "trained after disable");
+    // containment from L0 sends sixteen disable flits, then idle and power off, whatever the
+    // depth of the transmit pipeline
+    depths = '{2, 7, 13};
+    foreach (depths[index]) begin
+      pipe_depth = depths[index];
+      restart();
+      train($sformatf("training 5, pipeline of %0d", pipe_depth));
+      contained = 1;
+      wait_state(LinkDisabled, 10, "contained to disabled");
+      check(
+          transmit_enable && training_enable && training_set_tx.control.disable_link
+            && !training_set_tx.control.from_detect,
+          "disable flits");
+      repeat (100) @(negedge clk);
+      check(dut_disable_flits == 16, $sformatf("disable flits %0d", dut_disable_flits));
+      check(pipe_disable_flits == 16, $sformatf(
+            "disable flits on PIPE %0d, pipeline of %0d", pipe_disable_flits, pipe_depth));
+      check(pipe_elec_idle && pipe_power_down == PipePowerOff && !transmit_enable, "disabled idle");
+      check(link_trained && !link_up, "trained after disable");
+    end
+    pipe_depth = 7;
 
     // software disable and re-enable trains again
     restart();
@@ -699,11 +803,51 @@ module ikr_link_tb;
     control.disable_link = 1;
     wait_state(LinkDisabled, 10, "software disable");
     repeat (100) @(negedge clk);
+    check(dut_disable_flits == 16 && pipe_disable_flits == 16, $sformatf(
+          "software disable flits %0d, on PIPE %0d", dut_disable_flits, pipe_disable_flits));
+    check(pipe_elec_idle && pipe_power_down == PipePowerOff, "software disabled idle");
     control.disable_link = 0;
     @(negedge clk);
     @(negedge clk);
     check(link_state == LinkDetect, "disable cleared to detect");
     train("retrain after disable");
+
+    // the same at x4 and x2, where a flit slot lasts 8 and 16 cycles
+    widths = '{WidthX4, WidthX2};
+    foreach (widths[index]) begin
+      restart();
+      next_width = widths[index];
+      train($sformatf("training at %s", next_width.name()));
+      check(choice.width == next_width, "trained at the narrow width");
+      if (index == 0) contained = 1;
+      else control.disable_link = 1;
+      wait_state(LinkDisabled, 10, "disable at a narrow width");
+      repeat (400) @(negedge clk);
+      check(dut_disable_flits == 16 && pipe_disable_flits == 16, $sformatf(
+            "disable flits at %s %0d, on PIPE %0d",
+            next_width.name(),
+            dut_disable_flits,
+            pipe_disable_flits
+            ));
+      check(pipe_elec_idle && pipe_power_down == PipePowerOff && !transmit_enable,
+            "disabled idle at a narrow width");
+    end
+    control.disable_link = 0;
+
+    // containment just after L0 gave way to a lane test: no disable flits, but the flit on its
+    // way still leaves before electrical idle
+    pipe_depth = 13;
+    restart();
+    train("training before a lane test and containment");
+    lane_marked = 1;
+    @(negedge clk);
+    lane_marked = 0;
+    contained   = 1;
+    wait_state(LinkDisabled, 10, "contained in a lane test");
+    repeat (40) @(negedge clk);
+    check(dut_disable_flits == 0 && pipe_disable_flits == 0, "no disable flits from a lane test");
+    check(pipe_elec_idle && pipe_power_down == PipePowerOff, "disabled idle after a lane test");
+    pipe_depth = 7;
 
     // partner finishing config and recovery late: its TS2 tail in L0 is ignored
     restart();
