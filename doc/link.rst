@@ -270,12 +270,25 @@ Disabled
 --------
 
 Disabled is entered when ``contained`` or DISABLE_LINK is high. If the transmitter was active
-(polling, config, L0 or recovery) the port first sends 16 TS1 with the disable bit at the width
-in use, or stops after 64 flit times if the packer has not sent them by then. From a lane test it
-goes straight to the last step. It then raises TX electrical idle and
-powers the PHY off. From detect it goes straight to this last step. The link leaves disabled for
-detect quiet when both ``contained`` and DISABLE_LINK are low. Containment ends with a port reset,
-which restarts the state machine in detect anyway.
+(polling, config, L0 or recovery), the packer finishes the flit in progress and the port then
+sends exactly 16 TS1 with the disable bit at the width in use. The packer reports each training
+flit in the cycle after it has taken its first beat (``training_started``), and the state machine
+lowers ``transmit_enable`` as soon as the 16th has begun, so no flit follows it. If the 16 have not
+been sent after 64 flit times, the port stops there.
+
+The flits still take several cycles to pass the packer, the flit encoder, the lane unit and the
+lane steering. TX electrical idle and ``power_down`` therefore wait until the packer and the lane
+unit report that nothing is left on its way to PIPE (``transmit_idle``). At PIPE the 16 disable
+TS1 leave with electrical idle low and ``power_down`` at P0, electrical idle rises in the cycle
+after the last cycle of the 16th with ``data_valid`` low, and ``power_down`` goes to off (3) one
+cycle after that. At x8 a port in L0 thus shows the rest of any NOP or payload flit in
+progress, then 16 disable TS1 back to back over 64 valid cycles, then electrical idle. From a lane test the port
+sends no disable flits, but electrical idle and power-off wait in the same way for the flits and
+lane test blocks still on their way. From detect the PHY is already idle and off.
+
+The link leaves disabled for detect quiet when both ``contained`` and DISABLE_LINK are low and
+electrical idle has been raised. Containment ends with a port reset, which restarts the state
+machine in detect anyway.
 
 Leaving disabled by clearing DISABLE_LINK retrains from detect but keeps the replay and sequence
 state, which the partner will not match, so the port must be reset (SOFT_RESET) while disabled
@@ -959,7 +972,13 @@ Signals to the flit packer
      - the same states except L0, the flit is a training flit built from ``training_set_tx``
        instead of a payload or NOP flit
    * - ``training_sent``
-     - (from the packer) one pulse per training flit sent
+     - (from the packer) one pulse per training flit sent, in the cycle after its last beat
+   * - ``training_started``
+     - (from the packer) one pulse per training flit begun, in the cycle after its first beat
+   * - ``transmit_idle``
+     - (from the packer and the lane unit) no flit slot in progress and no beat or lane test block
+       between the packer and the lane unit's PIPE register, so the core's ``data_valid`` is low
+       from the next cycle while nothing new begins
    * - ``beat_strobe``, ``strobe_first``
      - (from the lane unit) the packer moves to its next beat only in a strobe cycle, and
        ``strobe_first`` marks the strobe of beat 0 of a flit slot
