@@ -75,12 +75,27 @@ module ikr_apb_registers
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Field reset
+  // ---------------------------------------------------------------------------
+  // Every field is cleared synchronously from presetn seen at two clock edges. Cleared directly
+  // by presetn, a field would change between edges, and consumers on rst_n that load it along
+  // paths of different length could take it split.
+  logic fields_rst_n;
+
+  ikr_reset_sync_edge u_fields_reset (
+      .clk      (clk),
+      .rst_n    (presetn),
+      .rst_n_out(fields_rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
   logic [BlockWidth-1:0] block;
   logic [OffsetWidth-1:0] offset;
   logic sample;
   logic write_valid;
+  logic access_q;
   logic pready_q;
   logic pslverr_q;
   logic [ApbDataWidth-1:0] prdata_q;
@@ -88,9 +103,20 @@ module ikr_apb_registers
   assign block = paddr[ApbAddrWidth-1-:BlockWidth];
   assign offset = paddr[OffsetWidth+1:2];
 
-  // An access phase whose setup was not seen (presetn released in between) gets one wait state
-  assign sample = psel && !pready_q;
-  assign write_valid = psel && penable && pwrite && pready_q;
+  // No access completes while the fields are in reset, so an access that meets the release of
+  // presetn takes wait states until the synchronizer lets the fields go
+  assign sample = psel && !access_q && fields_rst_n;
+  assign write_valid = psel && penable && pwrite && access_q;
+
+  // The access phase tracking feeds the fields' write enables, so it is cleared synchronously
+  // with them. pready_q is its copy on presetn for the requester.
+  always_ff @(posedge clk) begin
+    if (!fields_rst_n) begin
+      access_q <= 1'b0;
+    end else begin
+      access_q <= sample;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Link blocks
@@ -103,7 +129,7 @@ module ikr_apb_registers
         .OffsetWidth(OffsetWidth)
     ) u_reg_port (
         .clk         (clk),
-        .presetn     (presetn),
+        .sync_rst_n  (fields_rst_n),
         .offset      (offset),
         .write_valid (write_valid && (int'(block) == target_block(target))),
         .write_data  (pwdata),
@@ -144,8 +170,8 @@ module ikr_apb_registers
   end
 
   // A refusal in the cycle of a clear wins, because it belongs to a later command
-  always_ff @(posedge clk or negedge presetn) begin
-    if (!presetn) begin
+  always_ff @(posedge clk) begin
+    if (!fields_rst_n) begin
       command_q <= '0;
       refused_q <= '0;
     end else begin
@@ -231,8 +257,8 @@ module ikr_apb_registers
     assign global_merged[8*lane+:8] = pstrb[lane] ? pwdata[8*lane+:8] : global_value[8*lane+:8];
   end
 
-  always_ff @(posedge clk or negedge presetn) begin
-    if (!presetn) begin
+  always_ff @(posedge clk) begin
+    if (!fields_rst_n) begin
       host_q <= HostReset;
     end else if (write_valid && block == '0) begin
       if (mmio_hit) begin
@@ -310,13 +336,16 @@ module ikr_apb_registers
   assign unused_inputs = ^{pprot, paddr[1:0]};
 
 `ifndef SYNTHESIS
+  logic apb_in_reset;
+  assign apb_in_reset = presetn !== 1'b1 || fields_rst_n !== 1'b1;
+
   // Requester side of APB4
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!presetn) penable |-> psel);
+  assert property (@(posedge clk) disable iff (apb_in_reset) penable |-> psel);
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!presetn) (psel && !penable) |=> (psel && penable));
+  assert property (@(posedge clk) disable iff (apb_in_reset) (psel && !penable) |=> (psel && penable));
   a_stable_while_waiting :
-  assert property (@(posedge clk) disable iff (!presetn) (psel && penable && !pready) |=> ($stable(
+  assert property (@(posedge clk) disable iff (apb_in_reset) (psel && penable && !pready) |=> ($stable(
       paddr
   ) && $stable(
       pwrite
@@ -326,7 +355,7 @@ module ikr_apb_registers
       pstrb
   )));
   a_stable_setup_to_access :
-  assert property (@(posedge clk) disable iff (!presetn) (psel && !penable) |=> ($stable(
+  assert property (@(posedge clk) disable iff (apb_in_reset) (psel && !penable) |=> ($stable(
       paddr
   ) && $stable(
       pwrite
@@ -334,30 +363,40 @@ module ikr_apb_registers
 
   // Completer side
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!presetn) pready |-> (psel && penable));
+  assert property (@(posedge clk) disable iff (apb_in_reset) pready |-> (psel && penable));
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (!presetn) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (apb_in_reset) pslverr |-> pready);
   a_one_cycle_ready :
-  assert property (@(posedge clk) disable iff (!presetn) pready |=> !pready);
+  assert property (@(posedge clk) disable iff (apb_in_reset) pready |=> !pready);
   a_no_wait_after_setup :
-  assert property (@(posedge clk) disable iff (!presetn) (psel && !penable && !pready) |=> pready);
+  assert property (@(posedge clk) disable iff (apb_in_reset)
+      (psel && !penable && !pready && fields_rst_n) |=> pready);
+
+  // Field reset: no access completes and every field holds its reset value
+  a_no_ready_in_field_reset :
+  assert property (@(posedge clk) !fields_rst_n |=> !pready);
+  a_fields_in_reset :
+  assert property (@(posedge clk) !fields_rst_n |=> (host_q == HostReset && command_q == '0
+      && refused_q == '0));
+  a_ready_copies_access :
+  assert property (@(posedge clk) disable iff (apb_in_reset) pready == access_q);
   a_known_response :
-  assert property (@(posedge clk) disable iff (!presetn) !$isunknown({pready, pslverr}));
+  assert property (@(posedge clk) disable iff (apb_in_reset) !$isunknown({pready, pslverr}));
 
   // Mode commands and refusals
   for (genvar port = 0; port < PortCount; port++) begin : g_mode_checks
     a_command_pulse :
-    assert property (@(posedge clk) disable iff (!presetn)
+    assert property (@(posedge clk) disable iff (apb_in_reset)
         mode_command[port].valid |=> !mode_command[port].valid);
     a_command_from_write :
-    assert property (@(posedge clk) disable iff (!presetn) mode_command[port].valid |-> $past(
+    assert property (@(posedge clk) disable iff (apb_in_reset) mode_command[port].valid |-> $past(
         command_write[port]
     ));
     a_refusal_sticks :
-    assert property (@(posedge clk) disable iff (!presetn) mode_refused[port] |=> refused_q[port]);
+    assert property (@(posedge clk) disable iff (apb_in_reset) mode_refused[port] |=> refused_q[port]);
   end
   a_config_b_unused_bits :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (apb_in_reset)
       host_q.config_b_base[ConfigWindowBits-1:1] == '0);
 `endif
 

@@ -5,6 +5,7 @@ rtl/ikr_host_pkg.sv
 rtl/ikr_order_pkg.sv
 rtl/ikr_tag_pkg.sv
 rtl/common/ikr_reset_sync.sv
+rtl/common/ikr_reset_sync_edge.sv
 rtl/common/ikr_clock_gate.sv
 rtl/common/ikr_tick.sv
 rtl/common/ikr_fifo.sv

@@ -7,7 +7,7 @@ module ikr_reg_port
     parameter int unsigned OffsetWidth = 6
 ) (
     input  logic                                 clk,
-    input  logic                                 presetn,
+    input  logic                                 sync_rst_n,
     input  logic              [ OffsetWidth-1:0] offset,
     input  logic                                 write_valid,
     input  logic              [ApbDataWidth-1:0] write_data,
@@ -256,8 +256,10 @@ module ikr_reg_port
   assign merged = merge_bytes(control_view, write_data, write_strobe);
   assign strobed = write_data[ErrorCount-1:0] & {write_strobe[2], {8{write_strobe[1]}}, {8{write_strobe[0]}}};
 
-  always_ff @(posedge clk or negedge presetn) begin
-    if (!presetn) begin
+  // Cleared synchronously, because the fields' consumers are on other resets and must see them
+  // change on clock edges only
+  always_ff @(posedge clk) begin
+    if (!sync_rst_n) begin
       control_q <= ControlReset;
     end else begin
       control_q.release_port <= 1'b0;
@@ -335,29 +337,32 @@ module ikr_reg_port
 `ifndef SYNTHESIS
   // Pulses last one cycle
   a_release_pulse :
-  assert property (@(posedge clk) disable iff (!presetn) control_q.release_port |=> !control_q.release_port);
+  assert property (@(posedge clk) disable iff (sync_rst_n !== 1'b1)
+      control_q.release_port |=> !control_q.release_port);
   a_clear_pulse :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (sync_rst_n !== 1'b1)
       (|control_q.error_clear) |=> (control_q.error_clear == '0));
   a_lane_command_pulses :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (sync_rst_n !== 1'b1)
       control_q.retrain || control_q.lane_counts_clear |=> !control_q.retrain
       && !control_q.lane_counts_clear);
   a_log_clear_pulse :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (sync_rst_n !== 1'b1)
       control_q.header_log_clear |=> !control_q.header_log_clear);
 
   // Size codes and timeout stay in range
   a_size_codes :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (sync_rst_n !== 1'b1)
       control_q.max_payload <= SizeCodeMax && control_q.max_read_request <= SizeCodeMax);
   a_lane_fields_nonzero :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (sync_rst_n !== 1'b1)
       control_q.max_width != WidthNone && control_q.stable_blocks != '0
       && control_q.repair_time_us != '0 && control_q.lane_error_window_us != '0
       && control_q.run_recovery_window_us != '0);
+  a_reset_values :
+  assert property (@(posedge clk) !sync_rst_n |=> control_q == ControlReset);
   a_cpl_timeout_range :
-  assert property (@(posedge clk) disable iff (!presetn)
+  assert property (@(posedge clk) disable iff (sync_rst_n !== 1'b1)
       control_q.cpl_timeout_us >= CplTimeoutMin && control_q.cpl_timeout_us <= CplTimeoutMax);
 `endif
 

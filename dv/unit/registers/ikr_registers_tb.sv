@@ -41,7 +41,26 @@ module ikr_registers_tb;
       if (port_control[t].error_clear != 0) clear_seen[t] = port_control[t].error_clear;
     end
 
-  // mode commands: count, last mode, and never two cycles running
+  // Clock edges seen with presetn low, and the time of the last rising edge
+  localparam realtime Period = 2ns;
+  int unsigned low_edges = 0;
+  realtime edge_time = 0;
+  realtime released_at = -100ns;
+  always @(posedge clk) begin
+    edge_time = $realtime;
+    low_edges = presetn ? 0 : low_edges + 1;
+  end
+  always @(posedge presetn) released_at = $realtime;
+
+  // Every field that leaves the register file changes in the time step of a rising clk edge
+  always @(port_control or host_control or mode_command)
+    if ($realtime != edge_time) begin
+      $error("register file output changed between clock edges");
+      errors++;
+    end
+
+  // mode commands: count, last mode, and never two cycles running. A write under way when
+  // presetn falls may still issue its command at one of the next two edges, never later.
   int command_pulses[2];
   ikr_port_mode_e command_mode[2];
   logic [1:0] command_last = 0;
@@ -50,7 +69,7 @@ module ikr_registers_tb;
       if (mode_command[p].valid === 1) begin
         command_pulses[p]++;
         command_mode[p] = mode_command[p].mode;
-        if (command_last[p] || !presetn) begin
+        if (command_last[p] || low_edges > 3) begin
           $error("mode command %0d longer than a cycle or in presetn", p);
           errors++;
         end
@@ -61,7 +80,10 @@ module ikr_registers_tb;
   task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     int waits = 0;
+    int allowed;
     @(negedge clk);
+    // Wait states only for an access that meets the release of presetn
+    allowed = ($realtime - released_at < 3 * Period) ? 3 : 0;
     psel = 1;
     penable = 0;
     pwrite = write;
@@ -80,7 +102,7 @@ module ikr_registers_tb;
         break;
       end
     end
-    if (waits != 0) begin
+    if (waits > allowed) begin
       $error("wait state on %h", addr);
       errors++;
     end
@@ -743,13 +765,26 @@ module ikr_registers_tb;
     check_read(16'h2F0, 32'h0000_0102);
     check_read(16'h4F0, 32'h0000_0100);
 
-    // presetn alone mid-run, then an access in the first cycle after
+    // presetn alone mid-run, then an access in the first cycle after. The fields keep their
+    // values for two edges and take their reset values at the third.
     @(negedge clk);
-    presetn = 0;
-    @(negedge clk);
-    if (pready !== 0 || port_control[0].enable !== 0 || port_control[0].disable_link !== 0) begin
-      $error("presetn effect");
-      errors++;
+    begin
+      automatic ikr_port_control_t [3:0] control_before = port_control;
+      automatic ikr_host_control_t host_before = host_control;
+      presetn = 0;
+      repeat (2) begin
+        @(negedge clk);
+        if (pready !== 0 || port_control !== control_before || host_control !== host_before) begin
+          $error("presetn effect before the third edge");
+          errors++;
+        end
+      end
+      @(negedge clk);
+      if (port_control[0].enable !== 0 || port_control[0].disable_link !== 0
+          || host_control.mmio_base[0] !== '1) begin
+        $error("presetn effect");
+        errors++;
+      end
     end
     @(posedge clk);
     #0.1 presetn = 1;
@@ -761,7 +796,8 @@ module ikr_registers_tb;
       errors++;
     end
 
-    // access phase already running when presetn is released gets one wait state
+    // An access phase already running when presetn is released waits for the fields to leave
+    // reset, and pready rises at the third edge after the release
     @(negedge clk);
     presetn = 0;
     psel = 1;
@@ -770,8 +806,16 @@ module ikr_registers_tb;
     paddr = 16'h000;
     pstrb = 0;
     @(negedge clk);
+    @(negedge clk);
     penable = 1;
     presetn = 1;
+    repeat (2) begin
+      @(negedge clk);
+      if (pready !== 0) begin
+        $error("pready before the fields left reset");
+        errors++;
+      end
+    end
     @(negedge clk);
     if (pready !== 1 || prdata !== 32'h494B_0100 || pslverr !== 0) begin
       $error("first access after reset: %b %h", pready, prdata);
@@ -795,7 +839,7 @@ module ikr_registers_tb;
     #0.1 presetn = 1;
     for (int b = 0; b < 4; b++) check_read(BlockBase[b] + 16'h0F0, 32'h0000_0003);
 
-    // presetn in the cycle of a command pulse ends it, and nothing follows
+    // presetn in the cycle of a command pulse leaves the pulse whole, and nothing follows
     write(16'h2F0, 32'h0000_0010);
     if (mode_command[1].valid !== 1) begin
       $error("no mode command before presetn");
@@ -803,8 +847,8 @@ module ikr_registers_tb;
     end
     presetn = 0;
     #0.1;
-    if (mode_command !== '0) begin
-      $error("mode command held through presetn");
+    if (mode_command[1].valid !== 1 || mode_command[1].mode !== ModeX8) begin
+      $error("mode command cut by presetn");
       errors++;
     end
     @(negedge clk);
@@ -812,7 +856,7 @@ module ikr_registers_tb;
     #0.1 presetn = 1;
     repeat (4) @(posedge clk);
     #0.1;
-    if (command_pulses[0] != 2 || command_pulses[1] != 1 || mode_command !== '0) begin
+    if (command_pulses[0] != 2 || command_pulses[1] != 2 || mode_command !== '0) begin
       $error("mode command after presetn %0d %0d", command_pulses[0], command_pulses[1]);
       errors++;
     end
