@@ -99,6 +99,20 @@ module ikr_tb;
     forever #(HalfPeriod) clk = ~clk;
   end
 
+  // Register file outputs change only in the time step of a rising clk edge, whatever the
+  // timing of presetn, because their consumers are on rst_n and the port resets
+  realtime edge_time;
+  int unsigned field_errors;
+
+  always @(posedge clk) edge_time = $realtime;
+
+  always @(dut.port_control or dut.host_control or dut.mode_command)
+    if ($realtime != edge_time) begin
+      $error("register file output changed between clock edges, %0.3f ns after the edge",
+             $realtime - edge_time);
+      field_errors++;
+    end
+
   // Cycle watchdog
   longint unsigned cycle;
   longint unsigned max_cycles;
@@ -182,7 +196,7 @@ module ikr_tb;
     env.report();
     finish(test_name,
            env.errors + ikr_model_errors + env.host.protocol_errors + env.memory[0].protocol_errors +
-           env.memory[1].protocol_errors);
+           env.memory[1].protocol_errors + field_errors);
   end
 
   // Port coverage runs outside the test's thread, whose random stream a new fork would move
