@@ -42,7 +42,9 @@ with 8-bit IDs, 64-bit addresses and 512-bit data. The DMA defaults are ``ikr_dm
    * - ``presetn``
      - in
      - 1
-     - Asynchronous active-low reset of the APB interface and the register file.
+     - Asynchronous active-low reset of the APB interface and the register file. It can fall and
+       rise at any point of the clock period. It must stay low for at least two cycles, or the
+       register file's synchronizer can miss it.
    * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
      - in
      - 1, 1, 1, 16, 32, 4, 3
@@ -257,13 +259,15 @@ Each reset acts alone, and no interface accepts a transfer while the logic behin
        released. The first AXI access in the cycle after release is accepted (subject to the link
        being trained, see "Host AXI4 slave").
    * - ``presetn``
-     - Resets the register file to its reset values and the APB interface. The links keep running
-       on the control fields' reset values, and neither port's mode changes. A link past the quiet
-       step of detect goes on training or stays trained, but each link's enable bit is now clear,
-       so new host requests to it get SLVERR until software sets the bit again, while requests
-       already admitted complete normally. A link in the quiet step stays there.
-       The "Registers" chapter lists every effect. An APB access in the first cycle after release
-       completes normally.
+     - Resets the APB interface at once and the register file a few cycles later, through a
+       synchronizer, so the units that use its fields see them change on clock edges only. The
+       links keep running on the control fields' reset values, and neither port's mode changes. A
+       link past the quiet step of detect goes on training or stays trained, but each link's
+       enable bit is now clear, so new host requests to it get SLVERR until software sets the bit
+       again, while requests already admitted complete normally. A link in the quiet step stays
+       there. An APB access in the first cycle after release completes normally after one or two
+       wait states, while the register file leaves reset. The "Registers" chapter lists every
+       effect and its timing.
    * - Per-link soft reset
      - A register bit holds one link's core in reset, as ``rst_n`` does for that link alone. The
        sibling link, the other port, the host bridge and the error units keep running. While a

@@ -29,9 +29,8 @@ Access rules
 ------------
 
 The register file answers every transfer with zero wait states. It samples the read data and the
-address decode in the setup phase and completes in the access phase. A transfer whose access phase
-is not preceded by a setup phase that the register file saw (for example one already in progress
-when ``presetn`` was released) completes after one wait state.
+address decode in the setup phase and completes in the access phase. The only wait states come
+after a ``presetn``, while the register fields are still in reset (section Resets).
 
 .. list-table::
    :header-rows: 1
@@ -66,9 +65,40 @@ Resets
 The register file and the APB interface are reset by ``presetn`` alone. ``rst_n`` does not reset
 them.
 
-While ``presetn`` is low, ``pready`` is low and every control field drives its reset value. When
-``presetn`` alone is asserted, the port datapaths keep running and the following effects are
-visible.
+``presetn`` is asynchronous and can fall and rise at any point of the ``clk`` period. It clears the
+APB handshake (``pready``, ``pslverr`` and the read data) at once. The register fields are cleared
+on a clock edge instead, from ``presetn`` seen through a two-flop synchronizer. The units that use
+the fields (the host bridge, the link cores and the lane steering) are reset by ``rst_n`` and the
+port resets, not by ``presetn``. If a field changed between edges, those units could load it
+inside their setup window, and two of them, or two bits of one field, could take it differently.
+Because every field changes on an edge, each unit sees either the old value or the reset value in
+any cycle. The timing is given in rising edges of ``clk`` counted from the change of ``presetn``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Edge
+     - Effect
+   * - At once when ``presetn`` falls
+     - ``pready`` goes low. No access completes from here until after the release.
+   * - First and second after the fall
+     - The fields keep their values. A write that is in its access phase when ``presetn`` falls,
+       or whose setup phase meets the fall, can still take effect whole at one of these edges.
+   * - Third after the fall
+     - Every field takes its reset value and holds it until the release.
+   * - Second after the release
+     - The fields leave reset.
+   * - Third after the release
+     - ``pready`` can rise again. An access whose setup phase is in the first cycle after the
+       release completes after one wait state, and one whose setup phase is in the cycle of the
+       release after two.
+
+A fall or a release that comes close to an edge can be seen one edge later, which delays every
+step above by one cycle.
+
+When ``presetn`` alone is asserted, the port datapaths keep running and the following effects are
+visible once the fields are in reset.
 
 * Each port's ENABLE drops to 0. ENABLE is only looked at in the quiet step of detect, so a port
   waiting there stays in detect, while a link past that step goes on training or stays trained.
@@ -81,9 +111,10 @@ visible.
   DECERR, and inbound requests from the partner fall outside the DMA window.
 * The port mode does not change. The effective mode lives in the lane steering, which is on
   ``rst_n``, and PORT_MODE only reads it back, so a bifurcated port stays bifurcated and both of
-  its links keep running. REFUSED clears. A mode command is a single-cycle pulse and the register
-  file keeps nothing pending, so a ``presetn`` that falls in the cycle of the pulse ends it, and
-  the lane steering either took the command at the clock edge before or never sees it.
+  its links keep running. REFUSED clears. A mode command is a single-cycle pulse from one clock
+  edge to the next. A ``presetn`` that falls during the pulse does not shorten it, so the lane
+  steering takes the command with both cores' port reset pulse. A PORT_MODE write cut by
+  ``presetn`` is carried out whole or not at all, and the register file keeps nothing pending.
 * Timeouts, masks and severities return to their reset values and take effect at once.
 * Error status, counters, the header log, containment and quiesced live in the error unit, which
   is on ``rst_n``, so they keep their values. POSTED_DROPPED, the sequence numbers and the partner
