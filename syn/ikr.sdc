@@ -34,3 +34,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 set_max_transition 250 [current_design]
 set_max_fanout 24 [current_design]
+
+# presetn
+# presetn may fall and rise at any point of the period. Its only data load is the first flop of
+# the register file's synchronizer, which is allowed to go metastable, so that path is not timed.
+# Its clear pins on the APB handshake flops keep recovery and removal against the port delays
+# above. A release off the clock cannot upset them, because their inputs equal their reset values
+# until the synchronizer has seen the release.
+set presetn_port [get_ports -quiet presetn]
+set presetn_sync [get_cells -quiet {*u_fields_reset.chain[0]*}]
+if {[llength $presetn_port] > 0 && [llength $presetn_sync] > 0} {
+  set_false_path -from $presetn_port -to $presetn_sync
+}
