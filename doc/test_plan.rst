@@ -130,6 +130,13 @@ reached by the construction of its test only.
      - Interface, resets
      - ``reset_presetn``
      - ``reset_cg.kind_traffic.presetn_x_busy``
+   * - ``presetn`` falling and rising between clock edges in mid-traffic, in each port mode and
+       in the cycle of a mode command pulse, APB access in the first cycle after release. A
+       monitor in every top-level test checks that the register file's outputs change only at a
+       rising edge of ``clk``.
+     - Interface, resets; Registers, resets
+     - ``reset_presetn_between_edges``, ``reset_presetn_command_pulse`` (default and lite)
+     - none
    * - Soft reset of one port in mid-traffic, access right after it ends
      - Interface, resets
      - ``reset_soft`` (default and lite)
