@@ -23,8 +23,8 @@ class ikr_tests_reset_checks extends ikr_tests_bifurcation;
 
   // The Registers chapter lets pready rise at the third edge after the release at the earliest,
   // and at the fourth when the release lands close to an edge. The driver sees it one edge later.
-  function void check_first_access(string label, int unsigned edges, bit slverr,
-                                   bit [31:0] value, bit [8:0] expected);
+  function void check_first_access(string label, int unsigned edges, bit slverr, bit [31:0] value,
+                                   bit [8:0] expected);
     $display("%s: read completed %0d edges after the release", label, edges);
     if (edges < 4 || edges > 5)
       error($sformatf("%s: first APB access completed %0d edges after the release", label, edges));
