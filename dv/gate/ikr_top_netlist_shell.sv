@@ -1,4 +1,8 @@
 // RTL ports and parameters of ikr_top around the synthesized netlist, for the top-level testbench
+
+// Tells the testbench that the register file's internal outputs are not there to watch
+`define IKR_GATE_NETLIST
+
 module ikr_top
   import ikr_pkg::*;
 #(

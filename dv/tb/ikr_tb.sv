@@ -100,9 +100,11 @@ module ikr_tb;
   end
 
   // Register file outputs change only in the time step of a rising clk edge, whatever the
-  // timing of presetn, because their consumers are on rst_n and the port resets
-  realtime edge_time;
+  // timing of presetn, because their consumers are on rst_n and the port resets. A netlist has
+  // no such outputs to watch.
   int unsigned field_errors;
+`ifndef IKR_GATE_NETLIST
+  realtime edge_time;
 
   always @(posedge clk) edge_time = $realtime;
 
@@ -112,6 +114,7 @@ module ikr_tb;
              $realtime - edge_time);
       field_errors++;
     end
+`endif
 
   // Cycle watchdog
   longint unsigned cycle;
