@@ -853,9 +853,28 @@ class ikr_link_partner;
     if (observer != null) observer.tlp_received(port, tlp);
     check_design_credit(tlp);
     release_credit(tlp);
+
+    // Byte enables against rule M7, dropped as the receive checker would
+    if (!byte_enables_legal(tlp)) begin
+      malformed_seen++;
+      error($sformatf("malformed TLP from the design, byte enables break M7: %s", tlp.describe()));
+      return;
+    end
+
     if (tlp.kind inside {KindCpl, KindCplData}) begin
       if (requester != null) requester.take_completion(tlp, now);
     end else if (completer != null) completer.take_request(tlp, now);
+  endfunction
+
+  // Requests only: length 1 leaves the last enables zero, length 2 needs both nonzero, and a
+  // longer TLP enables one contiguous run of bytes
+  static function bit byte_enables_legal(ikr_tlp tlp);
+    if (tlp.kind inside {KindCpl, KindCplData}) return 1'b1;
+    if (tlp.length == 1) return tlp.last_be == 4'h0;
+    if (tlp.first_be == 4'h0 || tlp.last_be == 4'h0) return 1'b0;
+    if (tlp.length == 2) return 1'b1;
+    return tlp.first_be inside {4'hF, 4'hE, 4'hC, 4'h8} &&
+        tlp.last_be inside {4'h1, 4'h3, 4'h7, 4'hF};
   endfunction
 
   // ---------------------------------------------------------------------------
