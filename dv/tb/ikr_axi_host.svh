@@ -10,12 +10,21 @@ class ikr_axi_transfer;
   bit done;
   longint unsigned issued;
   longint unsigned finished;
-  bit [2:0] size = 3'd6;  // narrow only for single-beat transfers
+  bit [2:0] size = 3'd6;
   bit [BeatBytes-1:0] strobe_mask[$];  // per beat, no mask where empty
 
-  // Beats of 64 bytes covering [address, address + bytes)
+  // Beats of 2^size bytes covering [address, address + bytes)
   function int unsigned beats();
-    return int'(((address + AddrWidth'(bytes) - 1) >> 6) - (address >> 6)) + 1;
+    return int'(((address + AddrWidth'(bytes) - 1) >> size) - (address >> size)) + 1;
+  endfunction
+
+  // Bytes of one beat that lie in the transfer, [first, last)
+  function void beat_span(int unsigned beat, output bit [AddrWidth-1:0] first,
+                          output bit [AddrWidth-1:0] last);
+    bit [AddrWidth-1:0] container = ((address >> size) + AddrWidth'(beat)) << size;
+    first = beat == 0 ? address : container;
+    last  = container + (AddrWidth'(1) << size);
+    if (last > address + AddrWidth'(bytes)) last = address + AddrWidth'(bytes);
   endfunction
 endclass
 
@@ -79,14 +88,17 @@ class ikr_axi_host;
   function ikr_axi_w_t data_beat(ikr_axi_transfer transfer, int unsigned beat);
     ikr_axi_w_t w;
     bit [AddrWidth-1:0] base;
+    bit [AddrWidth-1:0] first;
+    bit [AddrWidth-1:0] last;
     w = '0;
-    base = (transfer.address & ~AddrWidth'(63)) + AddrWidth'(64 * beat);
+    transfer.beat_span(beat, first, last);
+    base = first & ~AddrWidth'(63);
     for (int k = 0; k < 64; k++) begin
       bit [AddrWidth-1:0] address;
       int index;
       address = base + AddrWidth'(k);
       index   = int'(address - transfer.address);
-      if (address >= transfer.address && address < transfer.address + AddrWidth'(transfer.bytes)) begin
+      if (address >= first && address < last) begin
         w.data[8*k+:8] = transfer.data[index];
         w.strb[k] = 1'b1;
       end
@@ -146,14 +158,16 @@ class ikr_axi_host;
       if (!r_wait.exists(id) || r_wait[id].size() == 0) error($sformatf("R for idle ID %02h", id));
       else begin
         bit [AddrWidth-1:0] base;
+        bit [AddrWidth-1:0] first;
+        bit [AddrWidth-1:0] last;
         transfer = r_wait[id][0];
         if (!r_beat.exists(id)) r_beat[id] = 0;
-        base = (transfer.address & ~AddrWidth'(63)) + AddrWidth'(64 * r_beat[id]);
+        transfer.beat_span(r_beat[id], first, last);
+        base = first & ~AddrWidth'(63);
         for (int k = 0; k < 64; k++) begin
           bit [AddrWidth-1:0] address;
           address = base + AddrWidth'(k);
-          if (address >= transfer.address && address < transfer.address + AddrWidth'(transfer.bytes))
-            transfer.data.push_back(resp.r.data[8*k+:8]);
+          if (address >= first && address < last) transfer.data.push_back(resp.r.data[8*k+:8]);
         end
         if (resp.r.resp != AxiRespOkay || r_beat[id] == 0) transfer.resp |= resp.r.resp;
         r_beat[id]++;
