@@ -67,6 +67,9 @@ module ikr_tb;
       .irq(irq)
   );
 
+  // Interrupts for the tests
+  always_comb ikr_irq = irq;
+
   // AXI protocol checkers
   ikr_axi_checker #(
       .Name("host"),
