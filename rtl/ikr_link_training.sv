@@ -50,6 +50,7 @@ module ikr_link_training
     output logic pipe_phy_reset_n,
     input logic pipe_phy_status,
     output ikr_link_state_e link_state,
+    output ikr_link_state_e reported_state,
     output logic link_up,
     output logic link_trained,
     output logic recovery_exit,
@@ -223,6 +224,7 @@ module ikr_link_training
   logic partner_in_l0_q;
   logic tail_exceeded;
   logic partner_skipped;
+  logic quiet_waiting;
 
   assign run_completes = rx_counted && !run_break && (run_q == RunWidth'(RunTarget - 1));
   assign sent_done = (state_q == StateDisableSend) ? (sent_q == SentWidth'(DisableFlits))
@@ -275,7 +277,9 @@ module ikr_link_training
         timer_q <= timer_q + 1'b1;
       end
     end else begin
-      if (timer_q != '1) begin
+      if (quiet_waiting) begin
+        timer_q <= '0;
+      end else if (timer_q != '1) begin
         timer_q <= timer_q + 1'b1;
       end
       if (lock_timer_q != '1) begin
@@ -655,12 +659,13 @@ module ikr_link_training
 
   // PHY controls
   //
-  // Flits and lane blocks still in the packer and the lane unit at the entry to disabled must
-  // reach PIPE before electrical idle, so it waits for transmit_idle, and power-off follows one
-  // cycle later. Lane steering registers data and controls in one stage, which keeps this order at
-  // the pins.
+  // Flits and lane blocks still in the packer and the lane unit at the entry to detect quiet or
+  // disabled must reach PIPE before electrical idle, so it waits for transmit_idle, and power-off
+  // and PHY reset follow one cycle later. The quiet step's 16 cycles start with the PHY reset.
+  // Lane steering registers data and controls in one stage, which keeps this order at the pins.
   logic transmitter_on;
   logic elec_idle_q;
+  logic phy_idle;
 
   assign transmitter_on = transmitting || lane_testing || (state_q == StateDisableSend);
 
@@ -676,15 +681,19 @@ module ikr_link_training
     if (!rst_n) begin
       draining_q <= 1'b0;
     end else if (state_change) begin
-      draining_q <= (state_next == StateDisabled) && transmitter_on;
+      draining_q <= (state_next inside {StateQuiet, StateDisabled})
+          && (transmitter_on || draining_q);
     end else if (transmit_idle) begin
       draining_q <= 1'b0;
     end
   end
 
-  assign pipe_phy_reset_n = (state_q != StateQuiet);
-  assign pipe_power_down = ((state_q inside {StateQuiet, StatePhyReady})
-      || (state_q == StateDisabled && !draining_q && elec_idle_q)) ? PipePowerOff : PipePowerOn;
+  assign phy_idle = !draining_q && elec_idle_q;
+  assign quiet_waiting = (state_q == StateQuiet) && !phy_idle;
+
+  assign pipe_phy_reset_n = !((state_q == StateQuiet) && phy_idle);
+  assign pipe_power_down = ((state_q == StatePhyReady)
+      || ((state_q inside {StateQuiet, StateDisabled}) && phy_idle)) ? PipePowerOff : PipePowerOn;
   assign pipe_elec_idle = !(transmitter_on || draining_q);
 
   always_comb begin
@@ -697,6 +706,29 @@ module ikr_link_training
       default: link_state = LinkDetect;
     endcase
   end
+
+  // Reported state
+  //
+  // Software and the lane steering see detect or disabled only once power_down has been off for a
+  // cycle, which is when it is off at the pins. A mode command therefore cannot reset the core
+  // while disable flits are on their way. Until then we keep reporting the state the link left.
+  logic power_off_q;
+  logic report_hold;
+  ikr_link_state_e reported_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_off_q <= 1'b1;
+      reported_state_q <= LinkDetect;
+    end else begin
+      power_off_q <= (pipe_power_down == PipePowerOff);
+      reported_state_q <= reported_state;
+    end
+  end
+
+  assign report_hold = (state_q == StateDisableSend)
+      || ((state_q inside {StateQuiet, StateDisabled}) && !power_off_q);
+  assign reported_state = report_hold ? reported_state_q : link_state;
 
   assign link_up = (state_q == StateL0);
 
@@ -842,7 +874,7 @@ module ikr_link_training
       state_q == StateL0
   ));
 
-  // Disable flits, then electrical idle, then power-off
+  // Disable flits, then electrical idle, then power-off and PHY reset
   int disable_flits_begun;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -855,22 +887,59 @@ module ikr_link_training
     end
   end
 
+  int reset_low_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_low_cycles <= 0;
+    end else if (pipe_phy_reset_n) begin
+      reset_low_cycles <= 0;
+    end else begin
+      reset_low_cycles <= reset_low_cycles + 1;
+    end
+  end
+
   a_disable_flits_at_most :
   assert property (@(posedge clk) disable iff (!rst_n) disable_flits_begun <= DisableFlits);
   a_phy_on_while_sending :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == StateDisableSend |-> !pipe_elec_idle && pipe_power_down == PipePowerOn);
   a_idle_after_last_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == StateDisabled && $rose(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {StateQuiet, StateDisabled} && $rose(
       pipe_elec_idle
   ) |-> $past(
       transmit_idle
   ));
   a_off_after_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == StateDisabled && pipe_power_down == PipePowerOff |-> pipe_elec_idle && $past(
+      state_q inside {StateQuiet, StateDisabled}
+      && (pipe_power_down == PipePowerOff || !pipe_phy_reset_n)
+      |-> pipe_elec_idle && $past(
       pipe_elec_idle
   ));
+  a_quiet_reset_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == StateQuiet && state_next == StatePhyReady
+      |-> !pipe_phy_reset_n && reset_low_cycles >= QuietCycles - 1);
+
+  // Detect and disabled reported once the PHY is off
+  a_reported_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reported_state inside {LinkDetect, LinkDisabled}
+      && !(reported_state_q inside {LinkDetect, LinkDisabled})
+      |-> !draining_q && pipe_power_down == PipePowerOff && $past(
+      pipe_power_down == PipePowerOff
+  ));
+  a_reported_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reported_state == LinkDisabled
+      |-> state_q == StateDisabled && !draining_q && pipe_power_down == PipePowerOff && $past(
+      pipe_power_down == PipePowerOff
+  ));
+  a_reported_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(state_q inside {StateQuiet, StateDisableSend, StateDisabled}) |-> reported_state == link_state);
   // Two flit times at x2 cover a flit begun in the last cycle of the step and the stages after it
   a_drain_ends :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(draining_q) |-> ##[1:32] !draining_q);

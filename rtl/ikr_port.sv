@@ -94,6 +94,7 @@ module ikr_port
   // ---------------------------------------------------------------------------
   // link state
   ikr_link_state_e link_state;
+  ikr_link_state_e reported_state;
   logic link_up;
   logic link_trained;
   logic link_in_service;
@@ -704,6 +705,7 @@ module ikr_port
       .pipe_phy_reset_n     (pipe_tx.phy_reset_n),
       .pipe_phy_status      (pipe_rx.phy_status),
       .link_state           (link_state),
+      .reported_state       (reported_state),
       .link_up              (link_up),
       .link_trained         (link_trained),
       .recovery_exit        (recovery_exit),
@@ -737,7 +739,7 @@ module ikr_port
   // ---------------------------------------------------------------------------
   // Status and host view
   // ---------------------------------------------------------------------------
-  assign status.link_state = link_state;
+  assign status.link_state = reported_state;
   assign status.link_up = link_up;
   assign status.contained = contained;
   assign status.posted_dropped = posted_dropped;
