@@ -1213,15 +1213,15 @@ class ikr_coverage extends ikr_partner_observer;
   endfunction
 
   // A link counts as disabled while its core is held in reset, or with ENABLE clear or DISABLE_LINK
-  // set while its transmitter is idle or LINK_STATE has read detect or disabled since that write.
-  // The design sends its disable flits after LINK_STATE has turned, so the transmitter alone would
-  // show a disabled link late.
+  // set while its PHY is in reset or powered off or LINK_STATE has read detect or disabled since
+  // that write. Electrical idle alone is not enough, because it rises a cycle before power-off
+  // when the last flit has left, and LINK_STATE turns only with power-off.
   function bit link_disabled(int target);
     int p = ikr_env::target_port(target);
     int link = ikr_env::target_link(target);
     ikr_pipe_tx_t tx = env.pipe_vif[p].port_tx;
     bit [31:0] control = link_control[target];
-    bit idle = tx.phy_reset_n[link] !== 1'b1 || tx.elec_idle[link] === 1'b1;
+    bit idle = tx.phy_reset_n[link] !== 1'b1 || tx.power_down[link] === PipePowerOff;
     if ((control & ControlSoftReset) != 0) return 1'b1;
     if (link == LinkB && pipe_mode[p] == ModeX8) return 1'b1;
     return (idle || state_read_off[target]) &&

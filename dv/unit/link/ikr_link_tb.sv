@@ -25,6 +25,7 @@ module ikr_link_tb;
   logic [LaneCount-1:0] pipe_rx_valid, pipe_rx_elec_idle;
   logic pipe_phy_status;
   ikr_link_state_e link_state;
+  ikr_link_state_e reported_state;
   logic link_up, link_trained, recovery_exit;
   ikr_error_report_t report;
   logic tick_us;
@@ -406,17 +407,54 @@ module ikr_link_tb;
       end else if (link_state != LinkDisabled) begin
         disabling <= 0;
       end
-      if (disabling && line_out) begin
-        if (line_out_first && line_out_disable) pipe_disable_flits <= pipe_disable_flits + 1;
-        if (pipe_elec_idle || pipe_power_down != PipePowerOn || !pipe_phy_reset_n) begin
-          $error("flit cycle on PIPE with electrical idle %0b, power down %0d, PHY reset_n %0b",
-                 pipe_elec_idle, pipe_power_down, pipe_phy_reset_n);
-          errors++;
-        end
+      if (disabling && line_out && line_out_first && line_out_disable) begin
+        pipe_disable_flits <= pipe_disable_flits + 1;
       end
-      if (disabling && pipe_power_down == PipePowerOff && !(pipe_elec_idle && elec_idle_before))
-      begin
-        $error("power-off before a cycle of electrical idle");
+    end
+  end
+
+  // Every flit cycle leaves PIPE with the PHY on and out of reset, and power-off or PHY reset come
+  // only after a cycle of electrical idle, on the way to disabled and to detect alike
+  logic [1:0] power_before;
+  logic reset_n_before;
+  always @(posedge clk) begin
+    power_before   <= pipe_power_down;
+    reset_n_before <= pipe_phy_reset_n;
+    if (rst_n) begin
+      if (line_out && (pipe_elec_idle || pipe_power_down != PipePowerOn || !pipe_phy_reset_n)) begin
+        $error("flit cycle on PIPE with electrical idle %0b, power down %0d, PHY reset_n %0b",
+               pipe_elec_idle, pipe_power_down, pipe_phy_reset_n);
+        errors++;
+      end
+      if (((pipe_power_down == PipePowerOff && power_before != PipePowerOff)
+           || (!pipe_phy_reset_n && reset_n_before)) && !(pipe_elec_idle && elec_idle_before)) begin
+        $error("power-off or PHY reset before a cycle of electrical idle");
+        errors++;
+      end
+    end
+  end
+
+  // The register view shows detect or disabled only with nothing left on its way to PIPE and the
+  // PHY off for a cycle, and disabled only after every disable flit has left
+  int reported_disabled_cycles;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reported_disabled_cycles <= 0;
+    end else if (reported_state inside {LinkDetect, LinkDisabled}
+                 && !(link_state inside {LinkDetect, LinkDisabled})) begin
+      $error("register view %s while the link is in %s", reported_state.name(), link_state.name());
+      errors++;
+    end else if (reported_state == LinkDisabled) begin
+      reported_disabled_cycles <= reported_disabled_cycles + 1;
+      if (link_state != LinkDisabled || !transmit_idle
+          || (line_valid & ((32'd1 << pipe_depth) - 1)) != '0
+          || pipe_power_down != PipePowerOff || power_before != PipePowerOff) begin
+        $error("disabled in the register view with flits on their way or the PHY on");
+        errors++;
+      end
+      if (disabling && pipe_disable_flits != dut_disable_flits) begin
+        $error("disabled in the register view after %0d of %0d disable flits on PIPE",
+               pipe_disable_flits, dut_disable_flits);
         errors++;
       end
     end
@@ -666,8 +704,14 @@ module ikr_link_tb;
     @(negedge clk);
     contained = 1;
     repeat (3) @(negedge clk);
-    check(link_state == LinkDisabled && pipe_elec_idle,
-          "contained from detect goes straight to disabled");
+    check(link_state == LinkDisabled, "contained from detect goes straight to disabled");
+    cycles = 0;
+    while (!pipe_elec_idle && cycles < 32) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(pipe_elec_idle && (line_valid & ((32'd1 << pipe_depth) - 1)) == '0,
+          "idle once the flits on their way have left");
     check(dut_disable_flits == 0, "no disable flits from detect");
 
     // the tail of the partner's first config step during an early recovery is counted as usual
@@ -839,12 +883,25 @@ module ikr_link_tb;
     end
     pipe_depth = 7;
 
-    // software disable and re-enable trains again
+    // software disable and re-enable trains again. The register view keeps L0 until the last
+    // disable flit has left and the PHY is off.
     restart();
     train("training 6");
     control.disable_link = 1;
     wait_state(LinkDisabled, 10, "software disable");
+    check(reported_state == LinkL0, "register view still L0 while disable flits are sent");
+    cycles = 0;
+    while (reported_state != LinkDisabled && cycles < 200) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(reported_state == LinkDisabled && pipe_disable_flits == 16 && cycles > 64, $sformatf(
+          "register view disabled after %0d cycles, %0d disable flits on PIPE",
+          cycles,
+          pipe_disable_flits
+          ));
     repeat (100) @(negedge clk);
+    check(reported_disabled_cycles >= 100, "register view stays disabled");
     check(dut_disable_flits == 16 && pipe_disable_flits == 16, $sformatf(
           "software disable flits %0d, on PIPE %0d", dut_disable_flits, pipe_disable_flits));
     check(pipe_elec_idle && pipe_power_down == PipePowerOff, "software disabled idle");
@@ -889,6 +946,36 @@ module ikr_link_tb;
     repeat (40) @(negedge clk);
     check(dut_disable_flits == 0 && pipe_disable_flits == 0, "no disable flits from a lane test");
     check(pipe_elec_idle && pipe_power_down == PipePowerOff, "disabled idle after a lane test");
+    pipe_depth = 7;
+
+    // surprise link down with flits on their way: they leave PIPE first, then the quiet step holds
+    // PHY reset for its 16 cycles
+    pipe_depth = 13;
+    restart();
+    train("training before a surprise link down");
+    lane_loss_all = 1;
+    wait_surprise(20);
+    lane_loss_all = 0;
+    check(surprise_events == 1 && link_state == LinkDetect,
+          "surprise down with flits on their way");
+    check(pipe_phy_reset_n && pipe_power_down == PipePowerOn && reported_state == LinkL0,
+          "PHY reset and power-off wait for the flits on their way");
+    cycles = 0;
+    while (pipe_phy_reset_n && cycles < 40) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(
+        !pipe_phy_reset_n && pipe_elec_idle && pipe_power_down == PipePowerOff
+            && (line_valid & ((32'd1 << pipe_depth) - 1)) == '0,
+        "quiet once the transmitter is idle");
+    cycles = 0;
+    while (!pipe_phy_reset_n && cycles < 100) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(cycles >= 16, $sformatf("PHY reset %0d cycles after a surprise link down", cycles));
+    train("retrain after a surprise link down");
     pipe_depth = 7;
 
     // partner finishing config and recovery late: its TS2 tail in L0 is ignored
