@@ -190,6 +190,8 @@ while both links of the port are disabled and have nothing outstanding at AXI.
    * - Link disabled
      - The core is held in reset (SOFT_RESET, or the x4 core of an unbifurcated port), or
        LINK_STATUS.LINK_STATE is detect or disabled while ENABLE is clear or DISABLE_LINK is set.
+       LINK_STATE turns only after the last disable flit (Link training and recovery, section
+       Disabled).
    * - Nothing outstanding at AXI
      - The host slave bridge has nothing unfinished for the link (``host_idle`` of Host AXI4
        slave, section Containment), and the DMA master merge counts no owed W beat and no

@@ -121,7 +121,9 @@ change of ``power_down`` with a one-cycle ``phy_status`` pulse once the new powe
 effect.
 
 1. Quiet. ``phy_reset_n`` is low, ``power_down`` is off (3) and TX electrical idle is high. The
-   step lasts at least 16 cycles and until ENABLE is set.
+   step holds ``phy_reset_n`` low for at least 16 cycles and until ENABLE is set. Coming from
+   polling, config, L0 or recovery, these controls first wait for the flits still on their way
+   (section Surprise link down), and the 16 cycles count from the fall of ``phy_reset_n``.
 2. PHY ready. ``phy_reset_n`` goes high and the state machine waits for ``phy_status`` low.
 3. Power up. ``power_down`` goes to P0 (0) and the state machine waits for a ``phy_status``
    pulse. The link then moves to polling and TX electrical idle goes low.
@@ -285,6 +287,12 @@ the port reports surprise link down instead of resending the write. With RECOVER
 failed flits start the port's own recovery first, and the same TS1 is a restart because those
 flits failed in L0.
 
+The flits and lane test blocks still on their way when the link goes to detect quiet leave PIPE
+first, in the same way as on the way to disabled. The packer finishes the flit it has begun and
+sends no other. TX electrical idle rises in the cycle after ``transmit_idle`` is high, and
+``phy_reset_n`` low and ``power_down`` off follow one cycle later, so ``data_valid`` is low at PIPE
+for a cycle before ``phy_reset_n`` falls.
+
 Surprise link down is uncorrectable by default, so the port is contained and the link goes on to
 disabled. With the error masked or made non-fatal the link retrains from detect and keeps its
 replay and sequence state, which the partner will not match, so that setting is for bring-up only.
@@ -307,7 +315,13 @@ after the last cycle of the 16th with ``data_valid`` low, and ``power_down`` goe
 cycle after that. At x8 a port in L0 thus shows the rest of any NOP or payload flit in
 progress, then 16 disable TS1 back to back over 64 valid cycles, then electrical idle. From a lane test the port
 sends no disable flits, but electrical idle and power-off wait in the same way for the flits and
-lane test blocks still on their way. From detect the PHY is already idle and off.
+lane test blocks still on their way. From detect the PHY is already idle and off, unless the
+flits of a surprise link down are still leaving, and then the wait simply goes on in disabled.
+
+LINK_STATE reads 5 from the cycle in which ``power_down`` is off at PIPE, and until then it reads
+the state the link left (3 for a link leaving L0, for example). The lane steering sees the same
+value, so a mode command (Bifurcation, section Port mode) cannot reset the core while disable flits
+are still on their way. A surprise link down shows the same delay before LINK_STATE reads 0.
 
 The link leaves disabled for detect quiet when both ``contained`` and DISABLE_LINK are low and
 electrical idle has been raised. Containment ends with a port reset, which restarts the state

@@ -504,7 +504,8 @@ Every status register is read-only.
      - 2:0
      - LINK_STATE
      - 0
-     - 0 detect, 1 polling, 2 config, 3 L0, 4 recovery, 5 disabled
+     - 0 detect, 1 polling, 2 config, 3 L0, 4 recovery, 5 disabled (timing in Link training and
+       recovery, section Disabled)
    * -
      -
      - 4

@@ -821,15 +821,15 @@ A's partner model enters L0 at x4, by the port's mode, the PHY model's board and
 for the last row, all four of lanes 0 to 3 lost at the port's receiver while it ran at x8. A mode
 command is judged when its APB write completes. A link counts as disabled while SOFT_RESET is set,
 while it is link B of an unbifurcated port, or with ENABLE clear or DISABLE_LINK set while its
-transmit group is in electrical idle or PHY reset or its LINK_STATE has read detect or disabled
-since that write. The LINK_STATE read is needed because the design sends its disable flits after
-LINK_STATE has turned. A link has something outstanding while the host agent waits for a response to
-a request in its windows, or while its core has an AR, an AW or W beats open at the DMA master. The
-refusal bin of the failing conditions is counted when the next PORT_MODE read shows REFUSED,
-provided REFUSED was clear before the command. A drain begins with a SOFT_RESET write while the core
-has W beats owed or reads open. The write bin counts a W beat of the core with every strobe low, and
-the read bin an R beat of the core at least 8 cycles after the write, since one that arrives sooner
-may still reach the core.
+transmit group is in PHY reset or powered off or its LINK_STATE has read detect or disabled since
+that write. Electrical idle does not count, because it rises a cycle before ``power_down`` goes off
+and LINK_STATE turns only with ``power_down``. A link has something outstanding while the host agent
+waits for a response to a request in its windows, or while its core has an AR, an AW or W beats open
+at the DMA master. The refusal bin of the failing conditions is counted when the next PORT_MODE read
+shows REFUSED, provided REFUSED was clear before the command. A drain begins with a SOFT_RESET write
+while the core has W beats owed or reads open. The write bin counts a W beat of the core with every
+strobe low, and the read bin an R beat of the core at least 8 cycles after the write, since one that
+arrives sooner may still reach the core.
 
 Lane tests
 ----------
@@ -1182,6 +1182,10 @@ replay and lane testbenches run in both builds.
      - Link state machine against a partner and PHY written from the link chapter: training,
        recovery after four bad flits and not after fewer, partner recovery, RECOVERY_RUN of zero,
        lane loss, surprise link down and partner restarts before and after its flits got through.
+       A model of the transmit pipeline checks that no flit cycle reaches PIPE in electrical idle,
+       power-off or PHY reset, that PHY reset lasts 16 cycles after a surprise link down with flits
+       on their way, and that the register view shows disabled only after the last disable flit
+       with the PHY off for a cycle.
    * - ``replay``
      - Two replay engines back to back through a lossy channel: clean and noisy runs, NAKs, the
        NAK and ack timeouts, hold buffer overflow, recovery, reset in mid-traffic, stale control,
