@@ -341,7 +341,7 @@ Timeouts
      - Limit
      - Then
    * - Detect quiet
-     - at least 16 cycles
+     - at least 16 cycles of PHY reset
      - PHY ready step
    * - Detect PHY ready, power up
      - 16,384 cycles each
