@@ -339,7 +339,6 @@ fixed, passes under both and runs in `make coverage` again.
 | The seed sweep of this release is short of 20 seeds | `make regress SEEDS=20` of every random test of both builds was not run. With both x4 cores in every top-level run, a run costs about 35 CPU-seconds on a loaded machine, and the full sweep would take about 30 CPU-hours. The sweeps that ran (Seed regression) took every `bif_` test of both builds on 8 seeds, the merge and host bridge testbenches on 20, and every random test of both builds on 2, and the listed runs of `dv/tests/regress.txt` ran on the release revision. |
 | `bif_uc1_long` carries 10,000 payload flits a link, not `uc1_long`'s 100,000 | At 100,000 flits a link the run takes about 2.2 million cycles and 1,700 CPU-seconds, past the 900 s limit of a `make regress` run, so its listed runs use the goal of `bif_four_links_long`. A run of 100,000 flits a link in each build, started by hand, was stopped after about 1.2 million cycles with no error, once every link of port 0 had carried 100,000 and port 1's links, bifurcated in the middle, about 41,000 and 40,000. |
 | Link B meets use case 3's share at the 400-cycle channel without margin | `bif_uc3_stalled_reads_rt100` gives link B 85.0 to 85.1% link to host, where link A gives 88%, and `bif_perf_writes_rt100` gives link B 86.6%, link A 90%. Link B's core has half the x8 core's receive posted buffer, which only just covers the credit loop of that channel at 32 bytes a cycle. The cause is inferred from the figures and not checked by a diagnostic run. |
-| The host slave bridge has no layout of this release | The bridge grew to 223,148 cells and 12 macros with the four link targets (147,289 in release 1.1). Its layout (`make pnr-axi_slave_bridge`) was stopped in detailed placement after 70 minutes, when the machine ran out of memory beside other work, and was not tried again. Its best figure is the synthesis estimate of the full design, +0.5 ps on the path from the slave's AR decode to the read admission's link beat count. Release 1.1's layout of the bridge does not stand for this RTL. |
 | The full synthesis's timing step needs more memory than the machine had free | The timing step of `make synth` was killed for lack of memory, with 4.7 GB in use. `make synth-timing` timed the same netlist again (9 minutes, 7.0 GB at its peak), and the full-design figures come from it. `make synth SYNTH_UNITS=1` was not run, so the size by unit in `syn/README.rst` is release 1.1's. |
 | `make ci` costs more than 180 CPU-minutes and 30 minutes | The clean-clone run of this release took 222.4 CPU-minutes and 43.2 minutes of wall clock on 8 cores, its test stage beside other runs. Every top-level run simulates both ports' x4 cores, and this release added 32 figure, use case 3, sibling and long-run tests (about 22 CPU-minutes), 39 mutant rows and the bifurcation cover runs. Three attempts cut the cost: fewer repeated runs in CI (seeds that add no coverage moved to `make regress`, coverage runs chosen again, proofs in parallel, mutant rows in their own build first), a clock gate that stops the x4 core while its port is unbifurcated, and grouped and unoptimized coverage builds, checker runs inside `make test` and lint in parallel. A further cut would have to come from the x4 core's cost in unbifurcated runs or from fewer runs in CI. |
 | The x4 core's clock gate is a latch and an AND gate in simulation | The wrapper (`rtl/common/ikr_clock_gate.sv`) places the library's integrated clock gate only in the layout build (`IKR_CELL_CLOCK_GATE`), where `make synth-timing` checks its enable (setup +1,564.6 ps, hold +77.9 ps). Simulation, lint and the elaboration check see the latch and AND model, which the elaboration check takes as a black box. No top-level layout exists, so the gated clock's tree has not been built. |
@@ -356,7 +355,10 @@ fixed, passes under both and runs in `make coverage` again.
 | No routed netlist has been simulated | The gate-level runs use the netlist of `make synth`. The routed unit netlists are proved equivalent to their RTL by `make pnr`, but none was simulated from X. |
 | Slew limits are left to layout | Fan-out buffering before placement fixes only fan-out, so a gate that drives a heavy load, such as the address pins of several macros, keeps a slew over the 250 ps limit in `make synth`. In the run of this release 4,509 pins are over it, 1,940 of them macro pins and none in the lane steering, the merges or the clock gates, and 49 drivers are over their capacitance limit. Each routed unit has none (`make pnr`). |
 | The timing of the hold buffer's write enable rests on buffering | The write address comes from a register, but the write enable still passes through the replay receiver's window compare to 16 tile pins (+1,141 ps in the run that measured it). A change elsewhere can move such a path by hundreds of picoseconds in `make synth`. |
-| A partner that restarts before the port has seen it in L0 gets a recovery, not a link down | The port takes from_detect as a restart only after the first good payload or NOP flit from the partner (Link training and recovery, section Surprise link down). Before that, its replay state is still at its starting values and matches the restarted partner, so nothing is lost, but a partner that lost every flit it sent in L0 can receive a request twice. |
+| A partner that restarts within a round trip of its first L0 can receive a request twice | The port takes from_detect as a restart once the partner has left its first config step (Link training and recovery, section Surprise link down). A partner that enters L0 just after the port has left L0 for a recovery of its own, takes a request, loses every flit it sends and restarts before the port's LT1 reach it looks like a partner polling again from its first config step, and gets the request again after the recovery. The port cannot tell the two apart without a change to the training protocol. No test makes this case. |
+| The lite build misses 84% with errors | At 1 flit in 100 lost, the lite build's x8 share tests with errors give 74 to 81% link to host and 74 to 79% host to link at the 8-flit round trip, and its use case 3 share test 72 to 78%. Without selective replay every lost flit costs a go-back of the round trip, about 13 flit slots at x8, where the default build loses about one. The runs are listed as known issues in `dv/tests/list.txt`. |
+| A soft reset cuts a flit at the PIPE | SOFT_RESET clears the port datapath at once, so a flit on its way out stops in the middle, with `data_valid` low for the rest of it. The partner drops the piece, which fails its CRC, and the link trains again after the reset. |
+| A release of link B's containment waits while its port is unbifurcated | The x4 core's master bridge does not report idle while the core is held in reset, so a RELEASE written to a contained link B after its port returned to x8 takes effect only once the port is bifurcated again. |
 | Two repeat NAK behaviours found by the unit tests are left as they are | A repeat that falls due as the link goes down stays on the receiver's NAK output for one to three cycles, until recovery clears it. The packer sends no flit outside L0, so it never reaches the wire. After a recovery, a NOP that shows a sequence ahead of E makes the receiver NAK every flit from E onwards selectively, beside the go-back copies, because recovery cleared the NAK table (`repeat_flag_across_recovery` sees 43 resends for about 22 flits). Both follow the Replay chapter and cost only throughput. |
 | Two mutants waived | M17 changes only a reset value that is overwritten before any use, and M89 clears a lane block counter in cycles where it is already zero in every reachable state. Neither equivalence proof closes, because induction starts from unreachable states (see `dv/mutants/waivers.txt`). The table's limit of two waivers is now reached. |
 | One mutant for bifurcation survives, neither killed, proved nor waived | M146 stops the x4 core's clock during a mode command's reset pulse once the core is in reset. It differs only in up to four cycles of counting in the units of a core held in reset, which no port shows. It is not equivalent, so no proof can close, and the two waivers are taken, so the table's rule (every row killed, proved or waived, at most two waivers) is not met. The row is listed in `dv/mutants/known_issues.txt`, and `make mutants` reports it as KNOWN without failing, as `make test` treats a listed test failure. M139, which sets a completion return slot's done flag at its fetch instead of clearing it, is proved equivalent by a miter of the return side that assumes the tag tracker's grant order, and the tag tracker asserts that order in every simulation. The mutants README (section Survivors) gives the arguments. |
