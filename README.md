@@ -96,9 +96,8 @@ at once (`make test`).
 
 ## Measured results
 
-The figures of release 1.2 come from the listed seeds of `make test` in the clean-clone run of
-`bash .ci/run` on the release revision (one run of each test and build), and from the runs that a
-row names. A range covers every run given. Rates are posted payload as a share of the raw rate of
+The figures come from the listed seeds of `make test` on this revision (one run of each test and
+build), and from the runs that a row names. A range covers every run given. Rates are posted payload as a share of the raw rate of
 the link's width (64 bytes a cycle at x8, 32 at x4), and round trips of 8 and 100 flits are wire
 delays of 32 and 400 cycles.
 
@@ -109,16 +108,16 @@ delays of 32 and 400 cycles.
 | Each link of a bifurcated port, both links busy both ways, 32 and 400 cycles, both builds | host to link 89.4% on each link at both delays; link to host 90.0 to 90.1% at 32 cycles, and at 400 cycles link A 90.0%, link B 86.6% | 85% of 32 bytes a cycle | `make test ONLY='^bif_perf_writes_rt(8\|100)$'` |
 | Link to host with all four links busy, both builds | link A 90.0 to 90.1%, link B 90.0% at 32 cycles and 86.6% at 400 | 85% | `make test ONLY='^bif_perf_writes_four_rt(8\|100)$'` |
 | Host to link with all four links busy | 50.0% on every link, the shared W channel (known issue) | 85% | `make test ONLY='^bif_perf_writes_four_rt(8\|100)_tx$'` |
-| One link with the use case 1 error rate at 32 cycles, the sibling clean, default build | noisy link 87.0 to 89.6%, clean sibling 88.1 to 90.1% | 84% and 85% | `make test ONLY='^bif_perf_writes_rt8_noisy_[ab]$'` |
+| One link with the use case 1 error rate at 32 cycles, the sibling clean, default build | noisy link 87.2 to 89.3%, clean sibling 87.8 to 90.0% | 84% and 85% | `make test ONLY='^bif_perf_writes_rt8_noisy_[ab]$'` |
 | Idle-link posted write on each link of two bifurcated ports, AXI accept to first PIPE beat, and last PIPE beat to AXI AW, both builds | 31 and 18 cycles | 52 and 40 (x4 row of Link training and recovery, section Latency and width change time) | `make test ONLY='^bif_perf_latency$'` |
 | Use case 3 on both links of port 0, partner latency up to 4 us, 32 and 400 cycles, both builds | 128 tags in use on each link at once (144 on link A); host to link 88.4 to 89.2%; link to host 88.0 to 88.1%, and link B at 400 cycles 85.0 to 85.1% (no margin, see Known issues) | 85% | `make test ONLY='^bif_uc3_stalled_reads_'` |
-| The same, posted write latency with 128 tags in use on each link | 30 to 31 and 19 to 23 cycles | 52 and 40 | `make test ONLY='^bif_uc3_latency$'` |
-| Sibling link after each use case 2 error, a link down and a soft reset of one link, both directions, both builds | link to host 105.8 to 110.9%, host to link 99.9 to 100.1% of its rate before; the other port 98.7 to 101.4% | 95% | `make test ONLY='^bif_(err_\|sibling_(soft_reset\|link_down))'` |
-| Last response of the failing link after the event | 145 to 203 cycles | 2,000 | the same |
-| Sibling link after a degrade to x2, through the repair, and after a recovery of one link, both builds | link to host 105.6 to 107.4%, 100.3 to 102.2% through the repair, 99.7 to 103.2% after a recovery; host to link 50.6 to 56.1%, 81.4 to 91.3% and 92.2 to 99.8%, measured only (design review, case B5) | 95% link to host | `make test ONLY='^bif_sibling_(degrade\|recovery)'` |
-| Containment flush of an unbifurcated port beside a busy bifurcated one | last response 1,030 to 1,049 cycles, bifurcated port's reads 97.6 to 97.7% of before | 2,000 cycles and 95% | `make test ONLY='^bif_flush_beside_bifurcated$'` |
-| Soft reset of a link at every beat of a DMA write burst, and with reads outstanding | every response within 345 cycles | 2,000 | `make test ONLY='^bif_soft_reset_'` |
-| Use case 1 on four links with a mode change in the middle, both builds | passes; at least 1,520 payload flits a link and direction in CI, and 10,160 in the listed long runs (goal 10,000, see Known issues) | every TLP once and in order | `make test ONLY='^bif_uc1_long_short$'`, `make regress SEEDS=0 ONLY='^bif_uc1_long$$'` |
+| The same, posted write latency with 128 tags in use on each link | 30 to 31 and 19 to 22 cycles | 52 and 40 | `make test ONLY='^bif_uc3_latency$'` |
+| Sibling link after each use case 2 error, a link down and a soft reset of one link, both directions, both builds | link to host 106.5 to 111.8%, host to link 99.9 to 100.1% of its rate before; the other port 98.6 to 100.2% | 95% | `make test ONLY='^bif_(err_\|sibling_(soft_reset\|link_down))'` |
+| Last response of the failing link after the event | 138 to 216 cycles | 2,000 | the same |
+| Sibling link after a degrade to x2, through the repair, and after a recovery of one link, both builds | link to host 106.1 to 108.3%, 100.8 to 103.3% through the repair, 101.1 to 103.3% after a recovery; host to link 50.3 to 52.0%, 81.7 to 84.9% and 87.1 to 104.6%, measured only (design review, case B5) | 95% link to host | `make test ONLY='^bif_sibling_(degrade\|recovery)'` |
+| Containment flush of an unbifurcated port beside a busy bifurcated one | last response 1,041 to 1,049 cycles, bifurcated port's reads 97.5 to 97.8% of before | 2,000 cycles and 95% | `make test ONLY='^bif_flush_beside_bifurcated$'` |
+| Soft reset of a link at every beat of a DMA write burst, and with reads outstanding | every response within 243 cycles | 2,000 | `make test ONLY='^bif_soft_reset_'` |
+| Use case 1 on four links with a mode change in the middle, both builds | passes; at least 1,509 payload flits a link and direction in CI, and 10,160 in the listed long runs (goal 10,000, see Known issues) | every TLP once and in order | `make test ONLY='^bif_uc1_long_short$'`, `make regress SEEDS=0 ONLY='^bif_uc1_long$$'` |
 | Use case 1 on four noisy links at once, and on a bifurcated link | passes | every TLP once and in order | `make test ONLY='^bif_(four_links\|uc1_noisy)$'` |
 
 The lane steering adds one register each way at the PIPE and the DMA master merge one each way at
@@ -131,12 +130,12 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Posted write payload share at x4 and x2, both ports and both directions at once, 8-flit and 100-flit round trip, both builds | host to link 89.0 to 89.2%, link to host 88.6 to 89.1% | 85% of 64 bytes a cycle times w/8 | `make test ONLY='^lane_perf_writes_x[42]_rt(8\|100)$'` |
-| The same at x4 with 1 flit in 100 uncorrectable, 8-flit round trip, default build | 86.5 to 88.4% host to link and 87.4 to 88.2% link to host, also on seed 66001, listed as a known issue (83.8% in release 1.1), which passed | 84% | `make test ONLY='^lane_perf_writes_x4_rt8_noisy$'` |
+| The same at x4 with 1 flit in 100 uncorrectable, 8-flit round trip, default build | 85.2 to 88.5% host to link and 87.8 to 87.9% link to host, also on seed 66001, listed as a known issue (83.8% in release 1.1), which passed | 84% | `make test ONLY='^lane_perf_writes_x4_rt8_noisy$'` |
 | Idle-link posted write at x4 and x2, AXI accept to first PIPE beat, and last received PIPE beat to AXI AW | 31 and 39 cycles, and 18 at both widths | 52 and 60, and 40 (Link training and recovery, section Latency and width change time) | `make test ONLY='^lane_latency_'` |
-| Width change from the lane event to L0 at the new width, 8-flit and 100-flit round trip: x8 to x4 with a lane lost at the port's receiver, at the partner's, and a lane marked bad | 490, 504 and 468; 1,406, 1,424 and 1,385 cycles | 576 (572 marked); 1,496 (1,492) | `make test ONLY='^lane_change_'` |
-| The same, x8 to x2 and x4 to x2 | 679 and 706; 1,416 and 1,624 cycles | 784 and 788; 1,704 and 1,708 | the same |
-| Repair from its first LT1 to L0, x4 to x8, x2 to x8 and x2 to x4 | 401, 409 and 513; 1,174, 1,329 and 1,249 cycles | 472, 480 and 584; 1,392, 1,400 and 1,504 | `make test ONLY='^lane_repair_time_'` |
-| The same from the heal of the lane, REPAIR_TIME 10 us | 4,456 to 4,591 and 5,352 to 5,509 cycles | 4,960 to 5,072 and 6,064 to 6,176 | the same |
+| Width change from the lane event to L0 at the new width, 8-flit and 100-flit round trip: x8 to x4 with a lane lost at the port's receiver, at the partner's, and a lane marked bad | 490, 504 and 468; 1,409, 1,425 and 1,385 cycles | 576 (572 marked); 1,496 (1,492) | `make test ONLY='^lane_change_'` |
+| The same, x8 to x2 and x4 to x2 | 680 and 701; 1,415 and 1,625 cycles | 784 and 788; 1,704 and 1,708 | the same |
+| Repair from its first LT1 to L0, x4 to x8, x2 to x8 and x2 to x4 | 405, 413 and 513; 1,166, 1,185 and 1,257 cycles | 472, 480 and 584; 1,392, 1,400 and 1,504 | `make test ONLY='^lane_repair_time_'` |
+| The same from the heal of the lane, REPAIR_TIME 10 us | 4,460 to 4,590 and 5,233 to 5,518 cycles | 4,960 to 5,072 and 6,064 to 6,176 | the same |
 | Use case 1 across two degrades and two repairs a port (x8, x4, x8, x2, x8), every TLP once and in order | 4 of 4 runs pass, 100,927 to 111,113 payload flits per port and direction; the short version passes | 100,000 flits | `make regress SEEDS=0 ONLY='^uc1_long_lanes$$'`, `make test ONLY='^uc1_lanes_short$'` |
 | Width decision over every pair of masks and caps | proved | | `make formal` |
 | Gearbox loop, every beat returned unchanged and in order at every width and group | no counterexample in 22 cycles from reset; every width and group reached by a cover | | `make formal` |
@@ -145,20 +144,22 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Posted write payload share, link to host, both ports and directions busy, 8-flit and 100-flit round trip | 89.3 to 89.4% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
+| Posted write payload share, link to host, both ports and directions busy, 8-flit and 100-flit round trip | 89.4 to 89.5% | 85% | `make test ONLY='^perf_writes_rt(8\|100)$'` |
 | Posted write payload share, host to link, one port at a time, 8-flit and 100-flit round trip | 89.1 to 89.2% | 85% | `make test ONLY='^perf_host_writes_rt(8\|100)$'` |
-| Posted write payload share, host to link, both ports and directions busy | 49.4 to 49.8% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
-| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host both ports, and host to link one port at a time | 88.6 to 88.7% and 85.5 to 87.4% | 84% | `make test ONLY='^perf_(host_)?writes_rt8_noisy$'` |
-| The same, host to link, both ports | 49.5 to 49.6% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
-| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip | 28.8 to 45.0% in its three tests (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
+| Posted write payload share, host to link, both ports and directions busy | 49.6% (known issue) | 85% | `make test ONLY='^perf_writes_rt(8\|100)_tx$'` |
+| Posted write payload share with 1 flit in 100 uncorrectable, 8-flit round trip, link to host both ports, and host to link one port at a time, default build | 87.8 to 88.5% and 87.5% | 84% | `make test ONLY='^perf_(host_)?writes_rt8_noisy$'` |
+| The same, lite build, with 1 flit in 100 lost and no correctable errors | 77.5 to 79.4% and 74.7 to 75.5% (known issue) | 84% | the same |
+| The same, host to link, both ports, both builds | 49.5 to 49.7% (known issue) | 84% | `make test ONLY='^perf_writes_rt8_noisy_tx$'` |
+| Posted write payload share with 1 flit in 100 uncorrectable, 100-flit round trip, in its three tests | default build 29.2 to 42.2% (and 33.2 to 39.0% on two further listed seeds), lite build 31.7 to 47.3% (known issue) | 84% | `make test ONLY='^perf_.*rt100_noisy'` |
 | Posted write payload share with all 256 tags in use and reads waiting, partner latency up to 4 us, 8-flit and 100-flit round trip | 88.5 to 89.1% host to link, 88.0% link to host | 85% | `make test ONLY='^perf_stalled_reads_rt(8\|100)$'` |
-| The same with 1 flit in 100 uncorrectable, 8-flit round trip | 86.3 to 87.8% host to link, 85.2 to 87.4% link to host | 84% | `make test ONLY='^perf_stalled_reads_rt8_noisy$'` |
+| The same with 1 flit in 100 uncorrectable, 8-flit round trip, default build | 87.2 to 88.4% in both directions | 84% | `make test ONLY='^perf_stalled_reads_rt8_noisy$'` |
+| The same, lite build, with 1 flit in 100 lost | 73.0 to 75.8% (known issue) | 84% | the same |
 | Idle-link posted write at x8, AXI accept to first PIPE beat, and last received PIPE beat to AXI AW | 27 and 18 cycles | 48 and 40 | `make test ONLY='^perf_latency$'` |
-| The same with all 256 tags in use and reads waiting, also with the partner's non-posted credits used up | 27 and 18 to 22 cycles | 48 and 40 | `make test ONLY='^perf_stalled_reads_latency'` |
+| The same with all 256 tags in use and reads waiting, also with the partner's non-posted credits used up | 27 and 19 to 23 cycles | 48 and 40 | `make test ONLY='^perf_stalled_reads_latency'` |
 | ROUND_TRIP at the 8-flit and 100-flit round trips (channel 32 and 400 cycles), and after a retrain to 54 flits (216 cycles) | 54 to 55, 422 and 239 cycles | within the channel's round trip plus 4 to 24 cycles | `make test ONLY='^round_trip_'` |
-| Lost go-back resend under steady traffic, NAK timer wait and slots lost, 8-flit and 100-flit round trip, port and partner receiving | 244 to 252 and 612 to 620 cycles; 77 to 78 and 261 to 354 slots | 90 and 379 slots | `make test ONLY='^nak_timer_lost_resend_'` |
-| Last outstanding response after containment, and with 32 reads and 512 beats outstanding | at most 517 cycles, and 1,022 | 2,000 | `make test ONLY='^(err_\|review_contain_\|recovery_)'` |
-| Other port's throughput from the containment and from the release, error and review containment tests, and from one port's lane loss | 99.4 to 100.6% | 95% | `make test ONLY='^(err_\|review_contain_\|lane_other_port_rate)'` |
+| Lost go-back resend under steady traffic, NAK timer wait and slots lost, 8-flit and 100-flit round trip, port and partner receiving | 244 to 252 and 612 to 620 cycles; 76 to 78 and 261 to 354 slots | 90 and 379 slots | `make test ONLY='^nak_timer_lost_resend_'` |
+| Last outstanding response after containment, and with 32 reads and 512 beats outstanding | at most 488 cycles, and 1,008 | 2,000 | `make test ONLY='^(err_\|review_contain_\|recovery_)'` |
+| Other port's throughput from the containment and from the release, error and review containment tests, and from one port's lane loss | 98.2 to 100.5% | 95% | `make test ONLY='^(err_\|review_contain_\|lane_other_port_rate)'` |
 | Writes of one port open from AW to B with BREADY low, also with a B held behind the other port's write | 64 | 64, the Host AXI4 slave chapter's limit | `make test ONLY='^(mutant_write_limit\|meet_write_limit_b_held)$'` |
 | Use case 1 at x8, mixed traffic on both ports through the noisy channel, every TLP once and in order | 5 of 5 runs pass (both builds), 100,531 to 111,798 payload flits per port and direction | 100,000 flits | `make regress SEEDS=0 ONLY='^uc1_long$$'` |
 
