@@ -31,8 +31,8 @@ behaves as in release 1.1.
 These work in simulation at the top level, over the testbench's link partner model, on both ports
 at once (`make test`).
 
-- Host MMIO writes split at the maximum payload size, at 4 KB and wherever the write strobes leave a
-  gap, configuration reads and writes, host reads split at the maximum read request size with up to
+- Host MMIO writes split at the maximum payload size, at 4 KB, wherever the write strobes leave a
+  gap and wherever the enabled bytes of a longer MWr would not be contiguous, configuration reads and writes, host reads split at the maximum read request size with up to
   64 outstanding and 256 tags per port, R in issue order per port and B in per-ID order, both
   merged in turn by port. An admitted read waits in its own port's read queue, so it never holds
   the other port's reads on AR. At most 64 writes of a port are open from AW to B.
@@ -51,8 +51,9 @@ at once (`make test`).
 - Credits per class with overflow detection as TLPs arrive and a starvation timer that also covers a full replay
   window.
 - Link training, recovery after a programmable run of uncorrectable flits (8 by default, above the
-  longest transient burst), disable and surprise link down, including a partner that retrains from
-  detect during recovery.
+  longest transient burst), disable with exactly 16 disable flits before electrical idle, and
+  surprise link down, including a partner that retrains from detect during recovery or restarts
+  before any of its flits in L0 got through.
 - Containment of each error of use case 2, with the first failing header logged, every outstanding
   AXI transaction of the port answered, release after quiesce and retraining.
 - Lane degrade and repair. Training from detect and every recovery begin with a lane test in
@@ -167,7 +168,7 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Tests of `make test` | 348 passed, 0 failed, the 10 listed known issues failing as listed (one further listed run, `lane_perf_writes_x4_rt8_noisy` on 66001, passed) | all pass | `make test` |
+| Tests of `make test` | 370 passed, 0 failed, the 17 listed known issues failing as listed (one further listed run, `lane_perf_writes_x4_rt8_noisy` on 66001, passed) | all pass | `make test` |
 | RTL line and branch coverage under Verilator, the runs not marked `no-coverage` | 98.9% (4,511 of 4,560) and 99.1% (2,828 of 2,854) over 97 runs; the lane steering, the DMA master merge and the host R merge at 100%, `ikr_lane_errors.sv` 95.1% and 97.6%, link training 97.9% and 97.4% | 90% | `make coverage` |
 | Test plan cover points, with the bifurcation covergroup (traffic in each mode, mode changes, mismatches, refusals, merge drains) and the lock-step and width change bins | 61 hit by their bins, among them the bifurcation covergroup's, the lock-step time limit and error 16; 11 without a bin whose tests passed; 1 with its two MSI bins waived (their test, `uc1_long`, runs outside CI) | all, or waived with a reason | `make coverage` |
 | Mutants (deliberate test bugs), 140 rows | 129 killed, 8 proved equivalent, 2 waived (M17 and M89), and M146 neither killed, proved nor waived, listed as a known issue | every row killed, proved or waived (at most two) | `make mutants` |
@@ -177,15 +178,15 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | Receive credit place invariant (header and data credits, posted and non-posted), TLP starts and ends through the receive checker | proved, unbounded | | `make formal` |
 | Tag ownership at 8 tags, transmit ordering table | no counterexample in 22 and 11 cycles; k-induction with helper invariants does not close | | `make formal` |
 | Lane test and replay protocol models | no error; lane test 270,616 states in 44 s, replay message 1,511,719 in 127 s, pipeline 3,105 in under 1 s, transmit 204,746 in 91 s, at a load of 3 to 7 on 8 cores (the models are unchanged since release 1.1) | under 5 minutes each | `make model` |
-| Full design with the x8 and x4 core of each port, slow corner, worst setup slack after fan-out buffering | +138.8 ps, no failing endpoint of 433,865, in port 0's x8 tag tracker | no negative slack | `make synth`, timed by `make synth-timing` |
-| The same by the synthesis estimate | +0.5 ps, from the host slave's AR decode to the read admission's link beat count | no negative slack | `make synth` |
-| The two x4 core clock gates, enable at the library's clock gate cell | setup +1,564.6 ps, hold +77.9 ps | no negative slack | `make synth-timing` |
-| Full design size | 1,736,514 cells, 455,289 um², 1,068 macros, 298,291 registers, no latch | | `make synth` |
+| Full design with the x8 and x4 core of each port, slow corner, worst setup slack after fan-out buffering | +122.3 ps, no failing endpoint of 430,508, in port 1's x8 tag tracker | no negative slack | `make synth`, timed by `make synth-timing` |
+| The same by the synthesis estimate | +5.8 ps, from port 0's link training state to its receive checker | no negative slack | `make synth` |
+| The two x4 core clock gates, enable at the library's clock gate cell | setup +1,438.7 ps, hold +147.0 ps | no negative slack | `make synth` |
+| Full design size | 1,692,101 cells, 451,296 um², 1,068 macros, 297,237 registers, no latch | | `make synth` |
 | Synthesized netlist started from X, control outputs known after reset | all known in each of 201 cycles checked, with 1,983 data output bits still unknown | every one known | `make gate-reset` |
 | Synthesized netlist, top-level tests `traffic_host` (seed 21) and `bif_smoke` (seed 90001, a bifurcated port) | pass | pass | `make gate-traffic`, and with `GATE_TEST=bif_smoke GATE_SEED=90001` |
-| Layout sign-off of the units whose inputs changed: lane steering, DMA master merge, register file, replay engine, master bridge, lane unit and tag tracker, full size, WC and BC corners | every net routed, no router violation, no slew, capacitance or fan-out violation, no negative setup or hold slack, each routed netlist equivalent to its RTL; worst setup +105.1 ps (replay engine, WC) and hold +12.6 ps (replay engine, BC); the lane steering +745.3 ps and the merge +663.5 ps at WC | all pass | `make pnr-NAME` for each |
-| Units whose netlists did not change (link training, credit manager, error unit, receive checker, ordering queues, flit packer and receiver) | synthesize to netlists identical to release 1.1's, whose layouts stand | | `make synth-unit-NAME` |
-| Host slave bridge layout | not finished (see Known issues) | all pass | `make pnr-axi_slave_bridge` |
+| Layout sign-off of the units whose RTL changed in this revision: host slave bridge, link training, flit packer, lane unit, register file and tag tracker, full size, WC and BC corners | every net routed, no router violation, no slew, capacitance or fan-out violation, no negative setup or hold slack, each routed netlist equivalent to its RTL; worst setup +217.1 ps (slave bridge, WC) and hold +14.3 ps (slave bridge, BC) | all pass | `make pnr-NAME` for each |
+| Layout sign-off of the units laid out for release 1.2 and unchanged since: lane steering, DMA master merge, replay engine and master bridge | as above; worst setup +105.1 ps (replay engine, WC) and hold +12.6 ps (replay engine, BC); the lane steering +745.3 ps and the merge +663.5 ps at WC | all pass | `make pnr-NAME` for each |
+| Units whose netlists are those of release 1.1 (credit manager, error unit, receive checker, ordering queues and flit receiver) | synthesize to netlists identical to release 1.1's, whose layouts stand | | `make synth-unit-NAME` |
 | `bash .ci/run` on a clean clone with an empty HOME, 8 cores | passed in 43.2 minutes of wall clock and 222.4 CPU-minutes (user and system): lint 2.1 and 1.7, elab 0.2 and 0.1, test 18.8 and 110.3, formal 4.1 and 14.0, mutants 8.6 and 42.0, coverage 9.4 and 54.2. The test stage ran beside three regression runs at a time, a load of 15 to 25; the later stages at a load under 8. Only documents changed after it (see Known issues for the miss) | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
