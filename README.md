@@ -118,7 +118,7 @@ delays of 32 and 400 cycles.
 | Sibling link after a degrade to x2, through the repair, and after a recovery of one link, both builds | link to host 106.1 to 108.3%, 100.8 to 103.3% through the repair, 101.1 to 103.3% after a recovery; host to link 50.3 to 52.0%, 81.7 to 84.9% and 87.1 to 104.6%, measured only (design review, case B5) | 95% link to host | `make test ONLY='^bif_sibling_(degrade\|recovery)'` |
 | Containment flush of an unbifurcated port beside a busy bifurcated one | last response 1,041 to 1,049 cycles, bifurcated port's reads 97.5 to 97.8% of before | 2,000 cycles and 95% | `make test ONLY='^bif_flush_beside_bifurcated$'` |
 | Soft reset of a link at every beat of a DMA write burst, and with reads outstanding | every response within 243 cycles | 2,000 | `make test ONLY='^bif_soft_reset_'` |
-| Use case 1 on four links with a mode change in the middle, both builds | passes; at least 1,509 payload flits a link and direction in CI, and 10,160 in the listed long runs (goal 10,000, see Known issues) | every TLP once and in order | `make test ONLY='^bif_uc1_long_short$'`, `make regress SEEDS=0 ONLY='^bif_uc1_long$$'` |
+| Use case 1 on four links with a mode change in the middle, both builds | passes; at least 1,509 payload flits a link and direction in CI, and 10,144 in the listed long runs (goal 10,000, see Known issues) | every TLP once and in order | `make test ONLY='^bif_uc1_long_short$'`, `make regress SEEDS=0 ONLY='^bif_uc1_long$$'` |
 | Use case 1 on four noisy links at once, and on a bifurcated link | passes | every TLP once and in order | `make test ONLY='^bif_(four_links\|uc1_noisy)$'` |
 
 The lane steering adds one register each way at the PIPE and the DMA master merge one each way at
@@ -137,7 +137,7 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | The same, x8 to x2 and x4 to x2 | 680 and 701; 1,415 and 1,625 cycles | 784 and 788; 1,704 and 1,708 | the same |
 | Repair from its first LT1 to L0, x4 to x8, x2 to x8 and x2 to x4 | 405, 413 and 513; 1,166, 1,185 and 1,257 cycles | 472, 480 and 584; 1,392, 1,400 and 1,504 | `make test ONLY='^lane_repair_time_'` |
 | The same from the heal of the lane, REPAIR_TIME 10 us | 4,460 to 4,590 and 5,233 to 5,518 cycles | 4,960 to 5,072 and 6,064 to 6,176 | the same |
-| Use case 1 across two degrades and two repairs a port (x8, x4, x8, x2, x8), every TLP once and in order | 4 of 4 runs pass, 100,927 to 111,113 payload flits per port and direction; the short version passes | 100,000 flits | `make regress SEEDS=0 ONLY='^uc1_long_lanes$$'`, `make test ONLY='^uc1_lanes_short$'` |
+| Use case 1 across two degrades and two repairs a port (x8, x4, x8, x2, x8), every TLP once and in order | 4 of 4 runs pass, 101,062 to 111,624 payload flits per port and direction; the short version passes | 100,000 flits | `make regress SEEDS=0 ONLY='^uc1_long_lanes$$'`, `make test ONLY='^uc1_lanes_short$'` |
 | Width decision over every pair of masks and caps | proved | | `make formal` |
 | Gearbox loop, every beat returned unchanged and in order at every width and group | no counterexample in 22 cycles from reset; every width and group reached by a cover | | `make formal` |
 
@@ -162,15 +162,15 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | Last outstanding response after containment, and with 32 reads and 512 beats outstanding | at most 488 cycles, and 1,008 | 2,000 | `make test ONLY='^(err_\|review_contain_\|recovery_)'` |
 | Other port's throughput from the containment and from the release, error and review containment tests, and from one port's lane loss | 98.2 to 100.5% | 95% | `make test ONLY='^(err_\|review_contain_\|lane_other_port_rate)'` |
 | Writes of one port open from AW to B with BREADY low, also with a B held behind the other port's write | 64 | 64, the Host AXI4 slave chapter's limit | `make test ONLY='^(mutant_write_limit\|meet_write_limit_b_held)$'` |
-| Use case 1 at x8, mixed traffic on both ports through the noisy channel, every TLP once and in order | 5 of 5 runs pass (both builds), 100,531 to 111,798 payload flits per port and direction | 100,000 flits | `make regress SEEDS=0 ONLY='^uc1_long$$'` |
+| Use case 1 at x8, mixed traffic on both ports through the noisy channel, every TLP once and in order | 5 of 5 runs pass (both builds), 100,609 to 109,391 payload flits per port and direction | 100,000 flits | `make regress SEEDS=0 ONLY='^uc1_long$$'` |
 
 ### Checks, synthesis and layout
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Tests of `make test` | 370 passed, 0 failed, the 17 listed known issues failing as listed (one further listed run, `lane_perf_writes_x4_rt8_noisy` on 66001, passed) | all pass | `make test` |
-| RTL line and branch coverage under Verilator, the runs not marked `no-coverage` | 98.9% (4,511 of 4,560) and 99.1% (2,828 of 2,854) over 97 runs; the lane steering, the DMA master merge and the host R merge at 100%, `ikr_lane_errors.sv` 95.1% and 97.6%, link training 97.9% and 97.4% | 90% | `make coverage` |
-| Test plan cover points, with the bifurcation covergroup (traffic in each mode, mode changes, mismatches, refusals, merge drains) and the lock-step and width change bins | 61 hit by their bins, among them the bifurcation covergroup's, the lock-step time limit and error 16; 11 without a bin whose tests passed; 1 with its two MSI bins waived (their test, `uc1_long`, runs outside CI) | all, or waived with a reason | `make coverage` |
+| RTL line and branch coverage under Verilator, the runs not marked `no-coverage` | 98.9% (4,590 of 4,640) and 99.0% (2,875 of 2,903) over 103 runs; the lane steering, the DMA master merge, the host R merge, the host write split and the register file at 100%, `ikr_lane_errors.sv` 95.1% and 97.6%, link training 98.0% and 96.9% | 90% | `make coverage` |
+| Test plan cover points, with the bifurcation covergroup (traffic in each mode, mode changes, mismatches, refusals, merge drains) and the lock-step and width change bins | 61 hit by their bins, among them the bifurcation covergroup's, the lock-step time limit and error 16; 12 without a bin whose tests passed; 1 with its two MSI bins waived (their test, `uc1_long`, runs outside CI) | all, or waived with a reason | `make coverage` |
 | Mutants (deliberate test bugs), 140 rows | 129 killed, 8 proved equivalent, 2 waived (M17 and M89), and M146 neither killed, proved nor waived, listed as a known issue | every row killed, proved or waived (at most two) | `make mutants` |
 | DMA master merge: every request and beat forwarded once to the core its ID names, W in AW order, drained bursts finished before a core leaves reset | proved, unbounded (k-induction at depth 2, at 1-bit core IDs and bursts of up to 4 beats), every cover reached; the same properties as assertions in every simulation | | `make formal` |
 | Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
@@ -308,11 +308,11 @@ again), in 36 minutes of wall clock.
 | `bif_` tests of both builds, seeds 93000 to 93007 | 502 | 502 | 0 |
 | Every random test of both builds, seeds 98000 and 98001 | 720 | 704 | 16, each a run of a test listed as a known issue, missing its figure as listed (`perf_writes_rt8_tx`, `perf_writes_rt100_tx`, `perf_writes_rt8_noisy_tx`, the three `rt100_noisy` tests and the two four-link `_tx` tests) |
 
-`make regress SEEDS=0 JOBS=3` ran every listed run of `dv/tests/regress.txt` on the release
-revision, among them `uc1_long` and `uc1_long_lanes` at 100,000 flits, `bif_four_links_long` and
-`bif_uc1_long`. All 88 passed. `uc1_long` carried 100,531 to 111,798 payload flits per port and
-direction in its five runs, `uc1_long_lanes` 100,927 to 111,113 in its four, and the two
-four-link runs of each kind at least 10,160 per link and direction.
+`make regress SEEDS=0 JOBS=2` ran every listed run of `dv/tests/regress.txt` on this revision, among
+them `uc1_long` and `uc1_long_lanes` at 100,000 flits, `bif_four_links_long` and `bif_uc1_long`, in
+20 minutes of wall clock. All 88 passed. `uc1_long` carried 100,609 to 109,391 payload flits per
+port and direction in its five runs, `uc1_long_lanes` 101,062 to 111,624 in its four, and the two
+four-link runs of each kind at least 10,144 per link and direction.
 
 ### New seeds of the changes of this release
 
