@@ -137,6 +137,30 @@ reached by the construction of its test only.
      - Interface, resets; Registers, resets
      - ``reset_presetn_between_edges``, ``reset_presetn_command_pulse`` (default and lite)
      - none
+   * - MWr byte enables of sparse host writes checked against rule M7 at the partner, with the
+       written bytes, directed and random strobes
+     - Host AXI4 slave, MMIO writes; TLP headers, byte enables
+     - ``host_mwr_byte_enables`` (default and lite), ``host_bridge``
+     - none
+   * - Narrow host reads answered by completions that end inside a DW, a byte count above the
+       bytes owed, a short byte count and a length against M9
+     - TLP headers, malformed TLPs; Tags and completions
+     - ``host_cpl_length`` (default and lite), ``tag_tracker``
+     - none
+   * - Link B's interrupt cleared or masked after its port returned to x8
+     - Errors and containment, interrupt; Registers, link blocks
+     - ``host_irq_link_b_clear``, ``host_irq_link_b_mask`` (default and lite)
+     - none
+   * - Exactly 16 disable TS1 at the PIPE before electrical idle and power-off, for DISABLE_LINK,
+       containment, a port at x4 and link B
+     - Link training and recovery, disabled
+     - ``disable_flits_x8``, ``disable_flits_contained``, ``disable_flits_x4``,
+       ``disable_flits_link_b`` (default and lite), ``link``
+     - none
+   * - A partner that restarts from detect after it took a request, every flit it sent in L0 lost
+     - Link training and recovery, surprise link down
+     - ``partner_restart_unseen`` (default and lite), ``link``
+     - none
    * - Soft reset of one port in mid-traffic, access right after it ends
      - Interface, resets
      - ``reset_soft`` (default and lite)
@@ -199,7 +223,8 @@ reached by the construction of its test only.
      - ``perf_writes_rt8``, ``perf_writes_rt100`` (link to host), ``perf_writes_rt8_tx``,
        ``perf_writes_rt100_tx`` (host to link)
      - ``host_request_cg.write_size.bytes_512``, ``dma_cg.size.bytes_512``
-   * - Payload share with one flit in 100 uncorrectable
+   * - Payload share with one flit in 100 uncorrectable (the noisy channel in the default build, 1
+       flit in 100 lost without correctable errors in the lite build)
      - Requirements, targets
      - ``perf_writes_rt8_noisy``, ``perf_writes_rt100_noisy`` (link to host),
        ``perf_writes_rt8_noisy_tx``, ``perf_writes_rt100_noisy_tx`` (host to link)
