@@ -290,7 +290,16 @@ until its fix lands.
 make regress SEEDS=20 JOBS=3 ONLY='^(err_|recovery_|uc1_)'
 ```
 
-### Sweep of this release
+### Sweep of this revision
+
+`make regress SEEDS=2 SEED_BASE=99100 JOBS=6` ran every random test of both builds, 389 tests, on
+two new seeds of this revision, after the 88 listed runs of `dv/tests/regress.txt`, in 38 minutes of
+wall clock beside other runs. Of the 866 runs 836 passed. The 30 that failed are each a run of a
+test listed as a known issue in that build, missing its figure as listed: the `_tx` and `rt100`
+share tests of both builds, the two four-link `_tx` tests, and the lite build's share tests with
+errors.
+
+### Sweep of release 1.2
 
 `make regress SEEDS=20 SEED_BASE=93000 JOBS=3 ONLY='^(bif_|merge$$|host_bridge$$)'` ran on the
 bifurcation RTL before the closure changes, whose only RTL changes since are the register write
@@ -338,7 +347,7 @@ fixed, passes under both and runs in `make coverage` again.
 
 | Item | Reason |
 | --- | --- |
-| The seed sweep of this release is short of 20 seeds | `make regress SEEDS=20` of every random test of both builds was not run. With both x4 cores in every top-level run, a run costs about 35 CPU-seconds on a loaded machine, and the full sweep would take about 30 CPU-hours. The sweeps that ran (Seed regression) took every `bif_` test of both builds on 8 seeds, the merge and host bridge testbenches on 20, and every random test of both builds on 2, and the listed runs of `dv/tests/regress.txt` ran on the release revision. |
+| The seed sweep is short of 20 seeds | `make regress SEEDS=20` of every random test of both builds was not run. A run of it costs about 11 CPU-seconds (866 runs took 163 CPU-minutes on this revision), so the full sweep would take about 24 CPU-hours. The sweeps that ran (Seed regression) took every random test of both builds on 2 new seeds of this revision, with the listed runs of `dv/tests/regress.txt`, and on release 1.2 every `bif_` test of both builds on 8 seeds and the merge and host bridge testbenches on 20. |
 | `bif_uc1_long` carries 10,000 payload flits a link, not `uc1_long`'s 100,000 | At 100,000 flits a link the run takes about 2.2 million cycles and 1,700 CPU-seconds, past the 900 s limit of a `make regress` run, so its listed runs use the goal of `bif_four_links_long`. A run of 100,000 flits a link in each build, started by hand, was stopped after about 1.2 million cycles with no error, once every link of port 0 had carried 100,000 and port 1's links, bifurcated in the middle, about 41,000 and 40,000. |
 | Link B meets use case 3's share at the 400-cycle channel without margin | `bif_uc3_stalled_reads_rt100` gives link B 85.0 to 85.1% link to host, where link A gives 88%, and `bif_perf_writes_rt100` gives link B 86.6%, link A 90%. Link B's core has half the x8 core's receive posted buffer, which only just covers the credit loop of that channel at 32 bytes a cycle. The cause is inferred from the figures and not checked by a diagnostic run. |
 | The full synthesis's timing step needs more memory than the machine had free | The timing step of `make synth` was killed for lack of memory, with 4.7 GB in use. `make synth-timing` timed the same netlist again (9 minutes, 7.0 GB at its peak), and the full-design figures come from it. `make synth SYNTH_UNITS=1` was not run, so the size by unit in `syn/README.rst` is release 1.1's. |
