@@ -187,7 +187,7 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | Layout sign-off of the units whose RTL changed in this revision: host slave bridge, link training, flit packer, lane unit, register file and tag tracker, full size, WC and BC corners | every net routed, no router violation, no slew, capacitance or fan-out violation, no negative setup or hold slack, each routed netlist equivalent to its RTL; worst setup +217.1 ps (slave bridge, WC) and hold +14.3 ps (slave bridge, BC) | all pass | `make pnr-NAME` for each |
 | Layout sign-off of the units laid out for release 1.2 and unchanged since: lane steering, DMA master merge, replay engine and master bridge | as above; worst setup +105.1 ps (replay engine, WC) and hold +12.6 ps (replay engine, BC); the lane steering +745.3 ps and the merge +663.5 ps at WC | all pass | `make pnr-NAME` for each |
 | Units whose netlists are those of release 1.1 (credit manager, error unit, receive checker, ordering queues and flit receiver) | synthesize to netlists identical to release 1.1's, whose layouts stand | | `make synth-unit-NAME` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | passed in 43.2 minutes of wall clock and 222.4 CPU-minutes (user and system): lint 2.1 and 1.7, elab 0.2 and 0.1, test 18.8 and 110.3, formal 4.1 and 14.0, mutants 8.6 and 42.0, coverage 9.4 and 54.2. The test stage ran beside three regression runs at a time, a load of 15 to 25; the later stages at a load under 8. Only documents changed after it (see Known issues for the miss) | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | passed in 27.5 minutes of wall clock and 132.3 CPU-minutes (user and system): lint 0.5 and 0.9, elab 0.1 and 0.1, test 10.1 and 55.5, formal 4.2 and 12.7, mutants 5.2 and 26.6, coverage 7.4 and 36.5. Its test stage ran beside the coverage stage of another clean-clone run; a run of the previous commit beside a seed sweep took 44.8 minutes and 131.7 CPU-minutes. Only documents changed after it | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
 misses its target fails the test. `python3 dv/scripts/measure_table.py build/tests` gives the range
@@ -351,7 +351,7 @@ fixed, passes under both and runs in `make coverage` again.
 | `bif_uc1_long` carries 10,000 payload flits a link, not `uc1_long`'s 100,000 | At 100,000 flits a link the run takes about 2.2 million cycles and 1,700 CPU-seconds, past the 900 s limit of a `make regress` run, so its listed runs use the goal of `bif_four_links_long`. A run of 100,000 flits a link in each build, started by hand, was stopped after about 1.2 million cycles with no error, once every link of port 0 had carried 100,000 and port 1's links, bifurcated in the middle, about 41,000 and 40,000. |
 | Link B meets use case 3's share at the 400-cycle channel without margin | `bif_uc3_stalled_reads_rt100` gives link B 85.0 to 85.1% link to host, where link A gives 88%, and `bif_perf_writes_rt100` gives link B 86.6%, link A 90%. Link B's core has half the x8 core's receive posted buffer, which only just covers the credit loop of that channel at 32 bytes a cycle. The cause is inferred from the figures and not checked by a diagnostic run. |
 | The full synthesis's timing step needs more memory than the machine had free | The timing step of `make synth` was killed for lack of memory, with 4.7 GB in use. `make synth-timing` timed the same netlist again (9 minutes, 7.0 GB at its peak), and the full-design figures come from it. `make synth SYNTH_UNITS=1` was not run, so the size by unit in `syn/README.rst` is release 1.1's. |
-| `make ci` costs more than 180 CPU-minutes and 30 minutes | The clean-clone run of this release took 222.4 CPU-minutes and 43.2 minutes of wall clock on 8 cores, its test stage beside other runs. Every top-level run simulates both ports' x4 cores, and this release added 32 figure, use case 3, sibling and long-run tests (about 22 CPU-minutes), 39 mutant rows and the bifurcation cover runs. Three attempts cut the cost: fewer repeated runs in CI (seeds that add no coverage moved to `make regress`, coverage runs chosen again, proofs in parallel, mutant rows in their own build first), a clock gate that stops the x4 core while its port is unbifurcated, and grouped and unoptimized coverage builds, checker runs inside `make test` and lint in parallel. A further cut would have to come from the x4 core's cost in unbifurcated runs or from fewer runs in CI. |
+| `make ci` passes 30 minutes of wall clock on a loaded machine | The clean-clone run of this revision took 27.5 minutes and 132.3 CPU-minutes, but a run beside a seed sweep of six jobs took 44.8 minutes with the same processor time. Every top-level run simulates both ports' x4 cores, and the stages use every core, so the wall clock follows the load. |
 | The x4 core's clock gate is a latch and an AND gate in simulation | The wrapper (`rtl/common/ikr_clock_gate.sv`) places the library's integrated clock gate only in the layout build (`IKR_CELL_CLOCK_GATE`), where `make synth-timing` checks its enable (setup +1,564.6 ps, hold +77.9 ps). Simulation, lint and the elaboration check see the latch and AND model, which the elaboration check takes as a black box. No top-level layout exists, so the gated clock's tree has not been built. |
 | Most `bif_` runs are left out of `make coverage` | To hold the cost of CI, only a chosen set of `bif_` runs (marked in `dv/tests/list.txt`) runs under Verilator, and none of the per-link figure, use case 3, sibling and long-run tests. They were chosen by hand to reach the lane steering, the merge, the host bridge's link B paths and the bins of the bifurcation covergroup, not by `make coverage-choose`, which needs every run under Verilator once. Each mismatch bin of mode and board is reached by one kept run only, and a refused mode command for an open host request alone (without DMA reads held) is reached by no test. |
 | A stalled master bridge returns one more write's data credits than in release 1.1 | The master bridge formats a write's first beats into its two-beat W buffer before its AW goes, so that W follows AW at one beat a cycle. With AXI held, those beats have left the receive posted queue and their credits return. `err_credit_overflow_stalled` therefore takes the first extra write that the partner finds past its credit, one of the writes sent past the limit, instead of the first of them. |
