@@ -776,6 +776,18 @@ module ikr_host_bridge_tb;
     return 4'($urandom_range(14, 1));
   endfunction
 
+  // MWr header with the fields the strobe cases compare
+  function automatic ikr_tlp_hdr_t mwr_shape(logic [AddrWidth-1:0] address,
+                                             logic [LengthWidth-1:0] length,
+                                             logic [3:0] first_be, logic [3:0] last_be);
+    ikr_tlp_hdr_t header = '0;
+    header.address = address;
+    header.length = length;
+    header.first_be = first_be;
+    header.last_be = last_be;
+    return header;
+  endfunction
+
   // Two writes whose first or last DW cannot end a longer TLP, with the MWrs the host bridge
   // chapter gives for them
   task automatic strobe_split_case();
@@ -793,26 +805,10 @@ module ikr_host_bridge_tb;
     wait_b(8'd40, resp);
     check(resp == AxiRespOkay, $sformatf("sparse write at 0x4000: B %0d", resp));
 
-    expected[0] = '0;
-    expected[0].address = window(0) + 64'h3000;
-    expected[0].length = 2;
-    expected[0].first_be = 4'b1000;
-    expected[0].last_be = 4'b1111;
-    expected[1] = '0;
-    expected[1].address = window(0) + 64'h3008;
-    expected[1].length = 1;
-    expected[1].first_be = 4'b0010;
-    expected[1].last_be = 4'b0000;
-    expected[2] = '0;
-    expected[2].address = window(0) + 64'h4000;
-    expected[2].length = 1;
-    expected[2].first_be = 4'b0011;
-    expected[2].last_be = 4'b0000;
-    expected[3] = '0;
-    expected[3].address = window(0) + 64'h4004;
-    expected[3].length = 2;
-    expected[3].first_be = 4'b1111;
-    expected[3].last_be = 4'b1111;
+    expected[0] = mwr_shape(window(0) + 64'h3000, 2, 4'b1000, 4'b1111);
+    expected[1] = mwr_shape(window(0) + 64'h3008, 1, 4'b0010, 4'b0000);
+    expected[2] = mwr_shape(window(0) + 64'h4000, 1, 4'b0011, 4'b0000);
+    expected[3] = mwr_shape(window(0) + 64'h4004, 2, 4'b1111, 4'b1111);
     check(p_log[0].size() == 4, $sformatf("sparse writes: %0d MWr, expected 4", p_log[0].size()));
     for (int index = 0; index < 4 && index < p_log[0].size(); index++) begin
       ikr_tlp_hdr_t header = p_log[0][index];

@@ -576,6 +576,14 @@ module ikr_link_tb;
     check(link_state == s, what);
   endtask
 
+  task automatic wait_partner(partner_e step, int limit);
+    int n = 0;
+    while (pstate != step && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+  endtask
+
   task automatic train(string what);
     int n = 0;
     wait_state(LinkL0, 4000, what);
@@ -716,11 +724,7 @@ module ikr_link_tb;
 
     // the tail of the partner's first config step during an early recovery is counted as usual
     restart();
-    cycles = 0;
-    while (pstate != PL0 && cycles < 4000) begin
-      @(negedge clk);
-      cycles++;
-    end
+    wait_partner(PL0, 4000);
     partner_stale_ts2 = 40;
     wait_state(LinkL0, 400, "L0 with the partner's TS2 still arriving");
     check(partner_stale_ts2 > 4, "early recovery within the TS2 tail");
@@ -783,11 +787,7 @@ module ikr_link_tb;
     // partner in L0 whose payload and NOP flits all fail, then restarts: no recovery
     restart();
     control.recovery_run = 0;
-    cycles = 0;
-    while (pstate != PL0 && cycles < 4000) begin
-      @(negedge clk);
-      cycles++;
-    end
+    wait_partner(PL0, 4000);
     corrupt_count = 12;
     wait_state(LinkL0, 400, "L0 with the partner's flits failing");
     while (corrupt_count > 0) @(negedge clk);
@@ -800,11 +800,7 @@ module ikr_link_tb;
 
     // the same in a recovery we started on those failed flits
     restart();
-    cycles = 0;
-    while (pstate != PL0 && cycles < 4000) begin
-      @(negedge clk);
-      cycles++;
-    end
+    wait_partner(PL0, 4000);
     corrupt_count = 6;
     wait_state(LinkRecovery, 200, "run recovery on the partner's failed flits");
     partner_restart(PPolling);
