@@ -214,10 +214,11 @@ as follows.
    * - Link state machine
      - goes to disabled (sends disable training flits, then electrical idle)
 
-Every outstanding host response for the port is returned within 2,000 cycles of the error. The
-error unit sets QUIESCED when the port has been contained for at least four cycles and the master
-bridge, the tag tracker and the slave bridge all report that nothing is outstanding for the port.
-QUIESCED reads as 0 whenever the port is not contained.
+Every outstanding host response for the port is returned within 2,000 cycles of the error, and a
+write whose W beats wait behind a write to another link within 2,000 cycles of the last W beat of
+that write. The error unit sets QUIESCED when the port has been contained for at least four cycles
+and the master bridge, the tag tracker and the slave bridge all report that nothing is outstanding
+for the port. QUIESCED reads as 0 whenever the port is not contained.
 
 Release
 ~~~~~~~
