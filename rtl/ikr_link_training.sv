@@ -1,9 +1,9 @@
 // Link state machine of one port. It brings the PHY out of reset, runs the lane test that picks
-// the width, trains the link with TS1 and TS2 training flits, takes the partner's initial credits
-// in config and lets the packer send payload in L0. Recovery starts with its own lane test and
-// keeps the replay and sequence state, so a partner that restarts from detect once it may have
-// reached L0, a lane test that finds no usable group or a recovery that overruns is surprise link
-// down.
+// the width, trains the link with TS1 and TS2 training flits and takes the partner's initial
+// credits in config. In L0 the packer sends NOP flits at once and TLPs only after the partner's
+// first good payload or NOP flit. Recovery starts with its own lane test and keeps the replay and
+// sequence state, so a partner that restarts from detect after it may have left its first config
+// step, a lane test that finds no usable group or a recovery that overruns is surprise link down.
 module ikr_link_training
   import ikr_pkg::*;
 #(
@@ -52,6 +52,7 @@ module ikr_link_training
     output ikr_link_state_e link_state,
     output ikr_link_state_e reported_state,
     output logic link_up,
+    output logic tlp_enable,
     output logic link_trained,
     output logic recovery_exit,
     output ikr_width_e old_width,
@@ -140,9 +141,9 @@ module ikr_link_training
   // Partner seen in L0 since detect
   //
   // The partner's flits arrive in the order sent, so its first payload or NOP flit follows the
-  // last training flit of its first config step. After that flit every from_detect means a
-  // restart. Before it, from_detect TS2 can be the tail of that config step (which can overlap an
-  // early recovery) and are counted like any other training flit.
+  // last training flit of its first config step. After that flit TLPs may go, and every
+  // from_detect means a restart. Before it, from_detect TS2 can be the tail of that config step
+  // (which can overlap an early recovery) and are counted like any other training flit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       partner_up_q <= 1'b0;
@@ -158,7 +159,9 @@ module ikr_link_training
   // The tail of that step is TS2, so once we are in L0 a TS1 or a lane test of the partner means
   // it has left the step on its own. A failed flit in L0 with no TS2 after it may be a lost payload
   // or NOP flit, and then a TS1 with from_detect is a restart too, even in a recovery that we
-  // started. A restarted partner is back at sequence 0 and must not get our resends.
+  // started. No TLP has gone to such a partner, because TLPs wait until it is seen, but it may have
+  // reached L0 and restarted on its own, so we report a surprise link down rather than train it
+  // back in our recovery.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       partner_left_q <= 1'b0;
@@ -732,6 +735,10 @@ module ikr_link_training
 
   assign link_up = (state_q == StateL0);
 
+  // TLPs wait in L0 until the partner has been seen there. A partner that restarts from detect
+  // before that has then taken none, so training it back in our recovery delivers nothing twice.
+  assign tlp_enable = link_up && partner_up_q;
+
   // Only a few control fields and the flit type matter here
   logic unused_inputs;
   assign unused_inputs = ^{control, flit_control, choice.group, Cfg.fec_enable};
@@ -841,6 +848,9 @@ module ikr_link_training
   // from_detect is a restart only once the partner has been seen in L0
   a_partner_up_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == StateQuiet |=> !partner_up_q);
+  a_partner_up_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      partner_up_q && state_q != StateQuiet |=> partner_up_q);
   a_partner_up_from_link :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       partner_up_q
@@ -943,6 +953,16 @@ module ikr_link_training
   // Two flit times at x2 cover a flit begun in the last cycle of the step and the stages after it
   a_drain_ends :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(draining_q) |-> ##[1:32] !draining_q);
+
+  // TLPs only in L0 and only to a partner seen there
+  a_tlp_needs_partner :
+  assert property (@(posedge clk) disable iff (!rst_n) tlp_enable |-> link_up && partner_up_q);
+  a_tlp_after_partner_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      tlp_enable
+  ) |-> $past(
+      (link_active && flit_other) || (partner_up_q && state_q != StateL0)
+  ));
 
   // Width change
   a_width_change_in_l0 :

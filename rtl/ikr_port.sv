@@ -96,6 +96,7 @@ module ikr_port
   ikr_link_state_e link_state;
   ikr_link_state_e reported_state;
   logic link_up;
+  logic tlp_enable;
   logic link_trained;
   logic link_in_service;
   logic recovery_exit;
@@ -274,12 +275,13 @@ module ikr_port
   // ---------------------------------------------------------------------------
   // Transaction layer
   // ---------------------------------------------------------------------------
+  // The queues' link_up only lets the transmit arbiter offer TLPs, so it takes tlp_enable
   ikr_order_queues #(
       .Cfg(Cfg)
   ) u_order_queues (
       .clk               (clk),
       .rst_n             (port_rst_n),
-      .link_up           (link_up),
+      .link_up           (tlp_enable),
       .contained         (contained),
       .posted_dropped    (posted_dropped),
       .host_p_hdr_valid  (host_p_hdr_valid),
@@ -707,6 +709,7 @@ module ikr_port
       .link_state           (link_state),
       .reported_state       (reported_state),
       .link_up              (link_up),
+      .tlp_enable           (tlp_enable),
       .link_trained         (link_trained),
       .recovery_exit        (recovery_exit),
       .old_width            (old_width),

@@ -26,7 +26,7 @@ module ikr_link_tb;
   logic pipe_phy_status;
   ikr_link_state_e link_state;
   ikr_link_state_e reported_state;
-  logic link_up, link_trained, recovery_exit;
+  logic link_up, tlp_enable, link_trained, recovery_exit;
   ikr_error_report_t report;
   logic tick_us;
   logic lane_test_start, lane_test_active, long_request;
@@ -475,6 +475,28 @@ module ikr_link_tb;
     end
   end
 
+  // TLPs go only in L0 and only once a good payload or NOP flit of the partner has arrived in L0
+  // or recovery since the link left detect
+  bit partner_seen;
+  int tlp_enable_faults, tlp_early_cycles;
+  always @(posedge clk) begin
+    if (!rst_n || link_state == LinkDetect) begin
+      partner_seen <= 0;
+    end else if (link_state inside {LinkL0, LinkRecovery} && flit_valid && !flit_half && flit_good
+                 && flit_control.flit_type != FlitTraining) begin
+      partner_seen <= 1;
+    end
+    if (rst_n && tlp_enable && !partner_seen) tlp_early_cycles++;
+    if (rst_n && tlp_enable != (link_state == LinkL0 && partner_seen)) begin
+      tlp_enable_faults++;
+      errors++;
+      if (tlp_enable_faults <= 5) begin
+        $error("tlp_enable %0b in %s with the partner seen %0b", tlp_enable, link_state.name(),
+               partner_seen);
+      end
+    end
+  end
+
   // TS2 sent since the first counted TS2 of each config step, checked at every L0 entry
   bit config_step;
   bit counted_ts2_seen;
@@ -563,8 +585,17 @@ module ikr_link_tb;
     surprise_events = 0;
     recovery_exits = 0;
     dut_disable_flits = 0;
+    tlp_early_cycles = 0;
     repeat (3) @(negedge clk);
     rst_n = 1;
+  endtask
+
+  task automatic wait_partner_seen(int limit);
+    int n = 0;
+    while (!partner_seen && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
   endtask
 
   task automatic wait_state(ikr_link_state_e s, int limit, string what);
@@ -773,6 +804,69 @@ module ikr_link_tb;
     check(link_up && pstate == PL0 && surprise_events == 0 && recovery_events == 1,
           "partner polling again after our tail limit recovery");
 
+    // TLPs wait in L0 for the partner's first good payload or NOP flit. The partner stays seen
+    // through a recovery and is unseen again after a return to detect.
+    restart();
+    p_sent_target = 40;
+    wait_state(LinkL0, 4000, "L0 ahead of the partner");
+    repeat (20) @(negedge clk);
+    check(link_up && !tlp_enable && pstate == PConfig, "no TLPs while the partner is in config");
+    wait_partner(PL0, 1000);
+    corrupt_count = 3;
+    while (corrupt_count > 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+    check(link_up && !tlp_enable && recovery_events == 0, "no TLPs while the partner's NOPs fail");
+    wait_partner_seen(100);
+    check(partner_seen && tlp_enable, "TLPs once the partner's first NOP has arrived");
+    corrupt_count = 4;
+    wait_state(LinkRecovery, 100, "recovery with the partner seen");
+    check(!tlp_enable, "no TLPs in recovery");
+    wait_state(LinkL0, 3000, "L0 ahead of the partner after recovery");
+    check(tlp_enable && pstate == PRecConfig, "TLPs at once on the return to L0");
+    wait_partner(PL0, 1000);
+    repeat (40) @(negedge clk);
+    lane_loss_all = 1;
+    wait_surprise(20);
+    lane_loss_all = 0;
+    check(surprise_events == 1 && !tlp_enable, "no TLPs after surprise link down");
+    wait_state(LinkL0, 4000, "L0 ahead of the partner after detect");
+    repeat (20) @(negedge clk);
+    check(link_up && !tlp_enable && pstate == PRecConfig, "no TLPs in L0 after detect");
+    wait_partner_seen(1000);
+    check(tlp_enable, "TLPs once the partner's first NOP after detect has arrived");
+    check(tlp_early_cycles == 0, $sformatf("TLPs enabled %0d cycles early", tlp_early_cycles));
+    p_sent_target = 16;
+
+    // RETRAIN takes the port out of L0 before any flit of the partner's L0 has arrived. The
+    // partner enters L0 with every NOP failing and restarts from detect, and our recovery takes its
+    // from_detect TS1 as a partner polling again. No TLP was enabled before its first NOP.
+    restart();
+    p_sent_target = 40;
+    wait_state(LinkL0, 4000, "L0 ahead of the partner before RETRAIN");
+    repeat (60) @(negedge clk);
+    check(pstate == PConfig, "partner still in config at RETRAIN");
+    control.retrain = 1;
+    @(negedge clk);
+    control.retrain = 0;
+    @(negedge clk);
+    check(link_state == LinkRecovery && recovery_events == 1, "recovery on RETRAIN");
+    p_sent_target = 16;
+    // the partner reaches L0 without a NOP getting through
+    pstate = PL0;
+    corrupt_count = 3;
+    while (corrupt_count > 0) @(negedge clk);
+    partner_restart(PPolling);
+    wait_state(LinkL0, 3000, "L0 after the restarted partner trained back");
+    wait_partner(PL0, 3000);
+    wait_partner_seen(200);
+    repeat (40) @(negedge clk);
+    check(
+        link_up && tlp_enable && surprise_events == 0 && recovery_events == 1
+          && recovery_exits == 1,
+        "restarted partner trained back in our recovery");
+    check(tlp_early_cycles == 0, $sformatf(
+          "TLPs enabled %0d cycles before the restarted partner's first NOP", tlp_early_cycles));
+
     // partner restart in L0 before its first NOP reached us: its TS1 in L0
     restart();
     p_sent_target = 40;
@@ -792,6 +886,7 @@ module ikr_link_tb;
     wait_state(LinkL0, 400, "L0 with the partner's flits failing");
     while (corrupt_count > 0) @(negedge clk);
     check(link_up && recovery_events == 0, "failed partner flits with RECOVERY_RUN 0");
+    check(!tlp_enable, "no TLPs while every partner flit fails");
     partner_restart(PPolling);
     wait_surprise(200);
     check(surprise_events == 1 && recovery_events == 0 && recovery_exits == 0,
