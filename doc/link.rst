@@ -153,12 +153,26 @@ or config has not finished after 16,384 cycles, the link goes back to detect qui
 L0
 --
 
-In L0 ``link_up`` is high and the packer sends payload and NOP flits. ``link_trained`` is set on
-the first entry to L0 and stays set until the port is reset, through recovery, disabled and a
-return to detect. The port is available to the host only while the link is in L0 or recovery. A
-link that leaves them for detect or disabled takes its outstanding requests with it, and the tag
-tracker ends them with error at once (see Tags and completions, section Containment and link
-loss).
+In L0 ``link_up`` is high and the packer sends NOP flits from the first slot. TLPs wait until the
+partner has been seen in L0, that is until a good payload or NOP flit of the partner has arrived in
+L0 or recovery since the link left detect. Until then ``tlp_enable`` is low and the transmit arbiter
+offers the packer nothing (see Ordering, section Transmit side). Once seen, the partner stays seen
+through every recovery until the link goes back to detect, so TLPs go from the first cycle of each
+return to L0. LINK_UP reads 1 from the entry to L0 all the same. A request written at that point
+waits in the transmit queues until the partner's first NOP arrives, about one wire delay after the
+partner has entered L0 itself.
+
+The rule means that a partner the port has not seen has taken no TLP, so a partner that restarts
+from detect before it is seen can be trained back in the port's recovery without getting a request
+twice (section Surprise link down). A partner whose payload and NOP flits all fail is never seen, so
+TLPs wait for as long as that lasts. Non-posted requests then end with SLVERR by completion timeout,
+and posted writes stay queued. This wait is not credit starvation and raises no error.
+
+``link_trained`` is set on the first entry to L0 and stays set until the port is reset, through
+recovery, disabled and a return to detect. The port is available to the host only while the link is
+in L0 or recovery. A link that leaves them for detect or disabled takes its outstanding requests
+with it, and the tag tracker ends them with error at once (see Tags and completions, section
+Containment and link loss).
 
 Recovery
 --------
@@ -260,32 +274,41 @@ back to detect, and takes any of these as a partner that has left:
 
 From then on, and for that TS1 itself, every training flit with from_detect is a restart. In
 recovery a TS1 with from_detect is a restart as well once a flit has failed in L0 with no good TS2
-received after it. Such a failed flit can be a payload or NOP flit of a partner that has reached
-L0, and that partner may have taken requests before its restart. A restarted partner is back at
-sequence 0, so the port must not resend to it from A, and the link goes down instead. It is seen by
-its polling TS1, or by its config TS2 when all of those TS1 were lost and its LT1 reached the port
-in L0.
+received after it, because such a flit can be a payload or NOP flit of a partner that has reached
+L0. A restarted partner is back at sequence 0. If the port has seen it in L0, it may have taken
+TLPs, and these must not be resent to it from A. If the port has only seen it leave its first
+config step, it has taken no TLP (section L0), but it has been in L0, or may have been, and has
+taken the link down on its own. The link goes down in both cases. A restart is seen by its polling
+TS1, or by its config TS2 when all of those TS1 were lost and its LT1 reached the port in L0.
 
 A partner that polls again is not always a restart. A partner still in its first config step goes
 back to polling when a lane test of the port reaches it, and its TS1 and TS2 with from_detect then
 complete the port's recovery. This holds in a recovery that the port started while no flit had
 failed in L0 since the partner's last good TS2, for example through the first rule of Ending the
-handshake. That partner has taken no flit, because flits are only taken in L0, so the resend from A
-gives it every request exactly once. The port takes a partner the same way if the partner entered
-L0 only after the port had left it, none of its flits got through, and it restarted before the
-port's LT1 reached it. Such a partner can receive a request a second time.
+handshake. The port takes a partner the same way if the partner entered L0 only after the port had
+left it, none of its flits got through, and it restarted before the port's LT1 reached it. Neither
+partner has been seen in L0, so the port has sent neither of them a TLP, and after the recovery
+every request reaches the partner exactly once.
+
+Example: the wire takes 200 cycles each way, and the port enters L0 about 200 cycles before the
+partner, whose last TS2 take that long to arrive. The host writes to the MMIO window as LINK_UP
+turns 1, and the write waits for the partner. Software then sets RETRAIN, so the port leaves L0
+before any flit of the partner's L0 can reach it. Every payload and NOP flit of the partner is
+lost, and the partner restarts from detect before the port's LT1 reach it. Its polling TS1 with
+from_detect complete the port's lock step, the port returns to L0, and the write leaves once the
+restarted partner's first NOP has arrived. The partner receives it once, at sequence 0.
 
 A partner that restarts on its own while the port is in L0, before any of its payload or NOP flits
 got through, is a surprise link down even if it never reached L0, because the port cannot tell it
 from a partner whose flits in L0 were all lost.
 
 Example: the port and the partner train to L0, and from the partner's entry to L0 every payload and
-NOP flit it sends fails on the wire, while RECOVERY_RUN is 0. The port sends a posted write, the
-partner takes it, and the partner's acks never arrive. The partner then restarts from detect. Its
-LT1 reach the port in L0 and start a recovery, and its first polling TS1 carries from_detect, so
-the port reports surprise link down instead of resending the write. With RECOVERY_RUN at 8 the
-failed flits start the port's own recovery first, and the same TS1 is a restart because those
-flits failed in L0.
+NOP flit it sends fails on the wire, while RECOVERY_RUN is 0. The port never sees the partner, so a
+posted write from the host waits in the transmit queues. The partner then restarts from detect.
+Its LT1 reach the port in L0 and start a recovery, and its first polling TS1 carries from_detect, so
+the port reports surprise link down. The containment that follows drops the write. With
+RECOVERY_RUN at 8 the failed flits start the port's own recovery first, and the same TS1 is a
+restart because those flits failed in L0.
 
 The flits and lane test blocks still on their way when the link goes to detect quiet leave PIPE
 first, in the same way as on the way to disabled. The packer finishes the flit it has begun and
@@ -765,7 +788,8 @@ Latency and width change time
 
 The requirements allow an idle-link posted write at x8 at most 48 cycles from its AXI accept to
 the first PIPE beat of its flit, and a partner write at most 40 cycles from the last PIPE beat of
-its flit to AW valid (Test plan, section Measurements).
+its flit to AW valid (Test plan, section Measurements). These bounds apply once the partner has
+been seen in L0 (section L0).
 Below x8 the packer's slot lasts one flit time, so a write whose region is complete waits up to
 one flit time less one cycle for the next slot start, where at x8 it waits up to 3 cycles. The
 stages after the packer carry the cycles between strobes as idle, so they take the same number of

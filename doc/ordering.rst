@@ -124,7 +124,9 @@ A class head is eligible when all of the following hold:
 * the partner's credits cover it (header credit and ``ceil(bytes / 16)`` data units, or the
   class's infinite flag), after subtracting what the output queue holds and what left it in the
   previous cycle,
-* the link is up (``link_up``) and the port is not contained.
+* the link is in L0 and the partner has been seen there (the queues' ``link_up`` input, driven by
+  ``tlp_enable`` of the link state machine, see Link training and recovery, section L0), and the
+  port is not contained.
 
 The arbiter rotates among eligible classes, starting after the class it picked last. A class that
 waits for credit is simply not eligible, so it never blocks another class, and a posted write never
