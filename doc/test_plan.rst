@@ -157,8 +157,11 @@ reached by the construction of its test only.
      - ``disable_flits_x8``, ``disable_flits_contained``, ``disable_flits_x4``,
        ``disable_flits_link_b`` (default and lite), ``link``
      - none
-   * - A partner that restarts from detect after it took a request, every flit it sent in L0 lost
-     - Link training and recovery, surprise link down
+   * - A partner that restarts from detect before the port has seen it in L0, every flit it sent
+       in L0 lost, with a host MWr and MRd waiting in the port. The restart is a surprise link
+       down, the MWr never reaches the partner and is counted in POSTED_DROPPED, and the read ends
+       with SLVERR.
+     - Link training and recovery, surprise link down; Errors and containment
      - ``partner_restart_unseen`` (default and lite), ``link``
      - none
    * - Soft reset of one port in mid-traffic, access right after it ends

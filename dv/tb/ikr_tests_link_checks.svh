@@ -246,7 +246,7 @@ endclass
 class ikr_tests_link_checks extends ikr_tests_bifurcation;
   localparam int unsigned WatchCycles = 3000;
   localparam int unsigned IdleCycles = 600;
-  localparam int unsigned RestartDelay = 20;
+  localparam int unsigned UnseenRestartDelay = 600;
   localparam int unsigned RestartCycles = 20000;
   localparam int unsigned TakenCycles = 4000;
   localparam bit [31:0] ControlDisabled = ikr_env::ControlEnable | ikr_env::ControlDisableLink;
@@ -307,11 +307,11 @@ class ikr_tests_link_checks extends ikr_tests_bifurcation;
   // ---------------------------------------------------------------------------
   // Partner restart
   // ---------------------------------------------------------------------------
-  // The partner loses every payload and NOP flit it sends in L0, takes one MWr and restarts from
-  // detect before anything it sent there reached the port.
-  // Link training and recovery, section Surprise link down, still lets the MWr reach the partner
-  // twice here. We check the requirements' use cases 1 and 2 instead, so the MWr must arrive
-  // exactly once and the restart must be a surprise link down that contains the port.
+  // The partner loses every payload and NOP flit it sends in L0 and restarts from detect at a fixed
+  // point after its L0 entry, with RECOVERY_RUN 0 on the port. The port never sees it in L0, so it
+  // holds the host's MWr and MRd. The partner's LT1 reach the port in L0, which makes the restart a
+  // surprise link down that contains the port: the MWr never reaches the partner, the write waiting
+  // in the port is dropped and counted, and the read ends with SLVERR.
   task partner_restart_unseen();
     bit ok;
     bit [31:0] status;
@@ -320,8 +320,9 @@ class ikr_tests_link_checks extends ikr_tests_bifurcation;
     ikr_link_partner partner = env.partner[Port];
     ikr_axi_transfer write;
     ikr_axi_transfer read;
+    longint unsigned restart_cycle;
     int unsigned taken;
-    int unsigned writes_before;
+    int unsigned taken_before_restart;
 
     // Training with RECOVERY_RUN 0, and the partner's L0 flits lost from the start
     env.configure(0);
@@ -337,25 +338,29 @@ class ikr_tests_link_checks extends ikr_tests_bifurcation;
       return;
     end
 
-    // One MWr and one MRd; the restart follows the MWr's arrival
-    writes_before = env.completer[Port].writes.size();
-    write = env.host.write(write_address, random_bytes(64), 8'h01);
-    read = env.host.read(read_address, 64, 8'h02);
-    for (int unsigned i = 0; i < TakenCycles; i++) begin
-      if (env.completer[Port].writes.size() != writes_before) break;
-      env.wait_cycles(1);
-    end
-    if (env.completer[Port].writes.size() == writes_before) begin
-      error("the partner never took the MWr");
+    // One MWr and one MRd, then the restart at its fixed point
+    restart_cycle = partner.l0_entered + longint'(UnseenRestartDelay);
+    if (partner.now_cycle >= restart_cycle) begin
+      error($sformatf(
+            "partner L0 entry at %0d seen only at %0d, past the restart point",
+            partner.l0_entered,
+            partner.now_cycle
+            ));
       return;
     end
-    env.knobs[Port].restart_at = partner.now_cycle + longint'(RestartDelay);
+    env.knobs[Port].restart_at = restart_cycle;
+    write = env.host.write(write_address, random_bytes(64), 8'h01);
+    read = env.host.read(read_address, 64, 8'h02);
     wait (partner.restarts != 0);
     env.upstream[Port].lose_link_flits = 0;
-    $display("partner restarted %0d cycles after taking the MWr, %0d of its flits lost",
-             RestartDelay, env.upstream[Port].link_flits_lost);
+    foreach (env.completer[Port].writes[i])
+      if (env.completer[Port].writes[i].address == write_address) taken_before_restart++;
+    $display(
+        "partner L0 at %0d, restart at %0d, MWr taken %0d times before it, %0d of its flits lost",
+        partner.l0_entered, restart_cycle, taken_before_restart,
+        env.upstream[Port].link_flits_lost);
 
-    // Containment, or the partner back in L0 and whatever the port resends delivered
+    // Containment, or the partner back in L0 and whatever the port sends delivered
     for (int unsigned i = 0; i < RestartCycles; i += 32) begin
       read_port(Port, ikr_env::PortLinkStatus, status);
       if ((status & StatusContained) != 0 || partner.link_up()) break;
@@ -365,7 +370,11 @@ class ikr_tests_link_checks extends ikr_tests_bifurcation;
 
     foreach (env.completer[Port].writes[i])
       if (env.completer[Port].writes[i].address == write_address) taken++;
-    if (taken != 1) error($sformatf("the MWr reached the partner %0d times, expected once", taken));
+    if (taken != 0)
+      error($sformatf(
+            "the MWr reached the partner %0d times, expected never, because the port never saw the partner in L0",
+            taken
+            ));
     read_port(Port, ikr_env::PortErrorStatus, status);
     if (!status[ErrSurpriseLinkDown])
       error($sformatf(
@@ -382,6 +391,17 @@ class ikr_tests_link_checks extends ikr_tests_bifurcation;
             read.done,
             read.resp
             ));
+
+    // The write was answered when the port took its data, and containment dropped it from the queue
+    if (!write.done || write.resp != AxiRespOkay)
+      error($sformatf(
+            "host write taken before the restart: done %0d, response %0d, expected OKAY",
+            write.done,
+            write.resp
+            ));
+    read_port(Port, PortPostedDropped, status);
+    if (status != 1)
+      error($sformatf("port %0d POSTED_DROPPED %0d, expected 1 for the held MWr", Port, status));
     $display("port %0d: MWr taken %0d times, partner %0d L0 entries, write response %0d", Port,
              taken, partner.l0_entries, write.resp);
   endtask
