@@ -164,6 +164,16 @@ reached by the construction of its test only.
      - Link training and recovery, surprise link down; Errors and containment
      - ``partner_restart_unseen`` (default and lite), ``link``
      - none
+   * - A partner that restarts from detect, every flit it sent in L0 lost, after the port left L0
+       on its own at the 100-flit round trip before any of those flits could reach it, by RETRAIN,
+       by a lost receive lane and on link B. The host MWr written at the port's L0 entry reaches
+       the partner exactly once and the link returns to L0 without an error. In the lite build
+       the lost lane also fails a flit in L0, so there the restart is a surprise link down and the
+       MWr never reaches the partner.
+     - Link training and recovery, surprise link down
+     - ``partner_restart_after_retrain`` and ``partner_restart_after_lane_loss`` (default and
+       lite), ``partner_restart_after_retrain_link_b``
+     - none
    * - Soft reset of one port in mid-traffic, access right after it ends
      - Interface, resets
      - ``reset_soft`` (default and lite)

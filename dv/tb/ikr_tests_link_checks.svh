@@ -242,6 +242,109 @@ class ikr_disable_watch;
   endfunction
 endclass
 
+// A partner's restart just after it takes the watched MWr, or, if it has not, a little before the
+// first LT1 of the port's recovery can reach it, with the cycles of what it did. Its flits are seen
+// as they enter its lanes.
+class ikr_restart_watch extends ikr_flit_arrival;
+  localparam bit [7:0] KindTs1 = 8'h01;
+
+  virtual ikr_pipe_if vif;
+  int link;
+  ikr_link_partner partner;
+  ikr_partner_knobs knobs;
+  ikr_channel upstream;
+  ikr_channel downstream;
+  ikr_completer completer;
+  bit [AddrWidth-1:0] address;
+  int unsigned lead;
+  int unsigned taken_delay;
+  bit port_left;  // set by the test once the port is on its way out of L0
+  bit stop;
+
+  longint unsigned armed;
+  longint unsigned partner_l0;
+  longint unsigned port_lt1;  // first LT1 at the port's PIPE after it left L0
+  longint unsigned restart_cycle;
+  ikr_partner_state_e restart_state;
+  bit restart_in_test;
+  int unsigned restart_recoveries;
+  longint unsigned restart_ts1;  // first TS1 with from_detect after the restart
+  longint unsigned arrivals[$];  // of the watched MWr
+
+  function new(virtual ikr_pipe_if vif, int link, ikr_link_partner partner, ikr_partner_knobs knobs,
+               ikr_channel upstream, ikr_channel downstream, ikr_completer completer,
+               bit [AddrWidth-1:0] address, int unsigned lead, int unsigned taken_delay);
+    this.vif = vif;
+    this.link = link;
+    this.partner = partner;
+    this.knobs = knobs;
+    this.upstream = upstream;
+    this.downstream = downstream;
+    this.completer = completer;
+    this.address = address;
+    this.lead = lead;
+    this.taken_delay = taken_delay;
+  endfunction
+
+  task follow();
+    int unsigned taken = completer.writes.size();
+    while (!stop) begin
+      longint unsigned   now;
+      ikr_link_pipe_tx_t tx;
+      @(posedge vif.clk);
+      now = partner.now_cycle;
+      tx  = vif.link_tx[link];
+
+      // The port's first LT1 after it left L0 sets the latest restart
+      if (port_left && port_lt1 == 0 && tx.data_valid === 1'b1 && tx.start_flit === 1'b1 &&
+          tx.data[7:0] === LaneBlockLt1 && tx.data[15:8] === 8'h00) begin
+        port_lt1 = now;
+        if (partner.restarts == 0) arm(now + lane_delay(downstream) - longint'(lead));
+      end
+
+      if (partner.restarts == 0) begin
+        restart_state = partner.state;
+        restart_in_test = partner.in_lane_test();
+        restart_recoveries = partner.recovery_entries;
+        if (partner_l0 == 0 && partner.l0_entries != 0) partner_l0 = partner.l0_entered;
+      end else if (restart_cycle == 0) begin
+        restart_cycle = armed;
+        upstream.lose_link_flits = 0;
+      end
+
+      while (completer.writes.size() > taken) begin
+        ikr_tlp tlp = completer.writes[taken];
+        taken++;
+        if (tlp.address != address) continue;
+        arrivals.push_back(now);
+        if (partner.restarts == 0 && partner.link_up()) arm(now + longint'(taken_delay));
+      end
+    end
+  endtask
+
+  // Cycles from a flit's entry into the lanes to its first beat at the other end
+  static function longint unsigned lane_delay(ikr_channel channel);
+    return longint'(channel.latency_cycles()) - longint'(ikr_channel::FlitDwell);
+  endfunction
+
+  // The earlier restart wins
+  function void arm(longint unsigned cycle);
+    if (armed != 0 && armed <= cycle) return;
+    armed = cycle;
+    knobs.restart_at = cycle;
+  endfunction
+
+  virtual function void arrive(ref ikr_flit_t flit, input longint unsigned now);
+    ikr_flit_t copy = flit;
+    ikr_codeword_status_e status[FecCodewords];
+    ikr_link_control_t control;
+    if (partner.restarts == 0 || restart_ts1 != 0) return;
+    if (!ikr_flit_codec::decode(copy, partner.fec_enable, status)) return;
+    control = ikr_flit_codec::get_control(copy);
+    if (control.flit_type == FlitTraining && copy[0] == KindTs1 && copy[3][7]) restart_ts1 = now;
+  endfunction
+endclass
+
 // verilator lint_off UNUSEDSIGNAL
 class ikr_tests_link_checks extends ikr_tests_bifurcation;
   localparam int unsigned WatchCycles = 3000;
@@ -249,6 +352,13 @@ class ikr_tests_link_checks extends ikr_tests_bifurcation;
   localparam int unsigned UnseenRestartDelay = 600;
   localparam int unsigned RestartCycles = 20000;
   localparam int unsigned TakenCycles = 4000;
+  localparam int unsigned RestartWireFlits = 50;
+  localparam int unsigned RetrainDelay = 63;
+  localparam int unsigned RestartLead = 32;
+  localparam int unsigned RestartTakenDelay = 2;
+  localparam int unsigned LostLane = 1;
+  localparam int unsigned RestartLimit = 40000;
+  localparam int unsigned RestartSettle = 4000;
   localparam bit [31:0] ControlDisabled = ikr_env::ControlEnable | ikr_env::ControlDisableLink;
 
   function new(ikr_env environment);
@@ -406,6 +516,268 @@ class ikr_tests_link_checks extends ikr_tests_bifurcation;
              taken, partner.l0_entries, write.resp);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Partner restart while the port is out of L0
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned cycle;
+    bit [2:0] state;
+    bit up;
+    bit contained;
+  } link_sample_t;
+
+  link_sample_t samples[$];
+
+  // LINK_STATUS of a link, kept when it changes, at the cycle its read began
+  task sample_link(int t, output link_sample_t sample);
+    bit [31:0] value;
+    sample.cycle = env.link_partner(t).now_cycle;
+    env.read_register(env.link_register(t, ikr_env::PortLinkStatus), value);
+    sample.state = value[2:0];
+    sample.up = value[4];
+    sample.contained = (value & StatusContained) != 0;
+    if (samples.size() == 0 || samples[$].state != sample.state || samples[$].up != sample.up ||
+        samples[$].contained != sample.contained)
+      samples.push_back(sample);
+  endtask
+
+  function bit [2:0] state_at(longint unsigned cycle);
+    bit [2:0] state = 3'(LinkDetect);
+    foreach (samples[i]) if (samples[i].cycle <= cycle) state = samples[i].state;
+    return state;
+  endfunction
+
+  // Windows, identity and ENABLE of one link, every other field at its reset value
+  task configure_link(int t);
+    int p = port_of(t);
+    bit link_a = link_of(t) == LinkA;
+    bit [AddrWidth-1:0] base = ikr_env::link_mmio_base(t);
+    env.write_wide(link_a ? ikr_env::RegMmioBase[p] : ikr_env::RegMmioBaseB[p], base);
+    env.write_wide(link_a ? ikr_env::RegMmioLimit[p] : ikr_env::RegMmioLimitB[p],
+                   base + ikr_env::MmioSize - 1);
+    env.write_wide(env.link_register(t, ikr_env::PortDmaBase), ikr_env::DmaBase);
+    env.write_wide(env.link_register(t, ikr_env::PortDmaLimit), ikr_env::DmaLimit);
+    env.write_wide(env.link_register(t, ikr_env::PortMsiBase), ikr_env::MsiBase);
+    env.write_wide(env.link_register(t, ikr_env::PortMsiLimit), ikr_env::MsiLimit);
+    env.write_register(env.link_register(t, ikr_env::PortIdentity), {
+                       8'd0, ikr_env::link_number(t), ikr_env::link_requester_id(t)});
+    env.write_register(env.link_register(t, ikr_env::PortControl), ikr_env::ControlEnable);
+  endtask
+
+  // The port leaves L0 on its own, by RETRAIN or by a lost receive lane, 63 cycles after its L0
+  // entry at the 100-flit round trip, so before any flit of the partner's L0 can reach it. The
+  // partner loses every payload and NOP flit it sends in L0 and restarts from detect before the
+  // port's LT1 reach it, just after it takes the host's one MWr if it takes it. The MWr must reach
+  // the partner exactly once, and the port must return to L0 without an error.
+  task partner_restart_out_of_l0(string variant);
+    bit ok;
+    int t = variant == "retrain_link_b" ? target_of(0, LinkB) : target_of(0, LinkA);
+    int p = port_of(t);
+    int link = link_of(t);
+    ikr_link_partner partner = env.link_partner(t);
+    ikr_partner_knobs knobs = env.link_knobs(t);
+    ikr_channel upstream = env.link_upstream(t);
+    ikr_channel downstream = env.link_downstream(t);
+    ikr_completer completer = env.link_completer(t);
+    bit [AddrWidth-1:0] address = ikr_env::link_mmio_base(t) + WriteRegion + 64'h40;
+    ikr_bytes_t data = random_bytes(BeatBytes);
+    // Without FEC the lost lane also fails the partner's TS2 that is arriving while the port is
+    // still in L0, so the restart is a surprise link down. The MWr, held while the port has not
+    // seen the partner in L0, then never reaches it.
+    bit link_down = variant == "lane_loss" && !env.cfg.fec_enable;
+    ikr_restart_watch watch;
+    ikr_axi_transfer write;
+    link_sample_t sample;
+    longint unsigned start;
+    longint unsigned port_l0;
+    longint unsigned port_left;
+    longint unsigned port_back;
+    longint unsigned event_cycle;
+    longint unsigned reach_port;
+    longint unsigned lt1_arrival;
+    longint unsigned ts1_arrival;
+    bit [2:0] ts1_state;
+    longint unsigned settle_until;
+    int unsigned lanes = link == LinkB ? 4 : 8;
+    int unsigned group;
+    int unsigned port_lanes;
+    int unsigned mismatches;
+    bit [31:0] value;
+    bit [31:0] expected_errors = '0;
+    string arrivals;
+    string event_name = "RETRAIN";
+    string expected_arrivals = "exactly once";
+
+    if (variant == "lane_loss") event_name = "receive lane lost";
+    if (link_down) expected_arrivals = "never, because the port never saw the partner in L0";
+
+    // 200 cycles each way, and the partner's payload and NOP flits lost until it restarts
+    downstream.latency_flits = RestartWireFlits;
+    upstream.latency_flits = RestartWireFlits;
+    upstream.lose_link_flits = 1;
+    watch = new(
+        env.pipe_vif[p],
+        link,
+        partner,
+        knobs,
+        upstream,
+        downstream,
+        completer,
+        address,
+        RestartLead,
+        RestartTakenDelay
+    );
+    upstream.arrival = watch;
+    if (link == LinkB) begin
+      env.set_board(p, BoardTwoX4);
+      env.set_port_mode(p, ModeBifurcated, ok);
+      if (!ok) begin
+        error($sformatf("port %0d refused the mode command with both links disabled", p));
+        return;
+      end
+    end
+    configure_link(t);
+    fork
+      watch.follow();
+    join_none
+
+    // The MWr at the port's L0 entry
+    start = partner.now_cycle;
+    while (port_l0 == 0) begin
+      sample_link(t, sample);
+      if (sample.state == 3'(LinkL0) && sample.up) port_l0 = sample.cycle;
+      else if (sample.cycle - start > longint'(RestartLimit)) begin
+        error($sformatf("link %0d did not reach L0, LINK_STATE %0d", t, sample.state));
+        watch.stop = 1;
+        return;
+      end
+    end
+    write = env.host.write(address, data, 8'h01);
+
+    // RETRAIN or a lost receive lane
+    while (partner.now_cycle < port_l0 + longint'(RetrainDelay)) env.wait_cycles(1);
+    event_cycle = partner.now_cycle;
+    watch.port_left = 1;
+    if (variant == "lane_loss") begin
+      fail_lane(p, ToPort, LostLane);
+      expected_now(p, lanes, group);
+      expected_errors[ErrWidthChanged] = 1;
+    end else env.write_register(env.link_register(t, PortLaneCommand), 32'h1);
+    if (link_down) expected_errors = 1 << ErrSurpriseLinkDown;
+
+    // Back in L0 with the write answered, or down, then long enough for a resend to arrive
+    forever begin
+      sample_link(t, sample);
+      if (port_left == 0 && sample.state != 3'(LinkL0)) port_left = sample.cycle;
+      if (port_left != 0 && port_back == 0 && sample.state == 3'(LinkL0) && sample.up)
+        port_back = sample.cycle;
+      if (settle_until == 0 && (sample.state inside {3'(LinkDetect), 3'(LinkDisabled)} ||
+                                (port_back != 0 && partner.link_up() && write.done)))
+        settle_until = sample.cycle + longint'(RestartSettle);
+      if ((settle_until != 0 && sample.cycle >= settle_until) ||
+          sample.cycle - start > longint'(RestartLimit))
+        break;
+    end
+    watch.stop = 1;
+
+    // The cycles that show the case
+    reach_port = watch.partner_l0 + longint'(upstream.latency_cycles());
+    if (watch.port_lt1 != 0)
+      lt1_arrival = watch.port_lt1 + ikr_restart_watch::lane_delay(downstream);
+    if (watch.restart_ts1 != 0)
+      ts1_arrival = watch.restart_ts1 + ikr_restart_watch::lane_delay(upstream);
+    ts1_state = state_at(ts1_arrival);
+    foreach (watch.arrivals[i]) arrivals = {arrivals, $sformatf(" %0d", watch.arrivals[i])};
+    if (arrivals == "") arrivals = " none";
+    $display(
+        "link %0d: port L0 at %0d, %s at %0d, port out of L0 at %0d, its first LT1 at the partner at %0d, port back in L0 at %0d",
+        t, port_l0, event_name, event_cycle, port_left, lt1_arrival, port_back);
+    $display(
+        "link %0d partner: L0 at %0d, its first L0 flit at the port at %0d or later, restart at %0d in %s, its first TS1 after it at the port at %0d with LINK_STATE %0d",
+        t, watch.partner_l0, reach_port, watch.restart_cycle, watch.restart_state.name(),
+        ts1_arrival, ts1_state);
+    $display("link %0d: MWr at the partner at cycles%s", t, arrivals);
+
+    // The case was reached
+    if (watch.partner_l0 == 0) error($sformatf("link %0d partner never entered L0", t));
+    if (partner.restarts != 1)
+      error($sformatf("link %0d partner restarted %0d times, expected once", t, partner.restarts));
+    else if (watch.restart_state != PartnerL0 || watch.restart_in_test ||
+             watch.restart_recoveries != 0)
+      error($sformatf(
+            "link %0d partner restarted in %s, lane test %0d, %0d recoveries, so after the port's LT1 reached it",
+            t,
+            watch.restart_state.name(),
+            watch.restart_in_test,
+            watch.restart_recoveries
+            ));
+    if (port_left == 0 || port_left >= reach_port)
+      error($sformatf(
+            "link %0d left L0 at %0d, not before the partner's L0 flits could reach it at %0d",
+            t,
+            port_left,
+            reach_port
+            ));
+    if (ts1_arrival == 0) error($sformatf("link %0d partner sent no TS1 after its restart", t));
+    else if (ts1_state != 3'(LinkRecovery) || (port_back != 0 && port_back <= ts1_arrival))
+      error($sformatf(
+            "link %0d in LINK_STATE %0d when the restarted partner's first TS1 arrived at %0d, expected recovery",
+            t,
+            ts1_state,
+            ts1_arrival
+            ));
+
+    // Exactly once with the host's data, or never after a surprise link down
+    if (watch.arrivals.size() != (link_down ? 0 : 1))
+      error($sformatf(
+            "link %0d: the MWr reached the partner %0d times, expected %s",
+            t,
+            watch.arrivals.size(),
+            expected_arrivals
+            ));
+    foreach (completer.writes[i]) begin
+      ikr_tlp tlp = completer.writes[i];
+      if (tlp.address != address) continue;
+      if (tlp.payload.size() != data.size()) mismatches++;
+      else foreach (data[k]) if (tlp.payload[k] != data[k]) mismatches++;
+    end
+    if (mismatches != 0)
+      error($sformatf("link %0d: the MWr reached the partner with other data than written", t));
+    if (!write.done || write.resp != AxiRespOkay)
+      error($sformatf(
+            "link %0d host write: done %0d, response %0d, expected OKAY", t, write.done, write.resp
+            ));
+    env.read_register(env.link_register(t, ikr_env::PortErrorStatus), value);
+    if (value[16:0] != expected_errors[16:0])
+      error($sformatf(
+            "link %0d ERROR_STATUS %05h, expected %05h", t, value[16:0], expected_errors[16:0]));
+
+    // Contained with the held write dropped and counted, or L0 at the width the lanes give
+    env.read_register(env.link_register(t, ikr_env::PortLinkStatus), value);
+    if (link_down) begin
+      if ((value & StatusContained) == 0)
+        error($sformatf("link %0d not contained after the restart, LINK_STATUS %08h", t, value));
+      env.read_register(env.link_register(t, PortPostedDropped), value);
+      if (value != 1)
+        error($sformatf("link %0d POSTED_DROPPED %0d, expected 1 for the held MWr", t, value));
+      return;
+    end
+    if ((value & StatusContained) != 0 || value[2:0] != 3'(LinkL0) || !value[4])
+      error($sformatf(
+            "link %0d LINK_STATUS %08h at the end, expected L0 and not contained", t, value));
+    env.read_register(env.link_register(t, PortLaneStatus), value);
+    port_lanes = lanes_of_code(value[1:0]);
+    if (port_lanes != lanes || !partner.link_up() || partner.width() != lanes)
+      error($sformatf(
+            "link %0d at x%0d, partner %s at x%0d, expected L0 at x%0d",
+            t,
+            port_lanes,
+            partner.state.name(),
+            partner.width(),
+            lanes
+            ));
+  endtask
+
   // Only this class's tests, because the caller has already offered the name to the others
   virtual task dispatch(string name, output bit found);
     found = 1;
@@ -415,6 +787,9 @@ class ikr_tests_link_checks extends ikr_tests_bifurcation;
       "disable_flits_x4": disable_flits("x4");
       "disable_flits_link_b": disable_flits("link_b");
       "partner_restart_unseen": partner_restart_unseen();
+      "partner_restart_after_retrain": partner_restart_out_of_l0("retrain");
+      "partner_restart_after_lane_loss": partner_restart_out_of_l0("lane_loss");
+      "partner_restart_after_retrain_link_b": partner_restart_out_of_l0("retrain_link_b");
       default: found = 0;
     endcase
   endtask
