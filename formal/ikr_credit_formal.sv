@@ -12,6 +12,7 @@ module ikr_credit_formal
     input ikr_port_control_t control,
     input logic contained,
     input logic link_up,
+    input logic tlp_enable,
 
     // partner side
     input logic tlp_hdr_valid,
@@ -66,6 +67,7 @@ module ikr_credit_formal
     if (first_cycle) begin
       assume (!rst_n);
     end
+    assume (!tlp_enable || link_up);
   end
 
   // Receive checker
@@ -177,6 +179,7 @@ module ikr_credit_formal
       .clk               (clk),
       .rst_n             (rst_n),
       .link_up           (link_up),
+      .tlp_enable        (tlp_enable),
       .contained         (contained),
       .posted_dropped    (posted_dropped),
       .host_p_hdr_valid  (1'b0),

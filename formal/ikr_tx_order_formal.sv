@@ -7,6 +7,7 @@ module ikr_tx_order_formal
     input logic clk,
     input logic rst_n,
     input logic link_up,
+    input logic tlp_enable,
     input logic contained,
     input logic host_p_hdr_valid,
     input ikr_tlp_hdr_t host_p_hdr,
@@ -58,6 +59,7 @@ module ikr_tx_order_formal
     if (first_cycle) begin
       assume (!rst_n);
     end
+    assume (!tlp_enable || link_up);
     assume ((host_p_hdr.requester_id & ~IdMask) == '0);
     assume ((host_np_hdr.requester_id & ~IdMask) == '0);
     assume ((cpl_hdr.completer_id & ~IdMask) == '0);
@@ -92,6 +94,7 @@ module ikr_tx_order_formal
       .clk                     (clk),
       .rst_n                   (rst_n),
       .link_up                 (link_up),
+      .tlp_enable              (tlp_enable),
       .contained               (contained),
       .posted_dropped_increment(posted_dropped_increment),
       .host_p_hdr_valid        (host_p_hdr_valid),

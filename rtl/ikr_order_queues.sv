@@ -10,6 +10,7 @@ module ikr_order_queues
     input logic clk,
     input logic rst_n,
     input logic link_up,
+    input logic tlp_enable,
     input logic contained,
     output logic [31:0] posted_dropped,
 
@@ -111,6 +112,7 @@ module ikr_order_queues
       .clk                     (clk),
       .rst_n                   (rst_n),
       .link_up                 (link_up),
+      .tlp_enable              (tlp_enable),
       .contained               (contained),
       .posted_dropped_increment(tx_dropped),
       .host_p_hdr_valid        (host_p_hdr_valid),

@@ -275,13 +275,13 @@ module ikr_port
   // ---------------------------------------------------------------------------
   // Transaction layer
   // ---------------------------------------------------------------------------
-  // The queues' link_up only lets the transmit arbiter offer TLPs, so it takes tlp_enable
   ikr_order_queues #(
       .Cfg(Cfg)
   ) u_order_queues (
       .clk               (clk),
       .rst_n             (port_rst_n),
-      .link_up           (tlp_enable),
+      .link_up           (link_up),
+      .tlp_enable        (tlp_enable),
       .contained         (contained),
       .posted_dropped    (posted_dropped),
       .host_p_hdr_valid  (host_p_hdr_valid),

@@ -4,7 +4,8 @@
 // credits cover it, and rotates among the eligible classes. Chosen TLPs wait in a two-entry output
 // queue until the flit packer takes them, so the streamer can read a short TLP's successor ahead;
 // while contained, heads are dropped instead and their buffer slots are freed at once, without an
-// order to the payload streamer.
+// order to the payload streamer. Heads go only while tlp_enable is high, and in L0 a ready head
+// that cannot go, for credit or because TLPs are not yet enabled, is reported as waiting.
 module ikr_tx_arbiter
   import ikr_pkg::*;
   import ikr_order_pkg::*;
@@ -12,6 +13,7 @@ module ikr_tx_arbiter
     input logic clk,
     input logic rst_n,
     input logic link_up,
+    input logic tlp_enable,
     input logic contained,
 
     // queue heads
@@ -210,7 +212,7 @@ module ikr_tx_arbiter
   // The free entry is judged on the registered count alone, so the packer's ready does not reach
   // the pick; a full queue picks again in the cycle after a hand-over.
   assign eligible = head_ready & credit_ok;
-  assign pick_valid = pick_any && (output_count != 2'(OutputDepth)) && job_ready && link_up &&
+  assign pick_valid = pick_any && (output_count != 2'(OutputDepth)) && job_ready && tlp_enable &&
       !contained;
 
   // Classes in turn, starting after the last one picked
@@ -352,7 +354,7 @@ module ikr_tx_arbiter
   // The header may go with the final beat of the TLP before it, and its own first beat must
   // then already wait behind that beat
   assign tx_tlp_hdr_valid = pending_valid && header_open
-      && ((output_head.beats == '0) || first_beat_stored) && link_up && !contained;
+      && ((output_head.beats == '0) || first_beat_stored) && tlp_enable && !contained;
   assign tx_tlp_hdr = output_head.hdr;
   assign payload_start = handover;
   assign payload_beats = output_head.beats;
@@ -361,11 +363,16 @@ module ikr_tx_arbiter
   assign tx_consume_class = output_head.tlp_class;
   assign tx_consume_data = output_head.data;
 
+  // A head held in L0 because the partner has not been seen yet counts as waiting, so a partner
+  // whose payload and NOP flits all fail ends in credit starvation instead of holding the queues.
+  class_mask_t head_held;
+  assign head_held = head_ready & ~({ClassCount{tlp_enable}} & credit_ok);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_class_waiting <= '0;
     end else begin
-      tx_class_waiting <= (link_up && !contained) ? (head_ready & ~credit_ok) : '0;
+      tx_class_waiting <= (link_up && !contained) ? head_held : '0;
     end
   end
 
@@ -374,7 +381,7 @@ module ikr_tx_arbiter
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_tlp_hdr_valid && !tx_tlp_hdr_ready |=> (tx_tlp_hdr_valid && $stable(
       tx_tlp_hdr
-  )) || !link_up || contained);
+  )) || !tlp_enable || contained);
   one_pop :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({p_pop, np_pop, cpl_pop}));
   pop_needs_head :
@@ -382,8 +389,18 @@ module ikr_tx_arbiter
       (!p_pop || p_head_valid) && (!np_pop || np_head_valid) && (!cpl_pop || cpl_head_valid));
   posted_stored_before_pop :
   assert property (@(posedge clk) disable iff (!rst_n) p_pop |-> p_head_stored);
-  nothing_offered_link_down :
-  assert property (@(posedge clk) disable iff (!rst_n) !link_up |-> !tx_tlp_hdr_valid);
+  nothing_offered_before_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) !tlp_enable |-> !tx_tlp_hdr_valid);
+  enable_only_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n) tlp_enable |-> link_up);
+  waiting_only_in_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_up || contained |=> tx_class_waiting == '0);
+  held_head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_up && !tlp_enable && !contained |=> tx_class_waiting == $past(
+      head_ready
+  ));
   non_posted_after_posted :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_valid && (pick == 2'(NonPosted)) && !np_head.hdr.ido
@@ -413,7 +430,7 @@ module ikr_tx_arbiter
   // a NOP.
   posted_never_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_up && !contained && eligible[Posted] && (output_count != 2'(OutputDepth)) && job_ready
+      tlp_enable && !contained && eligible[Posted] && (output_count != 2'(OutputDepth)) && job_ready
       |-> pick_valid && eligible[pick]);
   output_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) output_count <= 2'(OutputDepth));
@@ -423,7 +440,7 @@ module ikr_tx_arbiter
       && (held_header[NonPosted] == '0) && (held_header[Completion] == '0));
   posted_held_cover :
   cover property (@(posedge clk) disable iff (!rst_n)
-      link_up && !contained && eligible[Posted] && pending_valid
+      tlp_enable && !contained && eligible[Posted] && pending_valid
       && (pending_class == ClassNonPosted));
 `endif
 

@@ -11,6 +11,7 @@ module ikr_tx_queues
     input  logic       clk,
     input  logic       rst_n,
     input  logic       link_up,
+    input  logic       tlp_enable,
     input  logic       contained,
     output logic [1:0] posted_dropped_increment,
 
@@ -359,6 +360,7 @@ module ikr_tx_queues
       .clk                     (clk),
       .rst_n                   (rst_n),
       .link_up                 (link_up),
+      .tlp_enable              (tlp_enable),
       .contained               (contained),
       .p_head_valid            (p_head_valid),
       .p_head                  (p_head),

@@ -27,6 +27,8 @@ module ikr_arbiter_tb;
   logic clk = 1'b0;
   logic rst_n;
   logic link_up = 1'b0;
+  logic partner_seen = 1'b1;
+  logic tlp_enable;
   logic contained = 1'b0;
   logic [31:0] posted_dropped;
   logic host_p_hdr_valid = 1'b0;
@@ -84,6 +86,7 @@ module ikr_arbiter_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .link_up           (link_up),
+      .tlp_enable        (tlp_enable),
       .contained         (contained),
       .posted_dropped    (posted_dropped),
       .host_p_hdr_valid  (host_p_hdr_valid),
@@ -147,6 +150,9 @@ module ikr_arbiter_tb;
   );
 
   always #1 clk = !clk;
+
+  // TLPs go in L0 once the partner has been seen there
+  assign tlp_enable = link_up && partner_seen;
 
   // ---------------------------------------------------------------------------
   // Scoreboard state
@@ -438,12 +444,20 @@ module ikr_arbiter_tb;
     end
   end
 
-  // Link drops now and then
+  // Link drops now and then while the test asks for them. Half of the drops return through detect,
+  // and TLPs then wait in L0 until the partner is seen again.
   always @(negedge clk) begin
     if (rst_n && !contained && ($urandom_range(0, 999) < link_flap_percent)) begin
       link_up <= !link_up;
-    end else if (rst_n && !contained && !link_up && ($urandom_range(0, 9) < 3)) begin
-      link_up <= 1'b1;
+      if (link_up && ($urandom_range(0, 1) == 0)) begin
+        partner_seen <= 1'b0;
+      end
+    end else if (rst_n && !contained && (link_flap_percent != 0)) begin
+      if (!link_up && ($urandom_range(0, 9) < 3)) begin
+        link_up <= 1'b1;
+      end else if (link_up && !partner_seen && ($urandom_range(0, 99) < 5)) begin
+        partner_seen <= 1'b1;
+      end
     end
   end
 
@@ -533,8 +547,8 @@ module ikr_arbiter_tb;
       tx_tlp_hdr_ready = header_draw && ((beats_owed() == 0) || ((beats_owed() == 1)
           && tx_tlp_beat_valid && tx_tlp_beat_ready));
       #0.1;
-      if (!link_up && tx_tlp_hdr_valid) begin
-        fail("header offered while the link is down");
+      if (!tlp_enable && tx_tlp_hdr_valid) begin
+        fail("header offered while TLPs are not enabled");
       end
       if (contained && tx_tlp_hdr_valid) begin
         fail("header offered while contained");
@@ -648,6 +662,7 @@ module ikr_arbiter_tb;
     rst_n <= 1'b0;
     contained <= 1'b0;
     link_up <= 1'b0;
+    partner_seen <= 1'b1;
     repeat (2) @(negedge clk);
     sent.delete();
     posted_sent.delete();
@@ -944,6 +959,82 @@ module ikr_arbiter_tb;
     finish_test("idle_latency", errors_before);
   endtask
 
+  // Non-posted requests and completions enter ahead of the posted writes, so that every head is
+  // ready: a later one would wait behind the held writes for its stamp instead.
+  task automatic queue_requests_then_writes(int unsigned posted, int unsigned non_posted,
+                                            int unsigned cpl);
+    int unsigned waited = 0;
+    set_traffic(posted_count, non_posted, cpl, 0);
+    while (!all_sent() && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    set_traffic(posted, non_posted, cpl, 0);
+    while (!all_sent() && waited < 10000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (10) @(negedge clk);
+  endtask
+
+  // A ready head held in L0 until the partner is seen counts as waiting, whatever its credits, so
+  // that its starvation timer runs. Out of L0 or contained it does not.
+  task automatic test_held_for_partner();
+    int unsigned errors_before = errors;
+    int unsigned sent_before;
+    reset_all();
+    tx_header_infinite <= 3'b111;
+    tx_data_infinite   <= 3'b111;
+    ready_percent = 100;
+    credit_percent = 0;
+    link_flap_percent = 0;
+    partner_seen <= 1'b0;
+    queue_requests_then_writes(4, 4, 4);
+    if (emitted_count != 0) begin
+      fail($sformatf("%0d TLPs sent before the partner was seen", emitted_count));
+    end
+    if (tx_class_waiting != 3'b111) begin
+      fail($sformatf("tx_class_waiting %b with every head held for the partner", tx_class_waiting));
+    end
+
+    link_up <= 1'b0;
+    repeat (3) @(negedge clk);
+    if (tx_class_waiting != '0) begin
+      fail($sformatf("tx_class_waiting %b with the link down", tx_class_waiting));
+    end
+    link_up <= 1'b1;
+    repeat (3) @(negedge clk);
+    if (tx_class_waiting != 3'b111) begin
+      fail($sformatf("tx_class_waiting %b back in L0 with the partner unseen", tx_class_waiting));
+    end
+
+    // Seen at last: every head leaves and the flags fall
+    partner_seen <= 1'b1;
+    drain("held_for_partner", 2000);
+    repeat (3) @(negedge clk);
+    if (tx_class_waiting != '0) begin
+      fail($sformatf("tx_class_waiting %b after the held TLPs left", tx_class_waiting));
+    end
+
+    // Held again, then contained while the heads are still queued
+    sent_before = emitted_count;
+    partner_seen <= 1'b0;
+    queue_requests_then_writes(8, 8, 8);
+    if (tx_class_waiting != 3'b111) begin
+      fail($sformatf("tx_class_waiting %b with the heads held a second time", tx_class_waiting));
+    end
+    contained <= 1'b1;
+    repeat (2) @(negedge clk);
+    if (tx_class_waiting != '0 || posted_dropped >= 4) begin
+      fail($sformatf("waiting %b contained, %0d dropped", tx_class_waiting, posted_dropped));
+    end
+    repeat (40) @(negedge clk);
+    if (posted_dropped != 4 || emitted_count != sent_before) begin
+      fail($sformatf("%0d dropped, %0d sent", posted_dropped, emitted_count - sent_before));
+    end
+    finish_test("held_for_partner", errors_before);
+  endtask
+
   initial begin
     int unsigned seed;
     #0.2 rst_n = 1'b0;
@@ -963,6 +1054,7 @@ module ikr_arbiter_tb;
     test_idle_latency();
     test_back_to_back("back_to_back", 128, BackToBackWrites);
     test_back_to_back("short_back_to_back", 32, ShortWrites);
+    test_held_for_partner();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "arbiter tests failed");

@@ -94,6 +94,7 @@ module ikr_rx_path_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .link_up           (1'b1),
+      .tlp_enable        (1'b1),
       .contained         (contained),
       .posted_dropped    (posted_dropped),
       .host_p_hdr_valid  (1'b0),
