@@ -76,6 +76,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   localparam int unsigned StarvedCreditCycles = 9 * CyclesPerMicrosecond;
   localparam int unsigned OtherPort = 1;
   localparam int OtherTarget = 2;
+  localparam int unsigned HostQuietCycles = 5000;
+  localparam int unsigned ReleaseCycles = 8;
 
   ikr_port_mode_e mode_of[PortCount];
   ikr_board_e board_kind[PortCount];
@@ -87,6 +89,8 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
   int unsigned generation;
   int unsigned win_write[LinkTargetCount];
   int unsigned win_read[LinkTargetCount];
+  int unsigned paused_write[LinkTargetCount];
+  int unsigned paused_read[LinkTargetCount];
   int unsigned win_dma_write[LinkTargetCount];
   int unsigned win_dma_read[LinkTargetCount];
   int unsigned pace_write[LinkTargetCount];
@@ -2824,6 +2828,36 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     finish_links(trained_links());
   endtask
 
+  // Host requests of every link but t stop until the host has no write open and nothing waiting
+  // on AW or AR. The host's AW queue is in order and a write held at admission holds AW for every
+  // link, so a request queued next is taken at once.
+  task pause_other_host_requests(int t, output bit ok);
+    for (int o = 0; o < LinkTargetCount; o++)
+    if (o != t) begin
+      paused_write[o] = win_write[o];
+      paused_read[o]  = win_read[o];
+      win_write[o] = 0;
+      win_read[o] = 0;
+    end
+    ok = 0;
+    for (int unsigned i = 0; i < HostQuietCycles && !ok; i++) begin
+      int unsigned writes_open = env.host.aw_queue.size() + env.host.ar_queue.size();
+      foreach (env.host.b_wait[id]) writes_open += env.host.b_wait[id].size();
+      ok = writes_open == 0;
+      if (!ok) @(posedge env.pipe_vif[0].clk);
+    end
+    if (!ok) error($sformatf("host AW and AR still busy %0d cycles after other links paused",
+                             HostQuietCycles));
+  endtask
+
+  function void resume_other_host_requests(int t);
+    for (int o = 0; o < LinkTargetCount; o++)
+    if (o != t) begin
+      win_write[o] = paused_write[o];
+      win_read[o]  = paused_read[o];
+    end
+  endfunction
+
   // Design review B4: each link's soft reset alone under traffic on the others, with a write and a
   // read presented in the first cycle after, and link B's SOFT_RESET of an unbifurcated port
   task bif_link_soft_reset();
@@ -2833,8 +2867,11 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     ikr_host_request read;
     ikr_axi_transfer open[$];
     longint unsigned reset_at;
+    longint unsigned released;
     int unsigned others_before[LinkTargetCount];
     int unsigned entries;
+    bit [2:0] state;
+    bit up;
     bif_start(ok);
     if (!ok) return;
     backpressure();
@@ -2862,12 +2899,26 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
       link_sb(t).check_host_requests(p, 1);
       restart_link(t);
 
-      // Requests wait on AW and AR for the release
+      // Write and read on AW and AR as SOFT_RESET is cleared
+      pause_other_host_requests(t, ok);
+      write_link(t, ikr_env::PortControl, ikr_env::ControlEnable);
+      released = env.host.cycle;
       write = link_sb(t).host_write(p, mmio_region(t, WriteRegion), random_bytes(64), link_id(t));
       read  = link_sb(t).host_read(p, mmio_region(t, ReadRegion), 64, link_id(t));
-      write_link(t, ikr_env::PortControl, ikr_env::ControlEnable);
+      resume_other_host_requests(t);
       wait_done(write, 5000);
       wait_done(read, 5000);
+      env.target_state(t, state, up);
+      $display("%s: AW %0d and AR %0d cycles after SOFT_RESET was cleared", label,
+               longint'(write.transfer.issued) - longint'(released),
+               longint'(read.transfer.issued) - longint'(released));
+
+      // SLVERR holds only for a handshake before the link has trained again
+      if (write.transfer.issued > released + ReleaseCycles
+          || read.transfer.issued > released + ReleaseCycles)
+        error($sformatf("%s: AW or AR taken later than %0d cycles after the release", label,
+                        ReleaseCycles));
+      if (up) error($sformatf("%s: link %0d already up when the pair was answered", label, t));
       expect_resp({label, ", first cycle after"}, write, AxiRespSlverr);
       expect_resp({label, ", first cycle after"}, read, AxiRespSlverr);
       wait_link_l0(t, UpPolls, ok);
