@@ -174,6 +174,15 @@ reached by the construction of its test only.
      - ``partner_restart_after_retrain`` and ``partner_restart_after_lane_loss`` (default and
        lite), ``partner_restart_after_retrain_link_b``
      - none
+   * - A partner that the port never sees in L0, every payload and NOP flit it sends lost and
+       RECOVERY_RUN 0, with three posted writes and a read from the host at LINK_UP. The port
+       stays in L0 and sends no TLP, and credit starvation is reported 9 to 10 us after the first
+       write is held (STARVATION_TIMEOUT_US at reset, counted in microsecond ticks). The port is
+       then contained, the read ends with SLVERR, the writes, answered OKAY when the port took
+       their data, are dropped and counted in POSTED_DROPPED, and new requests get SLVERR.
+     - Link training and recovery, L0; Flow control, credit starvation; Errors and containment
+     - ``partner_never_seen`` (default and lite)
+     - none
    * - Soft reset of one port in mid-traffic, access right after it ends
      - Interface, resets
      - ``reset_soft`` (default and lite)

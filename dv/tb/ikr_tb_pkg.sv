@@ -34,6 +34,7 @@ package ikr_tb_pkg;
   `include "ikr_tests_bif_closure.svh"
   `include "ikr_tests_host_checks.svh"
   `include "ikr_tests_link_checks.svh"
+  `include "ikr_tests_link_hold.svh"
   `include "ikr_tests_reset_checks.svh"
   `include "ikr_coverage.svh"
 endpackage
