@@ -100,11 +100,19 @@ Credit starvation
 
 A partner that stops returning credits, or stops acknowledging flits, would otherwise hold the
 port's transmit queues, and through them the host's shared write channel, for ever. Each class
-therefore has a starvation timer. It counts microsecond ticks while the link is up and the class has
-a TLP waiting that cannot leave (tx_class_waiting) or the replay window is full (window_full). It starts
-again from zero whenever the class sends a TLP or neither condition holds. When it reaches
-control.starvation_timeout_us, the credit manager raises ErrCreditStarvation, once for each time
-the timer runs out. Its default severity is uncorrectable. A timeout of zero disables the timers.
+therefore has a starvation timer. It counts microsecond ticks while the link is in L0 and the class
+has a TLP waiting that cannot leave (tx_class_waiting) or the replay window is full (window_full).
+It starts again from zero whenever the class sends a TLP, the link leaves L0 or neither condition
+holds, so time spent in recovery never counts. When it reaches control.starvation_timeout_us, the
+credit manager raises ErrCreditStarvation, once for each time the timer runs out. Its default
+severity is uncorrectable. A timeout of zero disables the timers.
+
+A TLP waits either because the partner's credits do not cover it or because the partner has not
+yet been seen in L0, since TLPs go only after its first good payload or NOP flit (Link training and
+recovery, section L0). With a working partner the second wait lasts about one wire delay after each
+training from detect, which is under 2 us in every listed test and far below the timeout. A partner
+whose payload and NOP flits all fail is never seen, and its link ends in credit starvation like one
+that withholds credits.
 
 Conservation
 ------------

@@ -164,9 +164,10 @@ partner has entered L0 itself.
 
 The rule means that a partner the port has not seen has taken no TLP, so a partner that restarts
 from detect before it is seen can be trained back in the port's recovery without getting a request
-twice (section Surprise link down). A partner whose payload and NOP flits all fail is never seen, so
-TLPs wait for as long as that lasts. Non-posted requests then end with SLVERR by completion timeout,
-and posted writes stay queued. This wait is not credit starvation and raises no error.
+twice (section Surprise link down). A partner whose payload and NOP flits all fail is never seen.
+The waiting TLPs then count towards credit starvation (Flow control, section Credit starvation), so
+after STARVATION_TIMEOUT_US in L0 the port raises ErrCreditStarvation, uncorrectable by default, and
+is contained. Containment ends the waiting requests with SLVERR and drops the queued posted writes.
 
 ``link_trained`` is set on the first entry to L0 and stays set until the port is reset, through
 recovery, disabled and a return to detect. The port is available to the host only while the link is

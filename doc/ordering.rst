@@ -124,9 +124,8 @@ A class head is eligible when all of the following hold:
 * the partner's credits cover it (header credit and ``ceil(bytes / 16)`` data units, or the
   class's infinite flag), after subtracting what the output queue holds and what left it in the
   previous cycle,
-* the link is in L0 and the partner has been seen there (the queues' ``link_up`` input, driven by
-  ``tlp_enable`` of the link state machine, see Link training and recovery, section L0), and the
-  port is not contained.
+* TLPs are enabled (``tlp_enable``, high in L0 once the partner has been seen there, see Link
+  training and recovery, section L0), and the port is not contained.
 
 The arbiter rotates among eligible classes, starting after the class it picked last. A class that
 waits for credit is simply not eligible, so it never blocks another class, and a posted write never
@@ -142,9 +141,10 @@ port that streams host writes therefore fills its 256 tags far more slowly than 
 
 Each class is one queue, so only its head is looked at. A completion with RO therefore passes
 waiting posted writes only when no completion without RO is ahead of it in the completion queue.
-The same holds for a non-posted request with IDO. ``tx_class_waiting`` is set for a class whose head is stored and allowed
-by ordering but not covered by credits, and is held low while the link is down or the port is
-contained.
+The same holds for a non-posted request with IDO. ``tx_class_waiting`` is set for a class whose
+head is stored and allowed by ordering but cannot leave, because credits do not cover it or TLPs
+are not yet enabled. It feeds the starvation timers and is held low while the link is out of L0
+(``link_up`` low) or the port is contained.
 
 Chosen TLPs wait in a two-entry output queue, and the payload order of each goes to the payload
 streamer when it is picked. The header at the head of the queue is offered to the packer only when

@@ -407,7 +407,8 @@ Control registers
      - STARVATION_TIMEOUT_US
      - RW
      - 10
-     - Microseconds a class may wait for credits, or new flits for a full replay window
+     - Microseconds a class may wait in L0 for credits or for the partner to be seen, or new flits
+       for a full replay window
    * - 0x014
      - ACK_TIMEOUT
      - 15:0

@@ -1208,7 +1208,8 @@ replay and lane testbenches run in both builds.
    * - ``arbiter``
      - Transmit ordering queues and arbiter: mixed random traffic, posted writes passing blocked
        requests, relaxed-ordering passing, containment with and without a stalled packer, idle
-       latency, and back-to-back writes.
+       latency, back-to-back writes, and heads held until the partner is seen, which count as
+       waiting only while the link is in L0 and the port is not contained.
    * - ``flit``
      - Packer to receiver through a lossy channel, with go-back-N on any lost or bad flit and every
        TLP received in order, an independent check of CRC, FEC, lanes and link control on every
