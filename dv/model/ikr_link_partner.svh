@@ -41,6 +41,9 @@ class ikr_link_partner;
   localparam int unsigned TrainingBytes = 12;
   localparam int unsigned NakTimeoutUnmeasured = 800;
   localparam int unsigned NakTimeoutMargin = 64;
+  localparam int unsigned AckTimeoutFloor = 1000;
+  localparam int unsigned AckRoundTripUnmeasured = 400;
+  localparam int unsigned AckTimeoutMargin = 64;
 
   string name;
   int unsigned port;
@@ -479,13 +482,28 @@ class ikr_link_partner;
   function int unsigned nak_timeout();
     if (knobs.nak_timeout != 0) return knobs.nak_timeout;
     if (replay_tx.round_trip == 0)
-      return NakTimeoutUnmeasured + replay_rx.window * (flit_cycles() - FlitBeats);
+      return NakTimeoutUnmeasured + timer_hold_flits() * (flit_cycles() - FlitBeats);
     return replay_tx.round_trip + resend_wait() + NakTimeoutMargin;
   endfunction
 
   // The resends of one burst queued ahead of a resend, one hold buffer of flits
   function int unsigned resend_wait();
-    return replay_rx.window * flit_cycles();
+    return timer_hold_flits() * flit_cycles();
+  endfunction
+
+  function int unsigned timer_hold_flits();
+    return knobs.timer_hold_flits != 0 ? knobs.timer_hold_flits : replay_rx.window;
+  endfunction
+
+  // A fixed timeout from the knob, else the larger of 1,000 cycles and the round trip plus the NAK
+  // timeout plus 64, with a round trip of 400 until the first sample
+  function int unsigned ack_timeout();
+    int unsigned round_trip;
+    int unsigned timeout;
+    if (knobs.ack_timeout != 0) return knobs.ack_timeout;
+    round_trip = replay_tx.round_trip != 0 ? replay_tx.round_trip : AckRoundTripUnmeasured;
+    timeout = round_trip + nak_timeout() + AckTimeoutMargin;
+    return timeout > AckTimeoutFloor ? timeout : AckTimeoutFloor;
   endfunction
 
   function int unsigned flit_cycles();
@@ -503,7 +521,7 @@ class ikr_link_partner;
     if (requester != null) while (requester.pop_due(now, tlp)) send(tlp);
     if (state != PartnerL0) return;
 
-    replay_tx.check_timer(now, knobs.ack_timeout);
+    replay_tx.check_timer(now, ack_timeout());
     replay_rx.check_timer(now, nak_timeout());
     replay_rx.check_repeat(now, knobs.nak_repeat);
   endfunction

@@ -5,9 +5,12 @@ class ikr_partner_knobs;
   bit selective = 1'b1;
   int unsigned replay_window = 128;
   int unsigned hold_flits = 32;
-  int unsigned ack_timeout = 1000;  // cycles without ack progress before a resend from A
+  // Cycles without ack progress before a resend from A, 0 is automatic as in a port at reset
+  int unsigned ack_timeout = 1000;
   // Cycles a NAK may stay unanswered before go-back-N, 0 is automatic from the measured round trip
   int unsigned nak_timeout = 0;
+  // Hold depth the automatic timeouts assume, 0 is the partner's own receive window
+  int unsigned timer_hold_flits = 0;
   // Cycles the NAK of E may stay unanswered before its repeat, 0 is off. Off until the port
   // takes the repeat NAK; the chapter proposes 64.
   int unsigned nak_repeat = 32;
