@@ -8,6 +8,9 @@ class ikr_tests_perf extends ikr_tests_errors;
   localparam int unsigned RawBytesPerCycle = BeatBytes;
   localparam int unsigned WarmupCycles = 4000;
   localparam int unsigned MeasureCycles = 20000;
+  localparam int unsigned ShortWarmupCycles = 3000;
+  localparam int unsigned ShortReceiveCycles = 12000;
+  localparam int unsigned ShortTransmitCycles = 10000;
   localparam int unsigned LatencySamples = 8;
   localparam int unsigned TxLatencyTarget = 48;
   localparam int unsigned RxLatencyTarget = 40;
@@ -205,8 +208,9 @@ class ikr_tests_perf extends ikr_tests_errors;
   endtask
 
   // Payload share of one measurement window; a share under the target fails the test
-  function void check_share(string figure, longint unsigned bytes, int unsigned target);
-    real share = 100.0 * real'(bytes) / real'(RawBytesPerCycle * MeasureCycles);
+  function void check_share(string figure, longint unsigned bytes, int unsigned target,
+                            int unsigned cycles = MeasureCycles);
+    real share = 100.0 * real'(bytes) / real'(RawBytesPerCycle * cycles);
     $display("MEASURE %s %.1f percent %0d", figure, share, target);
     if (share < real'(target))
       error($sformatf("%s is %.1f%% of the raw link rate, target %0d%%", figure, share, target));
@@ -270,13 +274,24 @@ class ikr_tests_perf extends ikr_tests_errors;
     end
   endfunction
 
+  // Ack and NAK timers of each partner at the automatic values of a port at reset
+  function void partner_timers_as_port();
+    for (int p = 0; p < PortCount; p++) begin
+      env.knobs[p].ack_timeout = 0;
+      env.knobs[p].nak_timeout = 0;
+      env.knobs[p].timer_hold_flits = env.cfg.hold_depth;
+    end
+  endfunction
+
   // 512-byte posted writes both ways on both ports at once. One run checks the link-to-host
   // share and another the host-to-link share, so that the host-to-link miss of the shared W
   // channel does not hide a regression of the other direction.
-  task perf_writes(int unsigned round_trip, bit noisy, bit transmit);
+  task perf_writes(
+      int unsigned round_trip, bit noisy, bit transmit, int unsigned warmup_cycles = WarmupCycles,
+      int unsigned measure_cycles = MeasureCycles, string variant = "", bit host_writes = 1);
     bit ok;
     longint unsigned start[PortCount];
-    string name = $sformatf("rt%0d%s", round_trip, noisy ? "_noisy" : "");
+    string name = $sformatf("rt%0d%s%s", round_trip, noisy ? "_noisy" : "", variant);
     int unsigned target = noisy ? 84 : 85;
     start_slot_monitor();
     set_round_trip(round_trip);
@@ -286,25 +301,25 @@ class ikr_tests_perf extends ikr_tests_errors;
     if (noisy) set_use_case_1_errors();
     posted_writes_only();
     for (int p = 0; p < PortCount; p++) begin
-      host_write_window[p] = 48;
+      host_write_window[p] = host_writes ? 48 : 0;
       dma_write_window[p]  = 96;
     end
     start_traffic();
-    env.wait_cycles(WarmupCycles);
+    env.wait_cycles(warmup_cycles);
     for (int p = 0; p < PortCount; p++) begin
       start[p] = transmit ? sb.tx_payload_bytes[p] : sb.rx_payload_bytes[p];
       mark_losses(p);
-      slot_monitor.open_window(p, MeasureCycles, $sformatf(
+      slot_monitor.open_window(p, measure_cycles, $sformatf(
                                "%s_payload_share_%s_port%0d", transmit ? "tx" : "rx", name, p));
     end
-    env.wait_cycles(MeasureCycles);
+    env.wait_cycles(measure_cycles);
     for (int p = 0; p < PortCount; p++) begin
       if (transmit)
         check_share($sformatf("tx_payload_share_%s_port%0d", name, p),
-                    sb.tx_payload_bytes[p] - start[p], target);
+                    sb.tx_payload_bytes[p] - start[p], target, measure_cycles);
       else
         check_share($sformatf("rx_payload_share_%s_port%0d", name, p),
-                    sb.rx_payload_bytes[p] - start[p], target);
+                    sb.rx_payload_bytes[p] - start[p], target, measure_cycles);
       if (noisy) report_losses($sformatf("%s%s", name, transmit ? "_tx" : ""), p);
     end
     stop_traffic(ok, 400000);
@@ -314,7 +329,9 @@ class ikr_tests_perf extends ikr_tests_errors;
   endtask
 
   // 512-byte host posted writes on one port at a time, the other port idle
-  task perf_host_writes(int unsigned round_trip, bit noisy);
+  task perf_host_writes(int unsigned round_trip, bit noisy,
+                        int unsigned warmup_cycles = WarmupCycles,
+                        int unsigned measure_cycles = MeasureCycles, string variant = "");
     bit ok;
     longint unsigned start;
     int unsigned flits;
@@ -322,7 +339,7 @@ class ikr_tests_perf extends ikr_tests_errors;
     int unsigned lost_flits;
     int unsigned w_taken;
     int unsigned w_refused;
-    string name = $sformatf("rt%0d%s", round_trip, noisy ? "_noisy" : "");
+    string name = $sformatf("rt%0d%s%s", round_trip, noisy ? "_noisy" : "", variant);
     int unsigned target = noisy ? 84 : 85;
     start_slot_monitor();
     set_round_trip(round_trip);
@@ -335,17 +352,17 @@ class ikr_tests_perf extends ikr_tests_errors;
     for (int p = 0; p < PortCount; p++) begin
       for (int other = 0; other < PortCount; other++) port_traffic[other] = other == p;
       host_write_window[p] = 48;
-      env.wait_cycles(WarmupCycles);
+      env.wait_cycles(warmup_cycles);
       start = sb.tx_payload_bytes[p];
       flits = env.downstream[p].flits;
       lost_flits = env.downstream[p].uncorrectable_flits;
       payload_flits = env.partner[p].payload_flits_received;
       mark_losses(p);
-      slot_monitor.open_window(p, MeasureCycles, $sformatf(
+      slot_monitor.open_window(p, measure_cycles, $sformatf(
                                "tx_payload_share_one_port_%s_port%0d", name, p));
-      count_w_beats(MeasureCycles, w_taken, w_refused);
+      count_w_beats(measure_cycles, w_taken, w_refused);
       check_share($sformatf("tx_payload_share_one_port_%s_port%0d", name, p),
-                  sb.tx_payload_bytes[p] - start, target);
+                  sb.tx_payload_bytes[p] - start, target, measure_cycles);
       if (noisy) report_losses($sformatf("one_port_%s", name), p);
 
       // Where the shortfall goes: flits without new payload, or room left in payload flits
@@ -357,7 +374,7 @@ class ikr_tests_perf extends ikr_tests_errors;
           p, flits, lost_flits, payload_flits,
           payload_flits != 0 ? real'(sb.tx_payload_bytes[p] - start) / real'(payload_flits) : 0.0);
       $display("port %0d: host W beats taken in %0d of %0d cycles, offered and refused in %0d", p,
-               w_taken, MeasureCycles, w_refused);
+               w_taken, measure_cycles, w_refused);
       host_write_window[p] = 0;
     end
     stop_traffic(ok, 400000);
@@ -382,6 +399,16 @@ class ikr_tests_perf extends ikr_tests_errors;
       "perf_host_writes_rt100": perf_host_writes(100, 0);
       "perf_host_writes_rt8_noisy": perf_host_writes(8, 1);
       "perf_host_writes_rt100_noisy": perf_host_writes(100, 1);
+
+      // Shorter windows, partner timers as a port at reset
+      "perf_writes_rt8_noisy_short": begin
+        partner_timers_as_port();
+        perf_writes(8, 1, 0, ShortWarmupCycles, ShortReceiveCycles, "_short", 0);
+      end
+      "perf_host_writes_rt8_noisy_short": begin
+        partner_timers_as_port();
+        perf_host_writes(8, 1, ShortWarmupCycles, ShortTransmitCycles, "_short");
+      end
       default: begin
         super.dispatch(name, found);
         if (!found && name.substr(0, 9) == "nak_timer_") run_nak_timer(name, found);
