@@ -257,6 +257,14 @@ reached by the construction of its test only.
      - ``perf_host_writes_rt8``, ``perf_host_writes_rt100``, ``perf_host_writes_rt8_noisy``,
        ``perf_host_writes_rt100_noisy``
      - ``host_request_cg.write_size.bytes_512``
+   * - Lite build payload share with 1 flit in 100 lost at 8 flits of round trip, over shorter
+       windows: link to host with only the partners writing, both ports at once, and host to link
+       one port at a time. The partners run their ack and NAK timers at the automatic values of a
+       lite port at reset.
+     - Requirements, targets
+     - ``perf_writes_rt8_noisy_short`` (link to host), ``perf_host_writes_rt8_noisy_short`` (host
+       to link)
+     - none
    * - Lost go-back resend under steady posted writes, ended by the automatic NAK timer, at 8 and
        100 flits of round trip, the port's resend to the partner and the partner's to the port
      - Replay, timers
@@ -1427,12 +1435,13 @@ one flit in 100 uncorrectable, and an idle-link posted write takes at most 48 cy
 accept to its first PIPE beat and 40 cycles from the last received PIPE beat to AXI AW.
 
 The payload share is the payload bytes delivered in a window of 20,000 cycles after 4,000 cycles of
-warm-up, divided by the raw rate of 64 bytes a cycle. Transmit payload (host to link) is counted
-at the partner and receive payload (link to host) on the DMA master's W channel. The round trip is
-the sum of the two channel directions' latencies in flits. Latency is measured on an idle link from
-the host AW handshake to the first PIPE beat of the payload flit that carries the write, and from
-the last received PIPE beat of the payload flit that carries a partner write to the cycle the DMA
-master raises AW valid.
+warm-up, divided by the raw rate of 64 bytes a cycle. The ``_short`` tests take 12,000 cycles link
+to host and 10,000 host to link after 3,000 of warm-up, and their figures spread wider. Transmit
+payload (host to link) is counted at the partner and receive payload (link to host) on the DMA
+master's W channel. The round trip is the sum of the two channel directions' latencies in flits.
+Latency is measured on an idle link from the host AW handshake to the first PIPE beat of the payload
+flit that carries the write, and from the last received PIPE beat of the payload flit that carries a
+partner write to the cycle the DMA master raises AW valid.
 
 The ``perf_writes`` tests run writes in both directions on both ports at once. The plain tests
 check the receive share and the ``_tx`` tests the transmit share of the same traffic, so that the
