@@ -246,10 +246,13 @@ reached by the construction of its test only.
        ``perf_writes_rt100_tx`` (host to link)
      - ``host_request_cg.write_size.bytes_512``, ``dma_cg.size.bytes_512``
    * - Payload share with one flit in 100 uncorrectable (the noisy channel in the default build, 1
-       flit in 100 lost without correctable errors in the lite build)
+       flit in 100 lost without correctable errors in the lite build). The lite build's ``_short``
+       tests measure over shorter windows with only the partners writing link to host, and with
+       the partners' ack and NAK timers at the automatic values of a lite port at reset.
      - Requirements, targets
-     - ``perf_writes_rt8_noisy``, ``perf_writes_rt100_noisy`` (link to host),
-       ``perf_writes_rt8_noisy_tx``, ``perf_writes_rt100_noisy_tx`` (host to link)
+     - ``perf_writes_rt8_noisy``, ``perf_writes_rt100_noisy``, ``perf_writes_rt8_noisy_short``
+       (link to host), ``perf_writes_rt8_noisy_tx``, ``perf_writes_rt100_noisy_tx``,
+       ``perf_host_writes_rt8_noisy_short`` (host to link)
      - ``flit_cg.flit_type.lost``, ``flit_cg.nak.selective``
    * - Host-to-link payload share of one port at a time, 8 and 100 flits of round trip, with and
        without errors
@@ -257,14 +260,6 @@ reached by the construction of its test only.
      - ``perf_host_writes_rt8``, ``perf_host_writes_rt100``, ``perf_host_writes_rt8_noisy``,
        ``perf_host_writes_rt100_noisy``
      - ``host_request_cg.write_size.bytes_512``
-   * - Lite build payload share with 1 flit in 100 lost at 8 flits of round trip, over shorter
-       windows: link to host with only the partners writing, both ports at once, and host to link
-       one port at a time. The partners run their ack and NAK timers at the automatic values of a
-       lite port at reset.
-     - Requirements, targets
-     - ``perf_writes_rt8_noisy_short`` (link to host), ``perf_host_writes_rt8_noisy_short`` (host
-       to link)
-     - none
    * - Lost go-back resend under steady posted writes, ended by the automatic NAK timer, at 8 and
        100 flits of round trip, the port's resend to the partner and the partner's to the port
      - Replay, timers
