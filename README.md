@@ -172,7 +172,7 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | --- | --- | --- | --- |
 | Tests of `make test` | 377 passed, 0 failed, the 20 listed known issues failing as listed (one further listed run, `lane_perf_writes_x4_rt8_noisy` on 66001, passed) | all pass | `make test` |
 | RTL line and branch coverage under Verilator, the runs not marked `no-coverage` | 98.9% (4,590 of 4,640) and 99.0% (2,875 of 2,903) over 112 runs; the lane steering, the DMA master merge, the host R merge, the host write split and the register file at 100%, `ikr_lane_errors.sv` 95.1% and 97.6%, link training 98.0% and 96.9% | 90% | `make coverage` |
-| Test plan cover points, with the bifurcation covergroup (traffic in each mode, mode changes, mismatches, refusals, merge drains) and the lock-step and width change bins | 61 hit by their bins, among them the bifurcation covergroup's, the lock-step time limit and error 16; 12 without a bin whose tests passed; 1 with its two MSI bins waived (their test, `uc1_long`, runs outside CI) | all, or waived with a reason | `make coverage` |
+| Test plan cover points, with the bifurcation covergroup (traffic in each mode, mode changes, mismatches, refusals, merge drains) and the lock-step and width change bins | 61 hit by their bins, among them the bifurcation covergroup's, the lock-step time limit and error 16; 19 without a bin whose tests passed; 1 with its two MSI bins waived (their test, `uc1_long`, runs outside CI) | all, or waived with a reason | `make coverage` |
 | Mutants (deliberate test bugs), 140 rows | 129 killed, 8 proved equivalent, 2 waived (M17 and M89), and M146 neither killed, proved nor waived, listed as a known issue | every row killed, proved or waived (at most two) | `make mutants` |
 | DMA master merge: every request and beat forwarded once to the core its ID names, W in AW order, drained bursts finished before a core leaves reset | proved, unbounded (k-induction at depth 2, at 1-bit core IDs and bursts of up to 4 beats), every cover reached; the same properties as assertions in every simulation | | `make formal` |
 | Replay sequence and ack proofs, 3-bit sequence numbers, and NAK resend bound | proved, unbounded | | `make formal` |
@@ -189,7 +189,7 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | Layout sign-off of the units whose RTL changed since release 1.2: host slave bridge, link training, ordering queues, flit packer, lane unit, register file and tag tracker, full size, WC and BC corners | every net routed, no router violation, no slew, capacitance or fan-out violation, no negative setup or hold slack, each routed netlist equivalent to its RTL; worst setup +217.1 ps (slave bridge, WC) and hold +13.0 ps (ordering queues, BC) | all pass | `make pnr-NAME` for each |
 | Layout sign-off of the units laid out for release 1.2 and unchanged since: lane steering, DMA master merge, replay engine and master bridge | as above; worst setup +105.1 ps (replay engine, WC) and hold +12.6 ps (replay engine, BC); the lane steering +745.3 ps and the merge +663.5 ps at WC | all pass | `make pnr-NAME` for each |
 | Units whose netlists are those of release 1.1 (credit manager, error unit, receive checker and flit receiver) | synthesize to netlists identical to release 1.1's, whose layouts stand | | `make synth-unit-NAME` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | passed in 27.5 minutes of wall clock and 132.3 CPU-minutes (user and system): lint 0.5 and 0.9, elab 0.1 and 0.1, test 10.1 and 55.5, formal 4.2 and 12.7, mutants 5.2 and 26.6, coverage 7.4 and 36.5. Its test stage ran beside the coverage stage of another clean-clone run; a run of the previous commit beside a seed sweep took 44.8 minutes and 131.7 CPU-minutes. Only documents changed after it | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | passed in 16.8 minutes of wall clock and 95.4 CPU-minutes (user and system): lint 0.3 and 0.6, elab 0.0 and 0.0, test 5.5 and 43.3, formal 2.2 and 6.8, mutants 3.7 and 18.1, coverage 5.1 and 26.5, on an otherwise idle machine. Only the README changed after it | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
 misses its target fails the test. `python3 dv/scripts/measure_table.py build/tests` gives the range
@@ -361,7 +361,7 @@ fixed, passes under both and runs in `make coverage` again.
 | `bif_uc1_long` carries 10,000 payload flits a link, not `uc1_long`'s 100,000 | At 100,000 flits a link the run takes about 2.2 million cycles and 1,700 CPU-seconds, past the 900 s limit of a `make regress` run, so its listed runs use the goal of `bif_four_links_long`. A run of 100,000 flits a link in each build, started by hand, was stopped after about 1.2 million cycles with no error, once every link of port 0 had carried 100,000 and port 1's links, bifurcated in the middle, about 41,000 and 40,000. |
 | Link B meets use case 3's share at the 400-cycle channel without margin | `bif_uc3_stalled_reads_rt100` gives link B 85.0 to 85.1% link to host, where link A gives 88%, and `bif_perf_writes_rt100` gives link B 86.6%, link A 90%. Link B's core has half the x8 core's receive posted buffer, which only just covers the credit loop of that channel at 32 bytes a cycle. The cause is inferred from the figures and not checked by a diagnostic run. |
 | The size by unit is not of this release | `make synth SYNTH_UNITS=1` was not run on release 1.2 or this revision, so the size by unit in `syn/README.rst` is release 1.1's, with the lane unit's row of that release. |
-| `make ci` passes 30 minutes of wall clock on a loaded machine | The clean-clone run of this revision took 27.5 minutes and 132.3 CPU-minutes, but a run beside a seed sweep of six jobs took 44.8 minutes with the same processor time. Every top-level run simulates both ports' x4 cores, and the stages use every core, so the wall clock follows the load. |
+| `make ci` passes 30 minutes of wall clock on a loaded machine | The clean-clone run of this revision took 16.8 minutes and 95.4 CPU-minutes on an idle machine, but a run of release 1.2's fixes beside a seed sweep of six jobs took 44.8 minutes with about the same processor time. Every top-level run simulates both ports' x4 cores, and the stages use every core, so the wall clock follows the load. |
 | The x4 core's clock gate is a latch and an AND gate in simulation | The wrapper (`rtl/common/ikr_clock_gate.sv`) places the library's integrated clock gate only in the layout build (`IKR_CELL_CLOCK_GATE`), where `make synth` checks its enable (setup +1,396.9 ps, hold +126.3 ps). Simulation, lint and the elaboration check see the latch and AND model, which the elaboration check takes as a black box. No top-level layout exists, so the gated clock's tree has not been built. |
 | Most `bif_` runs are left out of `make coverage` | To hold the cost of CI, only a chosen set of `bif_` runs (marked in `dv/tests/list.txt`) runs under Verilator, and none of the per-link figure, use case 3, sibling and long-run tests. They were chosen by hand to reach the lane steering, the merge, the host bridge's link B paths and the bins of the bifurcation covergroup, not by `make coverage-choose`, which needs every run under Verilator once. Each mismatch bin of mode and board is reached by one kept run only, and a refused mode command for an open host request alone (without DMA reads held) is reached by no test. |
 | A stalled master bridge returns one more write's data credits than in release 1.1 | The master bridge formats a write's first beats into its two-beat W buffer before its AW goes, so that W follows AW at one beat a cycle. With AXI held, those beats have left the receive posted queue and their credits return. `err_credit_overflow_stalled` therefore takes the first extra write that the partner finds past its credit, one of the writes sent past the limit, instead of the first of them. |
