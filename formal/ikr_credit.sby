@@ -15,8 +15,10 @@ delivery_cover: mode cover
 delivery_cover: depth 16
 
 [engines]
+# The engine adds pdr's anytime schedule (-l), whose per-output time-outs make the run time
+# depend on the machine's load; the second -l turns it off.
 prove: smtbmc bitwuzla
-delivery_prove: abc pdr
+delivery_prove: abc pdr -l
 cover: smtbmc yices
 delivery_cover: smtbmc yices
 

@@ -32,6 +32,11 @@ module ikr_credit_formal
     // SoC and tracker side
     input logic cpl_hdr_ready,
     input logic cpl_beat_ready,
+    // receive checker outputs taken freely, delivery task only
+    input logic delivery_p_hdr_ready,
+    input logic delivery_p_beat_ready,
+    input logic delivery_np_ready,
+    input logic delivery_ur_ready,
     input logic dma_p_hdr_ready,
     input logic dma_p_beat_ready,
     input logic dma_np_ready,
@@ -143,6 +148,18 @@ module ikr_credit_formal
       .report          (checker_report)
   );
 
+  // The delivery task ends at the receive checker's outputs, so free readies stand in for the
+  // queues there and the queues and credit manager leave the proof's cone
+  logic queue_p_hdr_ready;
+  logic queue_p_beat_ready;
+  logic queue_np_ready;
+  logic queue_ur_ready;
+
+  assign rx_p_hdr_ready = Delivery ? delivery_p_hdr_ready : queue_p_hdr_ready;
+  assign rx_p_beat_ready = Delivery ? delivery_p_beat_ready : queue_p_beat_ready;
+  assign rx_np_ready = Delivery ? delivery_np_ready : queue_np_ready;
+  assign ur_ready = Delivery ? delivery_ur_ready : queue_ur_ready;
+
   // Ordering queues, no transmit traffic
   logic [31:0] posted_dropped;
   logic host_p_hdr_ready;
@@ -202,7 +219,7 @@ module ikr_credit_formal
       .cpl_beat_ready    (cpl_queue_beat_ready),
       .cpl_beat          ('0),
       .ur_valid          (ur_valid),
-      .ur_ready          (ur_ready),
+      .ur_ready          (queue_ur_ready),
       .ur_hdr            (ur_hdr),
       .tx_tlp_hdr_valid  (tx_tlp_hdr_valid),
       .tx_tlp_hdr_ready  (tx_tlp_hdr_ready),
@@ -218,13 +235,13 @@ module ikr_credit_formal
       .tx_consume_data   (tx_consume_data),
       .tx_class_waiting  (tx_class_waiting),
       .rx_p_hdr_valid    (rx_p_hdr_valid),
-      .rx_p_hdr_ready    (rx_p_hdr_ready),
+      .rx_p_hdr_ready    (queue_p_hdr_ready),
       .rx_p_hdr          (rx_p_hdr),
       .rx_p_beat_valid   (rx_p_beat_valid),
-      .rx_p_beat_ready   (rx_p_beat_ready),
+      .rx_p_beat_ready   (queue_p_beat_ready),
       .rx_p_beat         (rx_p_beat),
       .rx_np_valid       (rx_np_valid),
-      .rx_np_ready       (rx_np_ready),
+      .rx_np_ready       (queue_np_ready),
       .rx_np_hdr         (rx_np_hdr),
       .rx_np_stamp       (rx_np_stamp),
       .dma_p_hdr_valid   (dma_p_hdr_valid),

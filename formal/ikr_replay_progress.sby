@@ -10,7 +10,9 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-prove: abc pdr
+# The engine adds pdr's anytime schedule (-l), whose per-output time-outs make the run time
+# depend on the machine's load; the second -l turns it off.
+prove: abc pdr -l
 cover: smtbmc yices
 
 [script]

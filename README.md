@@ -383,7 +383,6 @@ fixed, passes under both and runs in `make coverage` again.
 | Two mutants waived | M17 changes only a reset value that is overwritten before any use, and M89 clears a lane block counter in cycles where it is already zero in every reachable state. Neither equivalence proof closes, because induction starts from unreachable states (see `dv/mutants/waivers.txt`). The table's limit of two waivers is now reached. |
 | One mutant for bifurcation survives, neither killed, proved nor waived | M146 stops the x4 core's clock during a mode command's reset pulse once the core is in reset. It differs only in up to four cycles of counting in the units of a core held in reset, which no port shows. It is not equivalent, so no proof can close, and the two waivers are taken, so the table's rule (every row killed, proved or waived, at most two waivers) is not met. The row is listed in `dv/mutants/known_issues.txt`, and `make mutants` reports it as KNOWN without failing, as `make test` treats a listed test failure. M139, which sets a completion return slot's done flag at its fetch instead of clearing it, is proved equivalent by a miter of the return side that assumes the tag tracker's grant order, and the tag tracker asserts that order in every simulation. The mutants README (section Survivors) gives the arguments. |
 | Two proofs are bounded and two assume their inputs | Tag ownership (8 tags) and the transmit ordering table have no counterexample in 22 and 11 cycles. Neither pdr nor k-induction with helper invariants closed them (`formal/README.rst` gives the failing induction steps). The credit proof covers header and data credits but not the posted buffer's slot room, which the posted queue's own assertion checks in simulation. The delivery proof assumes a well-formed unpacker stream, which the simulator checks. |
-| One replay proof can run close to its time limit on a loaded machine | `replay_progress-prove_selective` took 246 s in the clean-clone run of this release and 269 s in release 1.1's, but once took 857 s at a load of about 30 on 8 cores, and on the bifurcation revision it passed 900 s both in a clean-clone run and alone at a load of 25 to 40. Its limit is 1,800 s. |
 | The replay transmit model leaves parts out | It keeps no flit in flight and leaves out recovery and the ack timer's count. Its variant with late acks and NAKs (689 s before the repeat, so not in `make model`) was not run again with the repeat (Replay chapter, section Model checking). |
 | The lane test model leaves parts out | It has 4 lanes, counts of 2, 2 and 4 for 8, 8 and 16, one block in flight and one fault a run, and leaves out TS1 and TS2, LT0 and repair, lanes marked bad and every length of time. The fix of its first case (refreeze only by the stable count) is not checked by the model, whose cover of two widths stays reachable without time; the lane unit testbench tests it. |
 | Flit data can look like an LT1 block | A good LT1 on an active lane starts a lane test in L0, and at x8 a lane carries 32 bytes of a flit in the same four cycles. Host data that forms a block with a valid CRC-32 and the lane's own number on one lane would start a recovery. Random data does so about once in 2^48 blocks a lane. A recovery loses nothing, so this costs only throughput. |
