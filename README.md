@@ -189,7 +189,7 @@ round trip test's bound counts the two cycles (Bifurcation chapter, section Lane
 | Layout sign-off of the units whose RTL changed since release 1.2: host slave bridge, link training, ordering queues, flit packer, lane unit, register file and tag tracker, full size, WC and BC corners | every net routed, no router violation, no slew, capacitance or fan-out violation, no negative setup or hold slack, each routed netlist equivalent to its RTL; worst setup +217.1 ps (slave bridge, WC) and hold +13.0 ps (ordering queues, BC) | all pass | `make pnr-NAME` for each |
 | Layout sign-off of the units laid out for release 1.2 and unchanged since: lane steering, DMA master merge, replay engine and master bridge | as above; worst setup +105.1 ps (replay engine, WC) and hold +12.6 ps (replay engine, BC); the lane steering +745.3 ps and the merge +663.5 ps at WC | all pass | `make pnr-NAME` for each |
 | Units whose netlists are those of release 1.1 (credit manager, error unit, receive checker and flit receiver) | synthesize to netlists identical to release 1.1's, whose layouts stand | | `make synth-unit-NAME` |
-| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | passed in 16.8 minutes of wall clock and 95.4 CPU-minutes (user and system): lint 0.3 and 0.6, elab 0.0 and 0.0, test 5.5 and 43.3, formal 2.2 and 6.8, mutants 3.7 and 18.1, coverage 5.1 and 26.5, on an otherwise idle machine. Only the README changed after it | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
+| `bash .ci/run` on a clean clone with an empty HOME, 8 cores | passed in 20.2 minutes of wall clock and 114.2 CPU-minutes (user and system): lint 0.4 and 0.8, elab 0.1 and 0.1, test 6.6 and 52.3, formal 3.4 and 9.5, mutants 4.2 and 21.2, coverage 5.6 and 30.4, on an otherwise idle machine. Only the README changed after it | 30 minutes, 180 CPU-minutes | `time bash .ci/run` |
 
 Each test prints its figures as `MEASURE` lines in its log under `build/tests/`, and a figure that
 misses its target fails the test. `python3 dv/scripts/measure_table.py build/tests` gives the range
