@@ -2841,9 +2841,9 @@ class ikr_tests_bifurcation extends ikr_tests_bif;
     end
     ok = 0;
     for (int unsigned i = 0; i < HostQuietCycles && !ok; i++) begin
-      int unsigned writes_open = env.host.aw_queue.size() + env.host.ar_queue.size();
-      foreach (env.host.b_wait[id]) writes_open += env.host.b_wait[id].size();
-      ok = writes_open == 0;
+      int unsigned requests_open = env.host.aw_queue.size() + env.host.ar_queue.size();
+      foreach (env.host.b_wait[id]) requests_open += env.host.b_wait[id].size();
+      ok = requests_open == 0;
       if (!ok) @(posedge env.pipe_vif[0].clk);
     end
     if (!ok) error($sformatf("host AW and AR still busy %0d cycles after other links paused",

@@ -48,10 +48,6 @@ class ikr_tests_host_checks extends ikr_tests_bifurcation;
       error($sformatf("port 0 trained at x%0d, expected x8", env.partner[0].width()));
   endtask
 
-  task wait_transfer(ikr_axi_transfer transfer, int unsigned max_cycles);
-    for (int unsigned i = 0; i < max_cycles && !transfer.done; i++) @(posedge env.pipe_vif[0].clk);
-  endtask
-
   task check_not_contained(string label, int p, bit [31:0] status_expected = 0);
     bit [31:0] value;
     env.read_register(env.port_register(p, ikr_env::PortLinkStatus), value);

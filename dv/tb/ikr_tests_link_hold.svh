@@ -164,7 +164,7 @@ class ikr_tests_link_hold extends ikr_tests_bifurcation;
       error($sformatf("port %0d LINK_STATUS %08h, expected contained", Port, status));
 
     // The read ends with SLVERR, the writes were answered as the port took their data
-    for (int unsigned i = 0; i < ResponseBound && !read.done; i++) @(posedge env.pipe_vif[0].clk);
+    wait_transfer(read, ResponseBound);
     if (!read.done || read.resp != AxiRespSlverr)
       error($sformatf(
             "held host read: done %0d, response %0d, expected SLVERR", read.done, read.resp));
